@@ -1,0 +1,1074 @@
+Cassis-L1CT interface specification
+===================================
+
+Cassis-L1CT is a regional Level-1 calorimeter trigger processor. One chip sees a quarter of
+the calorimeter in φ and a half in η, plus a halo of neighbouring towers. It receives 832
+trigger towers every bunch crossing on 24 input lanes, finds jets, e/γ and τ candidates and
+partial energy sums, and sends the twelve highest objects of each class on three output lanes
+at a fixed latency. Accepted crossings are read out on an AXI4-Stream master.
+
+The block has one clock at 400 MHz and one synchronous active-low reset. A 25 ns bunch
+crossing is ten clock cycles, which is also the word rate of every lane. The trigger path has
+no backpressure and no dead time. Only the readout path has flow control.
+
+This document specifies what is seen at the ports and registers. A cycle below is one rising
+clock edge, and "edge e" means the edge at which a port value is sampled or presented.
+
+
+Ports
+-----
+
+All ports are synchronous to ``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock, 400 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``rx_valid_i``
+     - in
+     - 24
+     - Input lane word valid, one bit per lane
+   * - ``rx_ctrl_i``
+     - in
+     - 24
+     - Input lane control flag, set on header words (the 64b/66b sync header)
+   * - ``rx_data_i``
+     - in
+     - 24 × 64
+     - Input lane words, lane ``l`` in ``rx_data_i[l]``
+   * - ``tx_valid_o``
+     - out
+     - 3
+     - Output lane word valid
+   * - ``tx_ctrl_o``
+     - out
+     - 3
+     - Output lane control flag, set on header words
+   * - ``tx_data_o``
+     - out
+     - 3 × 64
+     - Output lane words
+   * - ``fc_valid_i``
+     - in
+     - 1
+     - Fast-command strobe, once per crossing
+   * - ``fc_word_i``
+     - in
+     - 8
+     - Fast-command code word
+   * - ``busy_o``
+     - out
+     - 1
+     - Readout busy, asks the trigger system to stop sending L1 accepts
+   * - ``m_axis_tvalid_o``
+     - out
+     - 1
+     - Readout stream valid
+   * - ``m_axis_tready_i``
+     - in
+     - 1
+     - Readout stream ready
+   * - ``m_axis_tdata_o``
+     - out
+     - 256
+     - Readout stream data
+   * - ``m_axis_tlast_o``
+     - out
+     - 1
+     - Last beat of a readout event
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 16
+     - APB4 byte address, bits 1 and 0 are ignored
+   * - ``pwdata_i``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - APB4 write strobes
+   * - ``prdata_o``
+     - out
+     - 32
+     - APB4 read data
+   * - ``pready_o``
+     - out
+     - 1
+     - APB4 ready
+   * - ``pslverr_o``
+     - out
+     - 1
+     - APB4 error response
+
+
+Tower geometry
+--------------
+
+The chip's tower grid has 26 φ rows and 32 η columns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Range
+     - Meaning
+   * - rows 0 to 3
+     - halo below the core in φ
+   * - rows 4 to 21
+     - core rows, core φ index 0 to 17 is row − 4
+   * - rows 22 to 25
+     - halo above the core in φ
+   * - columns 0 to 3
+     - halo across η = 0, column 3 is next to column 4
+   * - columns 4 to 31
+     - core columns, core η index 0 to 27 is column − 4, column 4 is next to η = 0
+   * - columns 32 to 35
+     - outside the calorimeter, read as zero towers
+
+A tower is 16 bits, ECAL ET in the low byte and HCAL ET in the high byte, both at 0.5 GeV per
+LSB. Row 26 does not exist and reads as zero.
+
+The region register gives the chip's φ quadrant ``q`` (0 to 3) and η side ``s`` (0 or 1). Objects
+are reported in core indices. Global positions are needed only by the seed order below.
+
+
+Input lanes
+-----------
+
+Every lane carries one ten-word frame per crossing, one 64-bit word per cycle. Word 0 is the
+header, marked by ``rx_ctrl_i``. Words 1 to 9 are payload words. Payload word ``k`` (1 to 9)
+carries row group ``g = k − 1``, that is rows ``3g`` to ``3g + 2``.
+
+Lane ``l`` carries row ``3g + (l div 8)`` of each group, columns ``4 (l mod 8)`` to
+``4 (l mod 8) + 3``. Tower ``i`` of a payload word sits in bits ``16i + 15`` to ``16i`` and
+belongs to column ``4 (l mod 8) + i``. Lanes 16 to 23 carry row 26 in group 8, so their word 9
+must be zero and is ignored.
+
+.. list-table:: Header word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 7:0
+     - marker, 0xBC
+   * - 15:8
+     - lane id (0 to 23 on input lanes, 0 to 2 on output lanes)
+   * - 27:16
+     - crossing number
+   * - 31:28
+     - zero
+   * - 63:32
+     - CRC-32 of the previous frame's nine payload words
+
+The CRC is CRC-32/BZIP2: polynomial 0x04C11DB7, initial value 0xFFFFFFFF, no reflection and
+a final inversion. It runs over the 72 bytes of the nine payload words in order, each word
+most significant byte first. The check value of the ASCII string "123456789" is 0xFC891918.
+
+Crossing numbers count from 0 to the orbit length minus one. The header of crossing 0 is the
+crossing-zero header.
+
+
+Lane receiver
+~~~~~~~~~~~~~
+
+Each lane has a frame lock state machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Behaviour
+   * - hunt
+     - Waits for a word with valid and control set, marker 0xBC and the lane's own id. That word
+       moves the lane to verify.
+   * - verify
+     - Expects a good header exactly ten cycles after the previous one. After the number of good
+       headers set by ``LOCK_CONFIG.verify`` (the first found in hunt included) the lane is
+       locked. Any other word at the expected cycle returns the lane to hunt.
+   * - locked
+     - Expects a header every ten cycles. A good header resets the miss count. A missing or bad
+       header increments it, and when it reaches ``LOCK_CONFIG.loss`` the lane returns to hunt
+       and its lock-loss counter increments.
+
+A good header has valid and control set, the marker and the lane's own id. Its crossing number
+is recorded with it. A locked lane's header that is present (valid set) but bad, a header whose
+crossing number is not the previous one plus one (or 0 after orbit length − 1), and a control
+word away from the expected cycle each increment the lane's header-error counter.
+
+A locked lane's frames are written into a 32-word elastic buffer. Headers are recorded from
+the one that completes verification onward, with their crossing numbers. Payload words that
+were not received (valid low) read as zero towers.
+
+
+Alignment
+~~~~~~~~~
+
+After reset, after a resync and after a write of ``CONTROL.resync``, the receiver realigns.
+
+1. It waits until every lane that is not masked by ``LANE_MASK`` is locked, or until
+   ``LOCK_CONFIG.timeout`` crossings have passed.
+2. It searches for crossing-zero headers from locked, unmasked lanes. A crossing-zero header
+   opens the alignment window only if it follows at least 16 cycles of searching in which no
+   such lane showed one. Otherwise the search waits for the next orbit.
+3. The window covers the opening edge ``w0`` and the 16 edges after it. Every locked unmasked
+   lane whose crossing-zero header arrives in ``[w0, w0 + 16]`` is aligned. The latest of these
+   arrivals is ``P``. Other locked unmasked lanes are out of alignment. They are counted in
+   ``CNT_ALIGNMENT`` and cleared in ``LANE_ALIGNED``.
+4. The read timebase finishes the crossing it is reading, stays idle for less than one frame
+   time, and then reads crossing ``k`` with its header beat leaving the receiver at edge
+   ``P + 4 + 10k``, for the first ``k ≥ 0`` that allows this. The orbit length written in
+   ``ORBIT_LENGTH`` takes effect here.
+
+The latest aligned lane defines the latency. For crossing ``n`` its header arrives at
+``P_n = P + 10n`` (in orbit-relative crossings) and its last payload word at ``X_n = P_n + 9``.
+
+A lane's frame for crossing ``n`` is on time when its header arrived at an edge ``p`` with
+``P_n − 27 ≤ p ≤ P_n``. Only on-time frames are read. Lanes within 16 cycles of skew of the
+latest lane are therefore always on time.
+
+Before the first alignment the read timebase runs freely from crossing 0 at reset, every lane
+reads as missing, and the output frames carry zero objects with ``aligned`` clear.
+
+
+Link status
+~~~~~~~~~~~
+
+Each lane gets two status bits per crossing, ``missing`` and ``crc_error``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition for lane ``l`` in crossing ``n``
+     - Towers
+     - Status
+     - Counted
+   * - block not aligned
+     - zero
+     - missing
+     - no
+   * - masked by ``LANE_MASK``
+     - zero
+     - missing
+     - no
+   * - not locked, or no on-time header for crossing ``n``
+     - zero
+     - missing
+     - late crossings, when unmasked and aligned
+   * - header ``n + 1`` absent, bad, not ten cycles after header ``n``, a payload word of
+       ``n`` not received, or CRC mismatch
+     - as received, missing words zero
+     - crc_error
+     - CRC errors
+   * - otherwise
+     - as received
+     - none
+     - no
+
+``crc_error`` is never set together with ``missing``. A lane that relocks rejoins by itself as
+soon as its frames are on time. When an unmasked lane is missing for 16 consecutive crossings
+after alignment, ``STATUS.realign_needed`` is set until the next alignment, because only a
+resync can move the read timebase without breaking the fixed latency.
+
+The per-lane counters are 16 bits, saturating, and cleared by any write.
+
+
+Fast commands
+-------------
+
+``fc_word_i`` is sampled when ``fc_valid_i`` is set. It is an extended Hamming (8,4) code over
+four command bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Content
+   * - 0
+     - p1 = d0 ⊕ d1 ⊕ d3
+   * - 1
+     - p2 = d0 ⊕ d2 ⊕ d3
+   * - 2
+     - d0, BC0 (crossing zero)
+   * - 3
+     - p4 = d1 ⊕ d2 ⊕ d3
+   * - 4
+     - d1, L1 accept
+   * - 5
+     - d2, resync
+   * - 6
+     - d3, counter reset
+   * - 7
+     - p0, even parity over all eight bits
+
+The syndrome ``(s4 s2 s1)`` gives the position (1 to 7) of a single error in bits 0 to 6. A
+word with odd overall parity has a single error, which is corrected and counted in
+``CNT_FC_SINGLE`` (a zero syndrome means bit 7 was wrong). A word with even parity and a
+non-zero syndrome has a double error. It is counted in ``CNT_FC_DOUBLE`` and ignored.
+
+Strobes must arrive every ten cycles. The first strobe after reset sets the phase. A strobe on
+another phase is counted in ``CNT_FC_PHASE`` and ignored, and ``STATUS.fc_phase_error`` and
+busy are raised. After ``FC_CONFIG.relearn`` consecutive strobes on one new phase, each ten
+cycles after the last, the phase is learned again, the flag clears and the last of these
+strobes is decoded normally.
+
+The local crossing counter steps on every accepted strobe and wraps to zero when it would reach
+the orbit length. A strobe with BC0 sets it to zero and increments the orbit counter. A BC0 that
+arrives when the counter was not at orbit length − 1 is counted in ``CNT_BC0``, except the first
+BC0 after reset or after a phase relearn. Until that first BC0 the counter is not trusted, busy
+stays raised and L1 accepts are refused. The local crossing of a strobe is the counter value
+after that strobe's update.
+
+An L1 accept is refused, and counted in ``CNT_REFUSED``, before the first BC0, during a phase
+error, during a resync and while readout is disabled. A refused accept does not advance the
+event number. Counter reset clears the orbit counter and the event number.
+
+
+Trigger algorithms
+------------------
+
+Every value below is computed exactly. Rounding happens once, at the output ET.
+
+Calibration
+~~~~~~~~~~~
+
+Each chip column ``c`` (0 to 31, halo included) has its own ECAL and HCAL calibration. A raw
+value ``x`` falls in segment 0 when ``x < b1``, segment 1 when ``b1 ≤ x < b2``, segment 2 when
+``b2 ≤ x < b3`` and segment 3 otherwise, with ``b0 = 0``. The calibrated value is
+
+   ``v = o_s + m_s × (x − b_s)``
+
+with 8-bit breakpoints, 8-bit slopes ``m`` in Q1.7 and 16-bit offsets ``o`` with seven fraction
+bits of the 0.5 GeV LSB. ``v`` has the same format. A result above 0xFFFF is clamped to 0xFFFF.
+A raw value of 255 or a clamp sets the tower's ECAL or HCAL saturation flag. The tower total
+is ``T = E + H`` (17 bits), saturated when either flag is set.
+
+Pileup density
+~~~~~~~~~~~~~~
+
+For every chip column ``c``, the towers of core rows 4 to 21 with ``T < PILEUP_THR × 128``
+are summed (``S``, 20 bits) and counted (``n``, 0 to 18). The density is
+
+   ``ρ_c = (S × R[n]) >> 20``,  ``R[n] = floor(2^22 / n + 1/2)`` for ``n ≥ 1``,  ``ρ_c = 0`` for ``n = 0``
+
+which gives ρ with nine fraction bits of the 0.5 GeV LSB. Columns 32 to 35 have ``ρ = 0``.
+
+Seed order
+~~~~~~~~~~
+
+Seeds are local maxima under a total order of tower positions, which is the same on every
+chip. The global φ key of row ``r`` is ``(18 q + r − 4) mod 72``. The global η key of column
+``c`` is ``c`` on η side 1 and ``35 − c`` on η side 0. A neighbour is in the upper half of a
+site when its φ key is larger, or its φ key is equal and its η key is larger.
+
+A site seeds when its value is at or above the class's seed threshold (a threshold of 0 acts as
+1 LSB), strictly greater than every neighbour in its upper half, and greater than or equal to
+every other neighbour. Only core sites seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Value
+     - Neighbourhood
+     - Threshold register
+   * - jet
+     - ``T``
+     - 9 × 9, 80 neighbours
+     - ``JET_SEED_THR``
+   * - e/γ
+     - ``E``
+     - 3 × 3
+     - ``EG_SEED_THR``
+   * - τ
+     - ``T``
+     - 3 × 3
+     - ``TAU_SEED_THR``
+
+Thresholds are in 0.5 GeV units, so a site seeds only if its value is at least ``threshold ×
+128``.
+
+A plateau is a set of equal towers that lie pairwise within the comparison radius (4 for jets,
+1 for e/γ and τ) and are higher than every other tower in their neighbourhoods. It gives
+exactly one seed, at its member that is highest in the order. That member can lie in the halo,
+in which case the neighbouring chip reports it. Equal towers farther apart than the radius are
+separate local maxima. Two jet seeds are never within four towers of each other. With every
+tower saturated, the calorimeter gives one seed of each class, on the chip of quadrant 3 and
+η side 1, at row 21 and column 31.
+
+Window sums
+~~~~~~~~~~~
+
+For a core site at row ``r`` and column ``c``, ``T3``, ``T5`` and ``T9`` are the sums of ``T``
+over the 3 × 3, 5 × 5 and 9 × 9 squares centred on it, ``E3`` and ``H3`` the ECAL and HCAL sums
+over the 3 × 3 square, and ``Estrip`` the ECAL sum of rows ``r − 1`` to ``r + 1`` in column
+``c``. Towers outside the grid are zero. ``sat9``, ``sat3`` and ``esat3`` are set when a tower
+of the 9 × 9 or 3 × 3 square is saturated, or its ECAL is saturated, respectively.
+
+Jets
+~~~~
+
+Jet candidates fill 24 fixed slots, one per 5 × 5 block of the core. Block rows are 4–8, 9–13,
+14–18 and 19–21, block columns are 4–8, 9–13, 14–18, 19–23, 24–28 and 29–31. No block can hold
+two seeds. The subtracted and calibrated ET of a seed in column ``c`` is
+
+   ``D = max(0, 4 × T9 − 9 × Σ ρ_j)`` over ``j = c − 4 … c + 4``, with nine fraction bits
+
+   ``ET = min(0xFFF, (D × K_c + 2^16) >> 17)``
+
+where ``K_c`` is the 10-bit scale ``JET_SCALE`` of core column ``c − 4`` (eight fraction bits).
+When ``sat9`` is set, ``ET = 0xFFF``. A candidate with ``ET = 0`` is dropped. Quality bit 0
+carries ``sat9``.
+
+e/γ and τ
+~~~~~~~~~
+
+An e/γ seed gives a candidate unless ``H3 × 128 > EG_HOE × E3``. Its ``ET = min(0xFFF, (E3 +
+64) >> 7)``, or 0xFFF when ``esat3`` is set. A τ seed gives a candidate with ``ET = min(0xFFF,
+(T3 + 64) >> 7)``, or 0xFFF when ``sat3`` is set.
+
+The isolation energy of a candidate in column ``c`` is
+
+   ``I = max(0, 4 × (T5 − T3) − (5 ρ_{c−2} + 2 ρ_{c−1} + 2 ρ_c + 2 ρ_{c+1} + 5 ρ_{c+2}))``
+
+and the candidate is isolated when ``I ≤ ISO_THR × 512`` (``EG_ISO_THR`` or ``TAU_ISO_THR``).
+An e/γ candidate passes the shower shape when ``Estrip × 256 ≥ EG_SHAPE × E3``.
+
+.. list-table:: Quality bits
+   :header-rows: 1
+
+   * - Bit
+     - Jet
+     - e/γ
+     - τ
+   * - 0
+     - ``sat9``
+     - ``esat3``
+     - ``sat3``
+   * - 1
+     - 0
+     - shower shape passed
+     - 0
+   * - 2
+     - 0
+     - isolated
+     - isolated
+   * - 9:3
+     - 0
+     - 0
+     - 0
+
+Energy sums
+~~~~~~~~~~~
+
+A core tower contributes to the sums when ``T ≥ SUM_THR × 128`` and its core column is set in
+``ET_MASK``. The row ET ``Y_r`` is the sum of the contributing towers of core row ``r``. With
+``C[φ] = round(1024 cos((φ + 1/2) × 2π / 72))`` and ``S[φ]`` the same with sin, rounded half away
+from zero, and ``φ_r = (18 q + r − 4) mod 72``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sum
+     - Value, before saturation
+   * - ET
+     - ``(Σ_r Y_r + 64) >> 7``, 24 bits unsigned
+   * - HT
+     - sum of ``ET`` of every jet candidate (all 24 slots) with ``ET ≥ HT_THR`` whose core column
+       is set in ``HT_MASK``, 24 bits unsigned
+   * - MEx
+     - ``floor((−Σ_r C[φ_r] × Y_r + 2^16) / 2^17)``, 24 bits two's complement
+   * - MEy
+     - ``floor((−Σ_r S[φ_r] × Y_r + 2^16) / 2^17)``, 24 bits two's complement
+
+Each sum word carries the value in bits 23:0, zero in bits 30:24 and a saturation flag in bit
+31. The flag is set when a contributing tower or jet is saturated or the value does not fit,
+in which case the value is clamped to the largest magnitude of its sign.
+
+Sort order
+~~~~~~~~~~
+
+Objects of a class are sorted by the key (valid, ET, inverted φ index, inverted η index),
+highest first. The order is descending ET, ties to the smaller φ, then the smaller η. Only the
+twelve highest are sent. Fewer than twelve leave zero words.
+
+.. list-table:: Object word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 11:0
+     - ET, 0.5 GeV per LSB
+   * - 16:12
+     - core η index, 0 to 27
+   * - 21:17
+     - core φ index, 0 to 17
+   * - 31:22
+     - quality
+
+An all-zero word means no object.
+
+
+Output lanes
+------------
+
+The three output lanes use the input framing. Each sends a header and nine payload words for
+every crossing the read timebase reads, on the same cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Lane 0
+     - Lane 1
+     - Lane 2
+   * - 0
+     - header, lane id 0
+     - header, lane id 1
+     - header, lane id 2
+   * - 1 to 6
+     - jets
+     - e/γ
+     - τ
+   * - 7
+     - ET in bits 31:0, HT in bits 63:32
+     - same
+     - same
+   * - 8
+     - MEx in bits 31:0, MEy in bits 63:32
+     - same
+     - same
+   * - 9
+     - link quality
+     - same
+     - same
+
+Payload word ``k`` (1 to 6) carries object ``2k − 2`` in bits 31:0 and object ``2k − 1`` in
+bits 63:32, so object 0 is the highest. The header's CRC covers the lane's previous frame. The
+first header after reset carries zero in the CRC field.
+
+.. list-table:: Link quality word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - ``2l``
+     - lane ``l`` missing
+   * - ``2l + 1``
+     - lane ``l`` CRC error
+   * - 48
+     - aligned
+   * - 49
+     - realign needed
+   * - 50
+     - configuration bank used by the crossing
+   * - 63:51
+     - zero
+
+``tx_valid_o`` is set on every word of a frame. It is clear in reset, before the first frame
+after reset, and during the idle gap at alignment, which is shorter than one frame.
+
+Fixed latency
+~~~~~~~~~~~~~
+
+The header of crossing ``n`` appears on the output lanes at edge ``X_n + L`` with ``L = 32``,
+in every configuration, for any skew of up to 16 cycles and any occupancy. The latency is
+counted from the last payload word of the latest aligned lane.
+
+.. list-table:: Latency by unit, edges after ``X_n``
+   :header-rows: 1
+
+   * - Point
+     - Edge
+   * - receiver, beat ``b`` of crossing ``n`` leaves (beat 0 is the header beat)
+     - ``X_n − 5 + b``
+   * - tower calibration, beat ``b`` leaves
+     - ``X_n − 2 + b``
+   * - pileup ρ leaves
+     - ``X_n + 8``
+   * - window engine, sites of beat ``b`` leave
+     - ``X_n + 2 + b``
+   * - jet finder, 24 calibrated candidates leave
+     - ``X_n + 15``
+   * - jet sorter, twelve jets leave
+     - ``X_n + 23``
+   * - e/γ and τ sorters, twelve objects each leave
+     - ``X_n + 28`` at the latest
+   * - energy sums leave
+     - ``X_n + 38`` at the latest
+   * - output header
+     - ``X_n + 32``
+   * - crossing record in the latency ring
+     - ``X_n + 48`` at the latest
+
+The link status of crossing ``n`` leaves the receiver with the header beat of crossing ``n + 1``.
+
+
+Readout
+-------
+
+Latency ring
+~~~~~~~~~~~~
+
+Every crossing that the read timebase reads is written into a ring of 512 crossing records,
+addressed by the crossing serial (the count of read crossings since reset) modulo 512.
+
+.. list-table:: Crossing record, 24 words of 64 bits
+   :header-rows: 1
+
+   * - Words
+     - Content
+   * - 0 to 5
+     - output lane 0, words 1 to 6
+   * - 6 to 11
+     - output lane 1, words 1 to 6
+   * - 12 to 17
+     - output lane 2, words 1 to 6
+   * - 18, 19
+     - words 7 and 8 (sums)
+   * - 20
+     - word 9 (link quality)
+   * - 21
+     - crossing number in bits 11:0, serial in bits 31:16, zero elsewhere
+   * - 22, 23
+     - zero
+
+Accept windows
+~~~~~~~~~~~~~~
+
+An L1 accept at local crossing ``t`` accepts crossing ``c0 = (t − L1A_LATENCY) mod orbit``. Its
+window covers ``WINDOW.length`` crossings (1 to 5) starting at ``c0 − WINDOW.pre``, modulo the
+orbit length. The crossing numbers are turned into serials from the latest record in the ring
+at the time of the accept, ``(s_L, c_L)``. With ``d = (c_L − c_last) mod orbit`` for the last
+crossing of the window, the window lies ``orbit − d`` crossings ahead when ``d ≥ orbit − 16`` and
+is copied once those crossings are written. Otherwise its last serial is ``s_L − d``.
+
+Each record is checked when it is copied. When the stored crossing number or serial differs
+from the expected one, the whole event is sent with the no-data flag and no records, and
+``CNT_NODATA`` increments.
+
+Events
+~~~~~~
+
+Accepts are queued in a 32-entry descriptor queue, copied into a 16-event derandomizer, and
+sent on the AXI4-Stream master in accept order. An event is one header beat followed by six
+beats per record, oldest crossing first. ``m_axis_tlast_o`` marks the last beat. Beat ``j`` of a
+record carries record words ``4j`` to ``4j + 3``, word ``4j`` in bits 63:0.
+
+.. list-table:: Event header beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 23:0
+     - event number
+   * - 31:24
+     - zero
+   * - 43:32
+     - local crossing ``t`` of the accept
+   * - 55:44
+     - first crossing number of the window
+   * - 58:56
+     - window length
+   * - 59
+     - no data
+   * - 60
+     - a record of the window has a lane CRC error
+   * - 63:61
+     - zero
+   * - 95:64
+     - orbit counter at the accept
+   * - 97:96
+     - quadrant
+   * - 98
+     - η side
+   * - 255:99
+     - zero
+
+Event numbers start at 0 after reset and after counter reset and advance on every accept that
+is not refused, dropped ones included. ``m_axis_tvalid_o`` and ``m_axis_tdata_o`` hold until
+``m_axis_tready_i`` is seen. ``m_axis_tvalid_o`` may drop between beats.
+
+Busy and drops
+~~~~~~~~~~~~~~
+
+Pending events are accepted events whose last beat has not been sent. Busy rises when they
+reach ``BUSY_LEVELS.high`` and falls when they drop to ``BUSY_LEVELS.low``. It is also set while
+the oldest event not yet copied has its first crossing 384 or more serials behind the latest
+record, in reset, during a resync, while readout is disabled, during a fast-command phase error
+and until the first BC0 after reset or a phase relearn.
+
+An accept that finds the descriptor queue full is dropped, counted in ``CNT_DROPPED``, and its
+event number is used up, so the loss shows in the event stream. Every accept that arrives while
+busy is low yields exactly one event, in order.
+
+The readout target is judged with this L1 accept model: bursts of eight accepts spaced by the
+window length in crossings, burst starts drawn from a Poisson process with a mean spacing of
+eight times the mean accept spacing, a burst never starting inside another, and a sink ready
+on a random half of the cycles. At one accept per 40 crossings and five-crossing windows,
+busy never rises and nothing is lost.
+
+
+Configuration
+-------------
+
+APB access
+~~~~~~~~~~
+
+Every transfer has two wait states: ``pready_o`` is set in the third cycle of the access phase.
+``pslverr_o`` is valid with ``pready_o``. An error has no effect, and a read with an error
+returns zero. Bytes not selected by ``pstrb_i`` keep their value. Any write to a counter clears
+it, whatever its data.
+
+.. list-table:: Access errors
+   :header-rows: 1
+
+   * - Access
+     - Response
+   * - unmapped address
+     - PSLVERR
+   * - write to a read-only register or to the active-bank mirror
+     - PSLVERR
+   * - write to a banked register while ``BANK_SWITCH.pending`` is set
+     - PSLVERR
+   * - write to ``REGION``, ``ORBIT_LENGTH``, ``L1A_LATENCY``, ``WINDOW`` or ``BUSY_LEVELS``
+       while ``CONTROL.readout_enable`` is set
+     - PSLVERR
+   * - write to ``WINDOW`` with a length outside 1 to 5 or ``pre`` not below the length
+     - PSLVERR
+
+Banks
+~~~~~
+
+Thresholds, calibration tables, jet scales and sum masks (addresses 0x1000 to 0x15FF) exist in
+two banks. Every crossing uses one bank from start to end. APB writes and reads at these
+addresses reach the shadow bank. The same offsets plus 0x2000 read the active bank.
+
+A write of 1 to ``BANK_SWITCH.request`` sets ``BANK_SWITCH.pending``. At the next crossing 0
+of the read timebase the active bank flips, and 64 cycles later, when the last crossing of the
+old bank has left the pipeline, pending clears. Both banks reset to the same values.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 14 48
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x4C314354
+     -
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     -
+   * - 0x0008
+     - ``CONTROL``
+     - RW
+     - 0
+     - 0 readout_enable, 1 resync (write 1 starts a resync, reads 0), 2 counter_reset (write 1,
+       reads 0)
+   * - 0x000C
+     - ``STATUS``
+     - RO
+     - 0x08
+     - 0 aligned, 1 realign_needed, 2 fc_phase_error, 3 busy, 4 bc0_seen, 5 switch_pending,
+       6 active_bank, 7 resync_active
+   * - 0x0010
+     - ``REGION``
+     - RW
+     - 0
+     - 1:0 quadrant, 2 η side
+   * - 0x0014
+     - ``ORBIT_LENGTH``
+     - RW
+     - 3564
+     - 11:0 crossings per orbit, 16 to 4095
+   * - 0x0018
+     - ``BANK_SWITCH``
+     - RW
+     - 0
+     - 0 request (write 1) and pending (read), 1 active bank (read)
+   * - 0x001C
+     - ``LANE_MASK``
+     - RW
+     - 0
+     - 23:0 lane masked by configuration
+   * - 0x0020
+     - ``LOCK_CONFIG``
+     - RW
+     - 0x01000304
+     - 3:0 verify (1 to 15), 11:8 loss (1 to 15), 31:16 timeout in crossings
+   * - 0x0024
+     - ``FC_CONFIG``
+     - RW
+     - 8
+     - 3:0 relearn, strobes on a new phase (1 to 15)
+   * - 0x0028
+     - ``L1A_LATENCY``
+     - RW
+     - 128
+     - 8:0 crossings
+   * - 0x002C
+     - ``WINDOW``
+     - RW
+     - 0x25
+     - 2:0 length, 6:4 pre
+   * - 0x0030
+     - ``BUSY_LEVELS``
+     - RW
+     - 0x1820
+     - 5:0 high, 13:8 low
+   * - 0x0040
+     - ``ORBIT_COUNT``
+     - RO
+     - 0
+     - orbit counter
+   * - 0x0044
+     - ``EVENT_COUNT``
+     - RO
+     - 0
+     - 23:0 next event number
+   * - 0x0048
+     - ``CROSSING``
+     - RO
+     - 0
+     - 11:0 local crossing counter
+   * - 0x004C
+     - ``LANE_LOCKED``
+     - RO
+     - 0
+     - 23:0 lane locked
+   * - 0x0050
+     - ``LANE_ALIGNED``
+     - RO
+     - 0
+     - 23:0 lane inside the last alignment window
+   * - 0x0060
+     - ``CNT_L1A``
+     - counter
+     - 0
+     - accepts not refused
+   * - 0x0064
+     - ``CNT_DROPPED``
+     - counter
+     - 0
+     - accepts dropped on a full queue
+   * - 0x0068
+     - ``CNT_NODATA``
+     - counter
+     - 0
+     - events sent with no data
+   * - 0x006C
+     - ``CNT_REFUSED``
+     - counter
+     - 0
+     - accepts refused
+   * - 0x0070
+     - ``CNT_FC_SINGLE``
+     - counter
+     - 0
+     - corrected fast-command words
+   * - 0x0074
+     - ``CNT_FC_DOUBLE``
+     - counter
+     - 0
+     - ignored fast-command words
+   * - 0x0078
+     - ``CNT_FC_PHASE``
+     - counter
+     - 0
+     - strobes off phase
+   * - 0x007C
+     - ``CNT_BC0``
+     - counter
+     - 0
+     - BC0 at a wrong count
+   * - 0x0080
+     - ``CNT_ALIGNMENT``
+     - counter
+     - 0
+     - lanes out of alignment
+   * - 0x0100 + 16 l
+     - ``LANE_CRC[l]``
+     - counter
+     - 0
+     - CRC errors of lane ``l``
+   * - 0x0104 + 16 l
+     - ``LANE_HEADER[l]``
+     - counter
+     - 0
+     - header errors of lane ``l``
+   * - 0x0108 + 16 l
+     - ``LANE_LOCK_LOSS[l]``
+     - counter
+     - 0
+     - lock losses of lane ``l``
+   * - 0x010C + 16 l
+     - ``LANE_LATE[l]``
+     - counter
+     - 0
+     - late crossings of lane ``l``
+   * - 0x1000
+     - ``JET_SEED_THR``
+     - banked
+     - 10
+     - 7:0
+   * - 0x1004
+     - ``PILEUP_THR``
+     - banked
+     - 6
+     - 7:0
+   * - 0x1008
+     - ``EG_SEED_THR``
+     - banked
+     - 4
+     - 7:0
+   * - 0x100C
+     - ``TAU_SEED_THR``
+     - banked
+     - 6
+     - 7:0
+   * - 0x1010
+     - ``EG_HOE``
+     - banked
+     - 32
+     - 7:0, Q1.7
+   * - 0x1014
+     - ``EG_SHAPE``
+     - banked
+     - 204
+     - 7:0, Q0.8
+   * - 0x1018
+     - ``EG_ISO_THR``
+     - banked
+     - 8
+     - 7:0
+   * - 0x101C
+     - ``TAU_ISO_THR``
+     - banked
+     - 10
+     - 7:0
+   * - 0x1020
+     - ``SUM_THR``
+     - banked
+     - 1
+     - 7:0
+   * - 0x1024
+     - ``HT_THR``
+     - banked
+     - 60
+     - 11:0
+   * - 0x1028
+     - ``ET_MASK``
+     - banked
+     - 0x0FFFFFFF
+     - 27:0, one bit per core column
+   * - 0x102C
+     - ``HT_MASK``
+     - banked
+     - 0x0FFFFFFF
+     - 27:0, one bit per core column
+   * - 0x1100 + 4 j
+     - ``JET_SCALE[j]``
+     - banked
+     - 256
+     - 9:0, core column ``j`` (0 to 27), eight fraction bits
+   * - 0x1200 + 16 c + 4 w
+     - ``CAL_ECAL[c][w]``
+     - banked
+     - identity
+     - ECAL calibration of chip column ``c`` (0 to 31), word ``w`` below
+   * - 0x1400 + 16 c + 4 w
+     - ``CAL_HCAL[c][w]``
+     - banked
+     - identity
+     - HCAL calibration, same layout
+
+.. list-table:: Calibration words
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Identity value
+   * - 0
+     - slopes, ``m0`` in 7:0 to ``m3`` in 31:24
+     - 0x80808080
+   * - 1
+     - offsets ``o0`` in 15:0, ``o1`` in 31:16
+     - 0x20000000
+   * - 2
+     - offsets ``o2`` in 15:0, ``o3`` in 31:16
+     - 0x60004000
+   * - 3
+     - breakpoints ``b1`` in 7:0, ``b2`` in 15:8, ``b3`` in 23:16
+     - 0x00C08040
+
+The identity calibration gives ``v = 128 x``. Addresses 0x0800 to 0x0FFF are reserved for the
+spy buffer and rate counters and answer with PSLVERR in this release. The C register header
+``sw/l1c_regs.h`` gives every address and field.
+
+
+Reset and resync
+----------------
+
+The block has one clock domain and one reset. In reset all control state is cleared, the output
+lanes' valid, ``m_axis_tvalid_o`` and ``pready_o`` are low and ``busy_o`` is high. Memory
+contents are not reset. An APB transfer whose setup phase is in the first cycle after reset is
+accepted normally.
+
+A resync (fast command, or ``CONTROL.resync``) raises busy and refuses further accepts. Every
+event already accepted is still sent, and its ring records stay valid because the ring keeps
+being written. The receiver realigns meanwhile. The resync ends, and busy falls, when the block
+is aligned and no event is pending.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - shadow write in the cycle the bank switch is requested
+     - the switch is requested by the earlier transfer; APB transfers never overlap, so the
+       write either precedes the request (accepted) or follows it (PSLVERR)
+   * - bank switch requested while pending
+     - no effect, no error
+   * - L1 accept with the descriptor queue full
+     - dropped and counted, event number advances
+   * - L1 accept and resync in one command word
+     - the accept is taken before the resync starts
+   * - resync during an event
+     - the event and every queued event are sent in full
+   * - resync while aligning
+     - alignment restarts
+   * - counter reset and L1 accept in one command word
+     - the accept takes the old event number, then the counters clear
+   * - APB access in the first cycle after reset
+     - accepted
+   * - ``LANE_MASK`` change
+     - applies from the next crossing read

@@ -1,0 +1,35 @@
+// Decoded fast commands and readout state between control and readout
+
+interface l1c_fc_if;
+  import l1c_pkg::*;
+
+  logic      l1a;
+  crossing_t l1a_crossing;
+  logic [31:0] orbit_count;
+  logic      resync;
+  logic      counter_reset;
+  logic      readout_enable;
+  logic      busy;
+  logic      drained;
+
+  modport ctrl(
+      output l1a,
+      output l1a_crossing,
+      output orbit_count,
+      output resync,
+      output counter_reset,
+      output readout_enable,
+      input busy,
+      input drained
+  );
+  modport readout(
+      input l1a,
+      input l1a_crossing,
+      input orbit_count,
+      input resync,
+      input counter_reset,
+      input readout_enable,
+      output busy,
+      output drained
+  );
+endinterface

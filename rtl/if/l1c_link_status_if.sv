@@ -1,0 +1,35 @@
+// Link status of the previous crossing, sent on the header beat
+
+interface l1c_link_status_if;
+  import l1c_pkg::*;
+
+  logic valid;
+  serial_t serial;
+  crossing_t crossing;
+  lane_status_t [InputLanes-1:0] lane;
+  logic aligned;
+  logic realign_needed;
+  logic bank;
+  logic bank_flip;
+
+  modport source(
+      output valid,
+      output serial,
+      output crossing,
+      output lane,
+      output aligned,
+      output realign_needed,
+      output bank,
+      output bank_flip
+  );
+  modport framer(
+      input valid,
+      input serial,
+      input crossing,
+      input lane,
+      input aligned,
+      input realign_needed,
+      input bank
+  );
+  modport ctrl(input aligned, input realign_needed, input bank, input bank_flip);
+endinterface
