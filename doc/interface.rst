@@ -245,6 +245,29 @@ latest lane are therefore always on time.
 Before the first alignment the read timebase runs freely from crossing 0 at reset, every lane
 reads as missing, and the output frames carry zero objects with ``aligned`` clear.
 
+Read schedule
+~~~~~~~~~~~~~
+
+Every crossing the read timebase reads gets the next crossing serial, starting at 0 after reset.
+The schedule is fixed to the edge ``R0``, the first edge at which ``rst_ni`` is sampled high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Situation
+     - Output header of the frame
+   * - before the first alignment
+     - serial ``j`` at edge ``R0 + 47 + 10 j``, crossing number ``j`` modulo the orbit length
+   * - at an alignment
+     - the frame whose header is sent at or before ``w0 + 55`` is completed. The next header
+       is sent at ``P + 41 + 10 k`` for the first ``k ≥ 0`` that is at least ten edges after
+       that header. It carries crossing ``k`` and the next serial
+   * - after an alignment
+     - every ten edges, crossing numbers counting up and wrapping at the orbit length
+
+Edges are counted at the ports. For the receiver this means the header beat of a crossing
+leaves it 37 edges before the frame's output header.
+
 
 Link status
 ~~~~~~~~~~~
@@ -750,6 +773,8 @@ it, whatever its data.
        while ``CONTROL.readout_enable`` is set
      - PSLVERR
    * - write to ``WINDOW`` with a length outside 1 to 5 or ``pre`` not below the length
+     - PSLVERR
+   * - write to ``ORBIT_LENGTH`` below 16
      - PSLVERR
 
 Banks

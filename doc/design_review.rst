@@ -1,0 +1,118 @@
+Design review
+=============
+
+The plan of the block was reviewed before design work by reviewers who had no part in it. They
+worked concrete cases through it and reported only faults they could show. A second reading of
+the plan against the requirements added cases 11 to 14. The table keeps each failing case, its
+severity, the fix, and the test or run that covers it. Test names are ``make`` targets or test
+names in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 30 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - ρ of a crossing is read by isolation about 15 cycles after it is produced, and the sums
+       leave in words 7 and 8, so single result registers hand every isolation flag and sum
+       word the next crossing's value in any pileup scene.
+     - data corruption
+     - Per-crossing results consumed later than ten cycles sit in small stores indexed by the
+       crossing serial and are read with the consumer's own tag. Every store has a serial-match
+       assertion.
+     - TBD
+   * - 2
+     - With every tower saturated, each core site has an equal tower in its strict half, so no
+       chip reports any object. Three equal towers at (10,12), (9,13) and (10,14) gave two
+       e/γ seeds under a per-window plateau rule.
+     - missed requirement
+     - The comparison uses global φ 0 to 71 without wrap and global η, which makes the order
+       total. A plateau is a set of equal towers pairwise within the comparison radius.
+     - TBD
+   * - 3
+     - Empty slots keyed (0, 0, 0) sort ahead of a jet whose subtracted ET rounds to zero.
+     - model mismatch
+     - The valid bit is the top of every sort key and an object with ET 0 is not sent.
+     - TBD
+   * - 4
+     - The ρ reciprocal multiply was 22 by 26 bits in the cycle after the last accumulate.
+     - timing risk
+     - The pileup threshold is 8 bits and ρ keeps nine fraction bits, so the multiply is 20 by
+       23 bits. The first synthesis reports this path.
+     - TBD
+   * - 5
+     - The merge sorter had a latency of 9 in one table and 10 in another, which would misplace
+       e/γ and τ words in the frame.
+     - minor
+     - One latency table in the specification. The framer reads every result from a store by
+       serial at its own fixed slot.
+     - TBD
+   * - 6
+     - A lane lost after payload word 5 of a crossing passed that frame as good.
+     - data corruption
+     - A crossing is flagged as a CRC error (unverified) when header ``n + 1`` is missing or
+       bad, or a payload word was not received.
+     - TBD
+   * - 7
+     - Resync flushed events already accepted.
+     - missed requirement
+     - Resync raises busy, refuses further accepts and drains every accepted event.
+     - TBD
+   * - 8
+     - The latest lane at 16 cycles of skew locks just after the lock timeout and stays late
+       with no counter moving, or alignment waits forever for a lane whose crossing numbers
+       never read zero.
+     - missed requirement, hang
+     - Alignment uses a 16-cycle window from the first crossing-zero header, flags and counts
+       lanes outside it, counts late crossings per lane and sets realign-needed.
+     - TBD
+   * - 9
+     - After a restart of the fast-command source on a new phase, every command was ignored
+       until a chip reset.
+     - hang
+     - The phase is learned again after a programmed number of strobes on one new phase, with
+       a status flag and busy meanwhile. Resync can also be requested through APB.
+     - TBD
+   * - 10
+     - Writing the orbit length while running made the read timebase run past the new length.
+     - missed requirement
+     - The orbit length is written only while readout is disabled, takes effect at the next
+       alignment, and every wrap test is greater-or-equal.
+     - TBD
+   * - 11
+     - A resync at a fixed orbit position starts the search between early and late
+       crossing-zero headers that are within 16 cycles of each other. The window opens on a
+       late lane and the early lanes fall outside it, so half the towers are lost until the
+       next resync.
+     - data loss
+     - The window opens only on a crossing-zero header that follows at least 16 cycles of
+       searching without one. Otherwise the search waits for the next orbit.
+     - TBD
+   * - 12
+     - After reset or a relearned fast-command phase, the local crossing counter is wrong until
+       the next BC0, so an accept reads another crossing whose integrity bits still match.
+     - data corruption
+     - Until the first BC0 after reset or a relearn, busy stays raised and accepts are refused
+       and counted.
+     - TBD
+   * - 13
+     - Three bursts of eight accepts starting within 39 crossings of each other raise busy at
+       a derandomizer watermark of 12, under the specification's own accept model, in about
+       one run in three.
+     - missed target
+     - Accepted windows wait in a 32-entry descriptor queue while their records remain in the
+       ring. Busy counts every pending event with levels 32 and 24, and also rises when the
+       oldest uncopied window nears the end of its ring lifetime. Drops happen only on a full
+       queue.
+     - TBD
+   * - 14
+     - A lane that drops valid after payload word 4 leaves buffer slots holding towers of an
+       older crossing, which enter the pipeline six rows from their position.
+     - data corruption
+     - The elastic buffer keeps a valid bit per word and is written every cycle, so a payload
+       word that was not received reads as zero towers.
+     - TBD

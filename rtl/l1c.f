@@ -1,0 +1,20 @@
+l1c_pkg.sv
+if/l1c_raw_if.sv
+if/l1c_tower_if.sv
+if/l1c_site_if.sv
+if/l1c_rho_if.sv
+if/l1c_jet_cand_if.sv
+if/l1c_obj_if.sv
+if/l1c_sums_if.sv
+if/l1c_link_status_if.sv
+if/l1c_record_if.sv
+if/l1c_cfg_if.sv
+if/l1c_fc_if.sv
+-F mem/mem.f
+-F link/link.f
+-F calo/calo.f
+-F jet/jet.f
+-F out/out.f
+-F readout/readout.f
+-F ctrl/ctrl.f
+l1c_top.sv

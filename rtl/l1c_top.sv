@@ -1,0 +1,184 @@
+// Cassis-L1CT top level
+
+module l1c_top
+  import l1c_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Input lanes
+    input logic [InputLanes-1:0]                    rx_valid_i,
+    input logic [InputLanes-1:0]                    rx_ctrl_i,
+    input logic [InputLanes-1:0][LaneWordWidth-1:0] rx_data_i,
+
+    // Output lanes
+    output logic [OutputLanes-1:0]                    tx_valid_o,
+    output logic [OutputLanes-1:0]                    tx_ctrl_o,
+    output logic [OutputLanes-1:0][LaneWordWidth-1:0] tx_data_o,
+
+    // Fast commands
+    input logic       fc_valid_i,
+    input logic [7:0] fc_word_i,
+
+    // Readout
+    output logic                 busy_o,
+    output logic                 m_axis_tvalid_o,
+    input  logic                 m_axis_tready_i,
+    output logic [AxisWidth-1:0] m_axis_tdata_o,
+    output logic                 m_axis_tlast_o,
+
+    // APB4
+    input  logic                    psel_i,
+    input  logic                    penable_i,
+    input  logic                    pwrite_i,
+    input  logic [CfgAddrWidth-1:0] paddr_i,
+    input  logic [CfgDataWidth-1:0] pwdata_i,
+    input  logic [             3:0] pstrb_i,
+    output logic [CfgDataWidth-1:0] prdata_o,
+    output logic                    pready_o,
+    output logic                    pslverr_o
+);
+
+  l1c_cfg_if cfg ();
+  l1c_fc_if fc ();
+  l1c_raw_if raw ();
+  l1c_tower_if tower ();
+  l1c_site_if site ();
+  l1c_rho_if rho ();
+  l1c_jet_cand_if jet_cand ();
+  l1c_obj_if jets ();
+  l1c_obj_if egamma ();
+  l1c_obj_if tau ();
+  l1c_sums_if sums ();
+  l1c_link_status_if link_status ();
+  l1c_record_if record ();
+
+  logic [CfgUnits-1:0][CfgDataWidth-1:0] unit_rdata;
+
+  // Control and configuration
+  l1c_ctrl u_ctrl (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .psel_i      (psel_i),
+      .penable_i   (penable_i),
+      .pwrite_i    (pwrite_i),
+      .paddr_i     (paddr_i),
+      .pwdata_i    (pwdata_i),
+      .pstrb_i     (pstrb_i),
+      .prdata_o    (prdata_o),
+      .pready_o    (pready_o),
+      .pslverr_o   (pslverr_o),
+      .fc_valid_i  (fc_valid_i),
+      .fc_word_i   (fc_word_i),
+      .busy_o      (busy_o),
+      .cfg         (cfg.ctrl),
+      .unit_rdata_i(unit_rdata),
+      .fc          (fc.ctrl),
+      .link        (link_status.ctrl)
+  );
+
+  // Lane receivers and deskew
+  l1c_link_rx u_link_rx (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rx_valid_i (rx_valid_i),
+      .rx_ctrl_i  (rx_ctrl_i),
+      .rx_data_i  (rx_data_i),
+      .cfg        (cfg.unit),
+      .cfg_rdata_o(unit_rdata[CfgLinkRx]),
+      .raw        (raw.source),
+      .status     (link_status.source)
+  );
+
+  // Tower calibration
+  l1c_tower_cal u_tower_cal (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cfg        (cfg.unit),
+      .cfg_rdata_o(unit_rdata[CfgTowerCal]),
+      .raw        (raw.sink),
+      .tower      (tower.source)
+  );
+
+  // Pileup density
+  l1c_pileup u_pileup (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cfg        (cfg.unit),
+      .cfg_rdata_o(unit_rdata[CfgPileup]),
+      .tower      (tower.pileup),
+      .rho        (rho.source)
+  );
+
+  // Window sums and maxima
+  l1c_window u_window (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .quadrant_i(cfg.quadrant),
+      .eta_side_i(cfg.eta_side),
+      .tower     (tower.window),
+      .site      (site.source)
+  );
+
+  // Jets
+  l1c_jet_finder u_jet_finder (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cfg        (cfg.unit),
+      .cfg_rdata_o(unit_rdata[CfgJetFinder]),
+      .site       (site.jet),
+      .rho        (rho.sink),
+      .cand       (jet_cand.source)
+  );
+
+  l1c_jet_sort u_jet_sort (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .cand  (jet_cand.sort),
+      .jets  (jets.source)
+  );
+
+  // Units not built yet send nothing, so the framer fills their words with zero
+  assign egamma.valid = 1'b0;
+  assign egamma.serial = '0;
+  assign egamma.obj = '0;
+  assign tau.valid = 1'b0;
+  assign tau.serial = '0;
+  assign tau.obj = '0;
+  assign sums.valid = 1'b0;
+  assign sums.serial = '0;
+  assign sums.word = '0;
+  assign unit_rdata[CfgCluster] = '0;
+  assign unit_rdata[CfgSums] = '0;
+
+  // Output lanes
+  l1c_out_framer u_out_framer (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .timing    (raw.timing),
+      .jets      (jets.sink),
+      .egamma    (egamma.sink),
+      .tau       (tau.sink),
+      .sums      (sums.sink),
+      .status    (link_status.framer),
+      .tx_valid_o(tx_valid_o),
+      .tx_ctrl_o (tx_ctrl_o),
+      .tx_data_o (tx_data_o),
+      .record    (record.source)
+  );
+
+  // Latency ring and readout
+  l1c_readout u_readout (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg            (cfg.unit),
+      .cfg_rdata_o    (unit_rdata[CfgReadout]),
+      .fc             (fc.readout),
+      .record         (record.sink),
+      .m_axis_tvalid_o(m_axis_tvalid_o),
+      .m_axis_tready_i(m_axis_tready_i),
+      .m_axis_tdata_o (m_axis_tdata_o),
+      .m_axis_tlast_o (m_axis_tlast_o)
+  );
+
+endmodule
