@@ -242,8 +242,10 @@ A lane's frame for crossing ``n`` is on time when its header arrived at an edge 
 ``P_n − 27 ≤ p ≤ P_n``. Only on-time frames are read. Lanes within 16 cycles of skew of the
 latest lane are therefore always on time.
 
-Before the first alignment the read timebase runs freely from crossing 0 at reset, every lane
-reads as missing, and the output frames carry zero objects with ``aligned`` clear.
+Before the first alignment the read timebase runs freely from crossing 0 at reset and wraps at
+the reset value of the orbit length. A realignment clears ``aligned`` from its start until its
+window closes, and the lanes keep their lock meanwhile. While ``aligned`` is clear every lane
+reads as missing, and the output frames carry zero objects and zero sums.
 
 Read schedule
 ~~~~~~~~~~~~~
@@ -282,15 +284,15 @@ Each lane gets two status bits per crossing, ``missing`` and ``crc_error``.
      - Status
      - Counted
    * - block not aligned
-     - zero
+     - zero raw towers
      - missing
      - no
    * - masked by ``LANE_MASK``
-     - zero
+     - zero raw towers
      - missing
      - no
    * - not locked, or no on-time header for crossing ``n``
-     - zero
+     - zero raw towers
      - missing
      - late crossings, when unmasked and aligned
    * - header ``n + 1`` absent, bad, not ten cycles after header ``n``, a payload word of
@@ -308,7 +310,8 @@ soon as its frames are on time. When an unmasked lane is missing for 16 consecut
 after alignment, ``STATUS.realign_needed`` is set until the next alignment, because only a
 resync can move the read timebase without breaking the fixed latency.
 
-The per-lane counters are 16 bits, saturating, and cleared by any write.
+Every counter of the register map, per lane or global, is 16 bits wide, saturates at 0xFFFF and
+is cleared by any write.
 
 
 Fast commands
@@ -432,7 +435,8 @@ exactly one seed, at its member that is highest in the order. That member can li
 in which case the neighbouring chip reports it. Equal towers farther apart than the radius are
 separate local maxima. Two jet seeds are never within four towers of each other. With every
 tower saturated, the calorimeter gives one seed of each class, on the chip of quadrant 3 and
-η side 1, at row 21 and column 31.
+η side 1, at row 21 and column 31. The e/γ seed gives an object only when ``EG_HOE`` lets it
+pass the H/E test.
 
 Window sums
 ~~~~~~~~~~~
@@ -528,7 +532,8 @@ Sort order
 
 Objects of a class are sorted by the key (valid, ET, inverted φ index, inverted η index),
 highest first. The order is descending ET, ties to the smaller φ, then the smaller η. Only the
-twelve highest are sent. Fewer than twelve leave zero words.
+twelve highest are sent. Fewer than twelve leave zero words. A candidate of any class whose
+output ET is 0 is dropped.
 
 .. list-table:: Object word
    :header-rows: 1
