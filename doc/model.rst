@@ -1,0 +1,272 @@
+Reference model
+===============
+
+The reference model is a transaction-level C model of the whole block, written from the
+interface specification. It computes every output frame and readout event bit for bit: tower
+calibration, pileup density, seeds, jets, e/γ, τ, energy sums, sorting, the output framing with
+its CRC chain, the lane receivers, alignment and read schedule, link status, the latency ring
+and the readout events. It also evaluates the jet and e/γ ET in double precision, so you can
+measure the residuals of the fixed-point arithmetic, and it contains the seeded scene
+generators that feed the testbench.
+
+The sources are in ``dv/model``. The same files build the standalone program and the DPI-C
+library of the testbench.
+
+Building
+--------
+
+The program needs a C11 compiler and the maths library only.
+
+.. code-block:: sh
+
+   gcc -std=c11 -O2 -Wall -o build/l1c_model dv/model/*.c -lm
+
+For the testbench, compile every file in ``dv/model`` except ``l1c_model_main.c`` into the
+simulation, and include ``l1c_model.h`` for the function list. Never build with
+``-march=native``.
+
+Running alone
+-------------
+
+.. code-block:: sh
+
+   ./build/l1c_model --scene plateau --config cfg/default.cfg --dump --n 8
+   ./build/l1c_model --scene jet --eta 12 --phi 5 --et 240 --dump
+   ./build/l1c_model --config cfg/reconfig_b.cfg --apb
+   ./build/l1c_model --selftest
+
+``--dump`` evaluates the algorithms on the scene's towers of each crossing, with the banked
+values of the file, and prints the objects and sums. It does not run the lanes.
+
+.. list-table:: Options
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Option
+     - Meaning
+   * - ``--scene NAME``
+     - Scene, see below (default ``pileup``)
+   * - ``--config FILE``
+     - Configuration file (default ``cfg/default.cfg``)
+   * - ``--seed N``
+     - Scene seed (default 1)
+   * - ``--n N``
+     - Number of crossings to dump (default 4)
+   * - ``--eta E --phi P --et V``
+     - One object placed by hand, at core indices η 0 to 27 and φ 0 to 17 of the chip, with
+       ``V`` the deposited ET in GeV
+   * - ``--quadrant Q --side S``
+     - Chip region, overriding ``REGION`` of the file
+   * - ``--apb``
+     - Print the APB writes that program the file
+   * - ``--selftest``
+     - Run the self-tests, which end with a PASS or FAIL line
+
+Object ET in the dump is in 0.5 GeV units. ``double`` is the double-precision ET of the same
+object in the same units.
+
+Scenes
+------
+
+Every scene is drawn per input crossing from the seed and the crossing's sequence number only,
+so any crossing can be drawn again on its own. The generator is splitmix64. The state of
+crossing ``seq`` is ``seed ^ (seq × 0xD1B54A32D192ED03)``, advanced once before the first
+draw. Uniform numbers take the top 53 bits of a draw, Poisson numbers use the product of
+uniforms, and exponential numbers use inversion.
+
+The scenes are drawn on the whole calorimeter (72 φ by 56 η towers), and the chip's 26 × 32
+view, halo included, is cut from it for the quadrant and side of ``REGION``. Tower values are
+in 0.5 GeV units and each byte is clamped at 255, which saturates it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Scene
+     - Content
+   * - ``pileup``
+     - Pileup on every tower of the view, plus Poisson(1.5) jets (20 GeV plus an exponential
+       of mean 40 GeV, at most 400 GeV), Poisson(0.8) e/γ showers (10 GeV plus mean 20 GeV)
+       and Poisson(0.5) τ deposits (15 GeV plus mean 20 GeV)
+   * - ``jet``
+     - Pileup and 1 + Poisson(1) jets (30 GeV plus mean 60 GeV)
+   * - ``egamma``
+     - Pileup and 1 + Poisson(1) showers (10 GeV plus mean 25 GeV)
+   * - ``tau``
+     - Pileup and 1 + Poisson(0.7) τ deposits (15 GeV plus mean 20 GeV)
+   * - ``plateau``
+     - Equal-tower plateaus without pileup, variant ``seq mod 8``, see below
+   * - ``saturated``
+     - Every tower of the calorimeter at 0xFFFF
+   * - ``links``, ``readout``, ``reconfig``
+     - Same as ``pileup``
+
+Pileup draws a Poisson ECAL value of mean ``0.5 + f`` and a Poisson HCAL value of mean
+``0.4 + 1.2 f`` for each tower, where ``f`` is the core η index divided by 27 (0 in the halo
+across η = 0). Random objects are centred on rows 2 to 23 and columns 2 to 31 of the view, so
+that they reach the halo. Jets are Gaussian deposits over 9 × 9 towers with a width of 0.9 to
+1.4 towers, an ECAL fraction of 0.25 to 0.6 and 15 % jitter per tower. An e/γ shower puts 78 %
+in its centre, 7 % in each φ neighbour, 2 % in each η neighbour and 0.5 % in each corner, with
+up to 4 % HCAL leakage in the centre. A τ deposit puts 70 % in its centre and 22 % in one
+neighbour with an ECAL fraction of 0.2 to 0.5, and 1 % HCAL in the other neighbours.
+
+With ``--eta``, ``--phi`` and ``--et`` the ``jet``, ``egamma`` and ``tau`` scenes hold that one
+object and nothing else, with a fixed shape (jet width 1.1 and ECAL fraction 0.4, e/γ leakage
+2 %, τ ECAL fraction 0.35 with the second tower at η + 1). The other scenes add a jet of that
+shape on top. The ET given is the deposited total before the towers are rounded to 0.5 GeV,
+so a wide jet reads a few GeV lower.
+
+Plateau towers hold 60 ECAL and 6 HCAL units, so every class sees them.
+
+.. list-table:: Plateau variants, in rows and columns of the chip view
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Variant
+     - Towers
+   * - 0
+     - Rows 21 and 22, columns 12 and 13 (upper core and halo boundary)
+   * - 1
+     - Rows 3 and 4, columns 20 and 21 (lower core and halo boundary)
+   * - 2
+     - Rows 10 and 11, columns 3 and 4 (across η = 0)
+   * - 3
+     - Global φ 71 and 0 at columns 16 and 17 (the quadrant seam where the φ key wraps)
+   * - 4
+     - Rows 19 and 23 in column 9 (four rows apart across the boundary)
+   * - 5
+     - Row 12, columns 10 and 15 (separate maxima)
+   * - 6
+     - (10, 12), (9, 13) and (10, 14) (not a plateau for the 3 × 3 classes)
+   * - 7
+     - Rows 12 to 14, columns 15 to 17 (inside the core)
+
+A plateau whose highest member lies in the halo gives no seed on this chip, because the
+neighbouring chip reports it. Variant 0 therefore shows nothing except on quadrant 3, where the
+φ key wraps above row 21, and variant 1 shows nothing on quadrant 0 only.
+
+Configuration files
+-------------------
+
+A configuration file sets register values by name, one per line. Names and indices are those
+of the register map. A value is decimal or ``0x`` hexadecimal, ``*`` stands for every index, and
+``#`` starts a comment. Registers that a file does not name keep their reset values.
+
+.. code-block:: text
+
+   ORBIT_LENGTH    3564
+   WINDOW          0x25        # length 5, pre 2
+   CONTROL         1           # readout_enable
+   JET_SEED_THR    10
+   JET_SCALE[*]    256
+   JET_SCALE[27]   384
+   CAL_ECAL[*][0]  0x80808080
+
+A file may name the read-write registers, ``CONTROL`` (bit 0 only) and every banked register.
+The model refuses an illegal ``WINDOW``, an ``ORBIT_LENGTH`` below 16 and a value that does not
+fit its field.
+
+.. list-table:: Files in ``cfg``
+   :header-rows: 1
+   :widths: 24 76
+
+   * - File
+     - Content
+   * - ``default.cfg``
+     - Every register at its reset value, readout enabled
+   * - ``reconfig_b.cfg``
+     - Second set for bank switches: higher thresholds, ECAL gain 1.25, a forward jet scale
+       up to 1.5 and narrower masks
+   * - ``saturated.cfg``
+     - Reset values with ``EG_HOE`` at 255, so a saturated e/γ candidate passes H/E
+
+The model turns a file into a list of APB writes in this order: the read-write registers, every
+banked register (these reach the shadow bank), a ``BANK_SWITCH`` request and ``CONTROL``.
+Because both banks reset to the same values, the banked values of the file are used from the
+first crossing 0 read after the request, and the model follows that switch exactly. A second
+file for a bank switch under traffic gives only the banked writes and the request.
+
+Testbench interface
+-------------------
+
+``dv/model/l1c_model.h`` lists the DPI-C functions with their units and call order. The
+testbench reports what it did at the ports (lane frames as the PHY sent them, APB writes,
+resyncs, counter resets and L1 accepts, each with its edge), and fetches the expected output
+frames and readout events in order, which it compares word by word. Every edge that the
+testbench passes is one of its own clock counts, and the model never looks at the design.
+
+The model predicts ``CNT_L1A``, ``CNT_DROPPED``, ``CNT_NODATA``, ``CNT_REFUSED``,
+``CNT_ALIGNMENT`` and the four lane counters, each 16 bits wide and holding at 0xFFFF. It does
+not predict ``STATUS`` or the fast-command counters.
+
+Where the specification leaves an edge open, the model fixes it as below. Stimulus should
+stay a few edges clear of each of these points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Point
+     - Model choice
+   * - Read beat of a crossing
+     - Output header edge − 37
+   * - ``LANE_MASK`` write
+     - Applies to crossings whose read beat is later
+   * - Bank switch
+     - At the first crossing 0 whose read beat is later than the request, pending clears 64
+       edges after that read beat
+   * - End of the lock wait
+     - Header edge that locks the last unmasked lane, or ``LOCK_CONFIG.timeout`` × 10 edges
+       after the start of the alignment
+   * - Record in the ring
+     - From output header edge + 16, and an accept sees the records written before its edge
+   * - Orbit before the first alignment
+     - Read crossing numbers wrap at 3564
+   * - Realignment
+     - A crossing whose read beat lies from the start of the realignment (reset release, resync
+       strobe or ``CONTROL`` write) to the last edge of its window (``w0 + 16``), both included,
+       is read with aligned clear. The old schedule keeps running meanwhile.
+   * - Free-running crossings
+     - Stay unaligned, even the one read just after the first window closes
+
+Self-tests
+----------
+
+``./build/l1c_model --selftest`` runs the checks below with the file given by ``--config``
+(``cfg/default.cfg`` by default) and exits non-zero on any failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Group
+     - Checks
+   * - codes
+     - CRC-32/BZIP2 check value 0xFC891918, Hamming (8,4) round trip, correction of every
+       single error and detection of every double error, cos and sin table values
+   * - saturated
+     - With every tower saturated and all eight chips evaluated, exactly one seed of each
+       class, at quadrant 3, side 1, row 21, column 31, with ET 0xFFF and saturated sums
+   * - plateaus
+     - Every plateau variant on five regions, all eight chips: the chip seeds equal a seed search
+       written directly on the global grid, each plateau gives one seed per class at its highest
+       member, and no two jet seeds are within four towers
+   * - tie-break
+     - Equal-ET objects sorted by smaller φ, then smaller η, and a jet of output ET 0 (scale 0)
+       dropped while its seed stays
+   * - residuals
+     - 2,000 pileup crossings: jets and e/γ above 20 GeV within the larger of 1 LSB or 1 % of the
+       double-precision ET, no two jet seeds in one 5 × 5 block
+   * - pipeline
+     - Ideal lanes with up to 16 cycles of skew through the DPI functions: latency of 32 after
+       the latest lane, consecutive crossings, link status and counters for a dropped lane, a
+       flipped bit and a cut frame, objects equal to a direct evaluation, and one readout event
+   * - alignment and readout
+     - Frames before alignment, the output CRC chain, the quiet rule, the idle gap at each
+       alignment, realign needed, lane masking, APB error responses, and no-data, behind, ahead
+       and dropped-accept events. From a resync to the close of its window every frame has
+       aligned clear, all lanes missing, no objects and zero sums, and no late crossing is
+       counted
+   * - counters
+     - ``CNT_REFUSED`` and ``LANE_HEADER`` hold at 0xFFFF past 65,535 events, and a write of any
+       data clears only the counter written

@@ -1,0 +1,195 @@
+/* Cassis-L1CT reference model, DPI-C interface */
+#ifndef L1C_MODEL_H
+#define L1C_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/*
+ * Conventions
+ *
+ * An edge is a clock edge number counted by the testbench from any origin,
+ * the same origin in every call. Edges given to the model never decrease
+ * from one call to the next. Every call that takes an edge e, except
+ * l1c_model_lane_frame, tells the model that every input event before e
+ * (lane frames, APB writes, fast commands) has been reported, and the model
+ * runs its receiver and read schedule up to e - 1. Lane frames are therefore
+ * reported no later than their header edge, and may be reported earlier.
+ *
+ * 64-bit words are passed as long long (SystemVerilog longint) and are bit
+ * patterns. 32-bit register values are passed as int. A 256-bit readout
+ * beat is four 64-bit words, word 0 in bits 63:0.
+ *
+ * Units: tower ET in 0.5 GeV LSB, object ET in 0.5 GeV LSB, ET argument of
+ * l1c_model_init in GeV, positions in core indices (eta 0 to 27, phi 0 to
+ * 17) of the chip given by quadrant and side.
+ *
+ * Functions that return int give 0 or a positive value on success and a
+ * negative value on error, with a message on stderr.
+ *
+ * Edges the specification leaves open are fixed as below. Keep stimulus a
+ * few edges clear of them.
+ *  - The read beat of a crossing is its output header edge - 37.
+ *  - A LANE_MASK write applies to crossings whose read beat is later.
+ *  - A bank switch flips at the first crossing 0 whose read beat is later
+ *    than the request, and pending clears 64 edges after that read beat.
+ *  - The lock wait of an alignment ends at the header edge that locks the
+ *    last unmasked lane, or LOCK_CONFIG.timeout x 10 edges after the start.
+ *    The start is the reset release, the resync strobe or the CONTROL write.
+ *  - The crossing record is in the ring from output header edge + 16. An
+ *    accept at edge e sees the records that were in the ring before e.
+ *  - Before the first alignment the read crossing numbers wrap at 3564.
+ *  - A crossing is read with aligned clear (every lane missing, no objects,
+ *    zero sums) when its read beat lies between the start of a realignment
+ *    and the last edge of its window (w0 + 16), both included. Lanes keep
+ *    their lock meanwhile, and the old schedule runs on until the new one
+ *    takes over. Free-running crossings after reset stay unaligned even when
+ *    read after the first window has closed.
+ *  - A frame is read when its header was recorded (lane locked at arrival)
+ *    and on time, even if the lane lost lock before the read. This matters
+ *    only with LOCK_CONFIG.loss below 3.
+ *  - The records of an event are checked against the ring at the edge the
+ *    event is fetched, so keep windows well under 384 crossings old.
+ */
+
+/* Setup */
+
+/* Loads a configuration file and selects the scene. eta, phi and et place a
+ * single object by hand when all three are at least 0, otherwise pass -1.
+ * quadrant and side override REGION of the file when at least 0. After
+ * this call the model is in reset and the APB list holds the writes that
+ * program the file (see l1c_model_apb_get). Scenes: pileup, jet, egamma,
+ * tau, plateau, saturated, links, readout, reconfig. */
+int l1c_model_init(const char *cfg_path, const char *scene, long long seed,
+                   int eta, int phi, int et, int quadrant, int side);
+
+/* Replaces the APB list with the banked writes of another file followed by
+ * the BANK_SWITCH request. Use it for the second set of the reconfig
+ * scene. Global registers of that file are ignored. */
+int l1c_model_load_banked(const char *cfg_path);
+
+/* APB list. Order: global registers, banked registers (shadow bank),
+ * BANK_SWITCH request, and CONTROL last (readout_enable). The testbench
+ * performs every write and reports it with l1c_model_apb_write. Both banks
+ * reset to the same values, so the file's banked values become active at
+ * the first crossing 0 read after the request. */
+int l1c_model_apb_count(void);
+int l1c_model_apb_get(int index, int *addr, int *data);
+
+/* Reset and APB */
+
+/* Reset release: edge_r0 is the first edge at which rst_ni is sampled high.
+ * Clears all model state except the scene and the ring contents, and puts
+ * every register at its reset value. Call it after every reset. */
+void l1c_model_reset(long long edge_r0);
+
+/* Reports an APB write at edge (the access phase edge at which pready_o is
+ * sampled high). Returns the expected pslverr (0 or 1). An accepted write
+ * updates the model registers, as the block does: shadow bank, LANE_MASK
+ * (from the next crossing read), BANK_SWITCH request, CONTROL.resync,
+ * CONTROL.counter_reset, counter clears. strb is the 4-bit pstrb_i. */
+int l1c_model_apb_write(long long edge, int addr, int data, int strb);
+
+/* Predicts an APB read at edge. Returns 1 when *data is predicted
+ * (configuration registers, ID, VERSION, BANK_SWITCH, the active-bank
+ * mirror, LANE_ALIGNED and EVENT_COUNT), 0 when it is not (STATUS, the
+ * fast-command registers and counters). *pslverr is always predicted. */
+int l1c_model_apb_read(long long edge, int addr, int *data, int *pslverr);
+
+/* Fast-command effects, edge of the fc_valid strobe that carried them */
+void l1c_model_resync(long long edge);
+void l1c_model_counter_reset(long long edge);
+
+/* Declares that every input up to and including edge has been reported. */
+void l1c_model_advance(long long edge);
+
+/* Input lanes */
+
+/* Draws the scene towers of input crossing seq (0, 1, 2, ... in order)
+ * with the given crossing number. Call it for every seq in order before
+ * asking for its lane words. */
+void l1c_model_make_crossing(long long seq, int crossing_number);
+
+/* Word 0 to 9 of the healthy frame of lane 0 to 23 for crossing seq. The
+ * header carries the CRC of the same lane's payload of crossing seq - 1,
+ * or 0 for the first crossing made. */
+long long l1c_model_lane_word(long long seq, int lane, int word);
+
+/* Reports what the PHY did to one frame of a lane. header_edge is the edge
+ * at which word 0 is at the port, word k follows at header_edge + k.
+ * valid_mask bit k is set when word k was sent with valid. header_ok is 1
+ * when word 0 had valid, control, marker 0xBC and the lane's own id, and
+ * header_crossing is the crossing number it carried. flipped_word (1 to 9)
+ * and flipped_bit (0 to 63) give one inverted payload bit, or -1 for none.
+ * A lane that sends nothing gets no call. Frames of one lane are reported
+ * in header-edge order, at the latest at their header edge. */
+void l1c_model_lane_frame(long long seq, int lane, long long header_edge,
+                          int valid_mask, int header_ok, int header_crossing,
+                          int flipped_word, int flipped_bit);
+
+/* Output frames */
+
+/* Fetches the next expected output frame, in order: the edge of its header
+ * on tx_data_o, its crossing number and serial. Returns 1 when a frame was
+ * fetched and 0 when the inputs reported so far do not determine it yet.
+ * A frame is ready 29 edges before its header edge, so the testbench may
+ * fetch ahead after l1c_model_advance and compare the edges when the block
+ * presents its header. */
+int l1c_model_next_frame(long long *edge, int *crossing, int *serial);
+
+/* Word 0 to 9 of output lane 0 to 2 of the frame just fetched. */
+long long l1c_model_frame_word(int lane, int word);
+
+/* Number of expected frames whose header edge is at or before edge and
+ * that have not been fetched, for the end-of-run and watchdog checks. */
+int l1c_model_frames_due(long long edge);
+
+/* ET residuals for the frame just fetched. cls 0 jets, 1 e/gamma, index 0
+ * to 11 as in the frame. Returns 1 when the slot holds an object, with its
+ * output ET (LSB) and the double-precision ET of the same object (LSB). */
+int l1c_model_frame_residual(int cls, int index, double *fixed_et,
+                             double *double_et);
+
+/* Readout */
+
+/* Reports an L1 accept decoded at edge, at local crossing t, with the
+ * orbit counter at the accept. refused is 1 when the testbench knows the
+ * block refuses it (before the first BC0, phase error, resync, readout
+ * disabled). busy is busy_o at the accept: such an accept may be dropped.
+ * When an accept and a counter reset or a resync come in one word, call
+ * this function first. */
+void l1c_model_l1a(long long edge, int local_crossing, long long orbit_count,
+                   int refused, int busy);
+
+/* Fetches the expected event for the event number seen in the block's
+ * header beat. Accepts taken while busy that the block skipped are counted
+ * as drops. Returns the number of dropped events skipped (0 or more), -1
+ * when an event that cannot be dropped was skipped (the expected event is
+ * returned anyway), -2 when no event is expected. *beats counts the header
+ * beat, *event_number is the expected number. */
+int l1c_model_next_event(int seen_event_number, int *beats,
+                         int *event_number);
+
+/* Word 0 to 3 of beat 0 to beats - 1 of the event just fetched. */
+long long l1c_model_event_word(int beat, int word);
+
+/* Counters and fast-command code */
+
+/* Model value of a counter register (0x0060 to 0x0080 and the lane
+ * counters at 0x0100 to 0x027C) as of the inputs reported so far, or -1
+ * when the model does not predict it. Every counter is 16 bits and holds
+ * at 0xFFFF. Compare only at quiet times. */
+int l1c_model_counter(int addr);
+
+/* Extended Hamming (8,4) code of the four command bits (bit 0 BC0, 1 L1
+ * accept, 2 resync, 3 counter reset). Decoding returns 0 for a clean word,
+ * 1 for a corrected single error and 2 for a double error (ignored). */
+int l1c_model_fc_encode(int command);
+int l1c_model_fc_decode(int word, int *command);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,959 @@
+/* Lanes, read schedule, frames and readout */
+#include <stdlib.h>
+#include <string.h>
+
+#include "l1c_model.h"
+#include "l1c_model_int.h"
+
+#define STORE_SIZE 1024
+#define LANE_QUEUE 64
+#define LANE_RECORDS 16
+#define SLOT_HISTORY 2048
+#define ACCEPT_QUEUE 4096
+#define APB_LIST_MAX 1024
+#define RING_DEPTH 512
+#define DEFAULT_ORBIT 3564
+
+enum { HUNT, VERIFY, LOCKED };
+enum { NEXT_UNKNOWN, NEXT_GOOD, NEXT_BAD };
+
+typedef struct {
+  long long seq;
+  int crossing;
+  uint64_t payload[L1C_LANES][9];
+  uint32_t payload_crc[L1C_LANES];
+  uint32_t header_crc[L1C_LANES];
+  int valid;
+} crossing_entry;
+
+typedef struct {
+  long long seq, edge;
+  int valid_mask, header_ok, header_crossing, flipped_word, flipped_bit;
+} lane_frame;
+
+typedef struct {
+  lane_frame frame;
+  int next;
+  long long next_seq;
+} lane_record;
+
+typedef struct {
+  int state;
+  long long expected;
+  int good, miss, last_crossing, have_last;
+  lane_frame queue[LANE_QUEUE];
+  int queue_count;
+  lane_record records[LANE_RECORDS];
+  long long record_total;
+  int missing_run;
+  uint32_t count_crc, count_header, count_lock_loss, count_late;
+} lane_state;
+
+typedef struct {
+  long long serial, beat, edge;
+  int crossing, bank, aligned, epoch_first, evaluated;
+  uint32_t mask;
+  int quadrant, side;
+  uint64_t words[L1C_OUT_LANES][L1C_FRAME_WORDS];
+  uint64_t record[24];
+  int residual_valid[2][L1C_MAX_OBJECTS];
+  double residual_fixed[2][L1C_MAX_OBJECTS], residual_double[2][L1C_MAX_OBJECTS];
+} slot_entry;
+
+typedef struct {
+  long long edge, orbit_count, last_serial;
+  int local_crossing, event_number, droppable, first_crossing, length, orbit, quadrant, side;
+  int no_record;
+} accept_entry;
+
+static struct {
+  int initialized, in_run;
+  l1c_scene scene;
+  l1c_config file_config;
+  int apb_count;
+  int apb_addr[APB_LIST_MAX], apb_data[APB_LIST_MAX];
+  crossing_entry store[STORE_SIZE];
+  long long last_made;
+
+  /* registers */
+  uint32_t global[L1C_G_COUNT];
+  uint32_t bank[2][L1C_BANK_WORDS];
+  int active_bank;
+  int switch_requested;
+  long long switch_request_edge, pending_clear_edge;
+  uint32_t lane_aligned;
+  uint32_t count_l1a, count_dropped, count_nodata, count_refused, count_alignment;
+
+  /* time */
+  long long r0, done;
+  lane_state lane[L1C_LANES];
+  int warned_late_report;
+
+  /* alignment */
+  int align_state;
+  long long align_start, search_start, last_zero, window_open, latest_zero;
+  int have_last_zero;
+  uint32_t window_lanes;
+  int ever_aligned;
+  long long window_close;
+
+  /* read timebase */
+  long long next_beat, next_serial;
+  int next_crossing, read_orbit, epoch_aligned, epoch_first_pending;
+  int schedule_switch;
+  long long switch_after_beat, new_beat;
+  int new_crossing, new_orbit;
+  int realign_needed;
+
+  /* frames */
+  slot_entry slots[SLOT_HISTORY];
+  long long slots_created, slots_evaluated, fetch_serial;
+  slot_entry *fetched;
+  uint32_t out_crc[L1C_OUT_LANES];
+  int out_first;
+
+  /* readout */
+  accept_entry accepts[ACCEPT_QUEUE];
+  int accept_head, accept_count;
+  int event_counter;
+  uint64_t event_words[1 + 6 * 5][4];
+  int event_beats;
+} m;
+
+/* Scene store */
+static crossing_entry *store_get(long long seq) {
+  crossing_entry *entry = &m.store[seq % STORE_SIZE];
+  return entry->valid && entry->seq == seq ? entry : NULL;
+}
+
+void l1c_model_make_crossing(long long seq, int crossing_number) {
+  static l1c_global_grid grid;
+  static uint16_t raw[L1C_ROWS][L1C_COLS];
+  crossing_entry *entry = &m.store[seq % STORE_SIZE];
+  l1c_scene_draw(&m.scene, (uint64_t)seq, grid);
+  l1c_chip_view(grid, m.scene.quadrant, m.scene.side, raw);
+  memset(entry, 0, sizeof(*entry));
+  entry->seq = seq;
+  entry->crossing = crossing_number & 0xFFF;
+  for (int lane = 0; lane < L1C_LANES; lane++) {
+    for (int g = 0; g < 9; g++) {
+      int row = 3 * g + lane / 8;
+      uint64_t word = 0;
+      if (row < L1C_ROWS)
+        for (int i = 0; i < 4; i++) word |= (uint64_t)raw[row][4 * (lane % 8) + i] << (16 * i);
+      entry->payload[lane][g] = word;
+    }
+    entry->payload_crc[lane] = l1c_crc32_words(entry->payload[lane], 9);
+    const crossing_entry *previous = seq > 0 ? store_get(seq - 1) : NULL;
+    entry->header_crc[lane] = previous ? previous->payload_crc[lane] : 0;
+  }
+  entry->valid = 1;
+  m.last_made = seq;
+}
+
+long long l1c_model_lane_word(long long seq, int lane, int word) {
+  const crossing_entry *entry = store_get(seq);
+  if (!entry || lane < 0 || lane >= L1C_LANES || word < 0 || word >= L1C_FRAME_WORDS) {
+    fprintf(stderr, "l1c_model: lane word %lld/%d/%d not available\n", seq, lane, word);
+    return 0;
+  }
+  if (word == 0)
+    return (long long)(0xBCull | (uint64_t)lane << 8 | (uint64_t)entry->crossing << 16 |
+                       (uint64_t)entry->header_crc[lane] << 32);
+  return (long long)entry->payload[lane][word - 1];
+}
+
+/* Register state */
+static void registers_reset(void) {
+  l1c_config reset_config;
+  l1c_config_reset(&reset_config);
+  memcpy(m.global, reset_config.global, sizeof(m.global));
+  memcpy(m.bank[0], reset_config.bank, sizeof(m.bank[0]));
+  memcpy(m.bank[1], reset_config.bank, sizeof(m.bank[1]));
+  m.active_bank = 0;
+  m.switch_requested = 0;
+  m.pending_clear_edge = 0;
+  m.lane_aligned = 0;
+  m.count_l1a = m.count_dropped = m.count_nodata = m.count_refused = m.count_alignment = 0;
+}
+
+static int switch_pending(long long edge) {
+  return m.switch_requested || edge < m.pending_clear_edge;
+}
+
+/* Every counter is 16 bits and holds at 0xFFFF */
+static uint32_t saturating_add(uint32_t value, uint32_t amount) {
+  return value + amount < 0xFFFF ? value + amount : 0xFFFF;
+}
+
+static uint32_t saturating_increment(uint32_t value) { return saturating_add(value, 1); }
+
+/* Lane receiver, one edge */
+static int frame_good(const lane_frame *frame) {
+  return (frame->valid_mask & 1) && frame->header_ok;
+}
+
+static void lane_record_frame(lane_state *lane, const lane_frame *frame) {
+  lane_record *record = &lane->records[lane->record_total % LANE_RECORDS];
+  record->frame = *frame;
+  record->next = NEXT_UNKNOWN;
+  record->next_seq = -1;
+  lane->record_total++;
+}
+
+static lane_record *lane_last_record(lane_state *lane) {
+  if (!lane->record_total) return NULL;
+  return &lane->records[(lane->record_total - 1) % LANE_RECORDS];
+}
+
+/* Returns 1 when a crossing-zero header was recorded at this edge */
+static int lane_step(int index, long long edge) {
+  lane_state *lane = &m.lane[index];
+  lane_frame frame;
+  int have_frame = 0;
+  while (lane->queue_count && lane->queue[0].edge <= edge) {
+    if (lane->queue[0].edge < edge && !m.warned_late_report) {
+      fprintf(stderr, "l1c_model: lane %d frame reported after its header edge %lld\n", index,
+              lane->queue[0].edge);
+      m.warned_late_report = 1;
+    }
+    frame = lane->queue[0];
+    have_frame = 1;
+    memmove(&lane->queue[0], &lane->queue[1], sizeof(lane_frame) * (size_t)(lane->queue_count - 1));
+    lane->queue_count--;
+  }
+  int verify = (int)(m.global[L1C_G_LOCK] & 0xF), loss = (int)((m.global[L1C_G_LOCK] >> 8) & 0xF);
+  int orbit = (int)m.global[L1C_G_ORBIT];
+  if (verify < 1) verify = 1;
+  if (loss < 1) loss = 1;
+  int recorded_zero = 0;
+
+  switch (lane->state) {
+    case HUNT:
+      if (have_frame && frame_good(&frame)) {
+        lane->good = 1;
+        lane->expected = edge + 10;
+        lane->last_crossing = frame.header_crossing;
+        lane->have_last = 1;
+        lane->state = VERIFY;
+        if (lane->good >= verify) {
+          lane->state = LOCKED;
+          lane->miss = 0;
+          lane_record_frame(lane, &frame);
+          recorded_zero = frame.header_crossing == 0;
+        }
+      }
+      break;
+    case VERIFY:
+      if (edge != lane->expected) break;
+      if (have_frame && frame_good(&frame)) {
+        lane->good++;
+        lane->expected += 10;
+        lane->last_crossing = frame.header_crossing;
+        if (lane->good >= verify) {
+          lane->state = LOCKED;
+          lane->miss = 0;
+          lane_record_frame(lane, &frame);
+          recorded_zero = frame.header_crossing == 0;
+        }
+      } else {
+        lane->state = HUNT;
+      }
+      break;
+    default:
+      if (edge != lane->expected) {
+        if (have_frame && (frame.valid_mask & 1)) lane->count_header = saturating_increment(lane->count_header);
+        break;
+      }
+      lane->expected += 10;
+      lane_record *previous = lane_last_record(lane);
+      if (previous && previous->frame.edge != edge - 10) previous = NULL;
+      if (have_frame && frame_good(&frame)) {
+        if (previous) {
+          previous->next = NEXT_GOOD;
+          previous->next_seq = frame.seq;
+        }
+        lane->miss = 0;
+        if (lane->have_last && frame.header_crossing != (lane->last_crossing + 1) % orbit)
+          lane->count_header = saturating_increment(lane->count_header);
+        lane->last_crossing = frame.header_crossing;
+        lane->have_last = 1;
+        lane_record_frame(lane, &frame);
+        recorded_zero = frame.header_crossing == 0;
+      } else {
+        if (previous) previous->next = NEXT_BAD;
+        if (have_frame && (frame.valid_mask & 1)) lane->count_header = saturating_increment(lane->count_header);
+        if (++lane->miss >= loss) {
+          lane->state = HUNT;
+          lane->count_lock_loss = saturating_increment(lane->count_lock_loss);
+        }
+      }
+      break;
+  }
+  return recorded_zero;
+}
+
+/* Alignment and read timebase */
+enum { ALIGN_IDLE, ALIGN_WAIT_LOCK, ALIGN_SEARCH, ALIGN_WINDOW };
+
+static void start_alignment(long long edge) {
+  m.align_state = ALIGN_WAIT_LOCK;
+  m.align_start = edge;
+}
+
+static void finish_alignment(long long edge) {
+  uint32_t unmasked = ~m.global[L1C_G_LANE_MASK] & 0xFFFFFFu;
+  uint32_t locked = 0;
+  for (int l = 0; l < L1C_LANES; l++)
+    if (m.lane[l].state == LOCKED) locked |= 1u << l;
+  uint32_t outside = locked & unmasked & ~m.window_lanes;
+  m.lane_aligned = m.window_lanes;
+  m.count_alignment = saturating_add(m.count_alignment, (uint32_t)__builtin_popcount(outside));
+
+  /* Finish the old schedule, then load the new one */
+  long long window_open = edge - 16;
+  long long last_old = m.next_beat <= window_open + 18 ? m.next_beat : m.next_beat - 10;
+  long long first = m.latest_zero + 4;
+  while (first < last_old + 10) first += 10;
+  m.new_beat = first;
+  m.new_orbit = (int)m.global[L1C_G_ORBIT];
+  m.new_crossing = (int)(((first - m.latest_zero - 4) / 10) % m.new_orbit);
+  if (m.next_beat > window_open + 18) {
+    m.next_beat = m.new_beat;
+    m.next_crossing = m.new_crossing;
+    m.read_orbit = m.new_orbit;
+    m.epoch_aligned = 1;
+    m.epoch_first_pending = 1;
+    m.schedule_switch = 0;
+  } else {
+    m.schedule_switch = 1;
+    m.switch_after_beat = last_old;
+  }
+  m.align_state = ALIGN_IDLE;
+  m.ever_aligned = 1;
+  m.window_close = edge;
+}
+
+static void alignment_step(long long edge, uint32_t zero_lanes) {
+  uint32_t unmasked = ~m.global[L1C_G_LANE_MASK] & 0xFFFFFFu;
+  zero_lanes &= unmasked;
+  if (m.align_state == ALIGN_WAIT_LOCK) {
+    int all_locked = 1;
+    for (int l = 0; l < L1C_LANES; l++)
+      if (((unmasked >> l) & 1) && m.lane[l].state != LOCKED) all_locked = 0;
+    long long timeout = 10LL * (long long)(m.global[L1C_G_LOCK] >> 16);
+    if (all_locked || edge >= m.align_start + timeout) {
+      m.align_state = ALIGN_SEARCH;
+      m.search_start = edge;
+      m.have_last_zero = 0;
+    }
+  }
+  if (m.align_state == ALIGN_SEARCH && zero_lanes) {
+    if (edge - m.search_start >= 16 && (!m.have_last_zero || edge - m.last_zero > 16)) {
+      m.align_state = ALIGN_WINDOW;
+      m.window_open = edge;
+      m.window_lanes = zero_lanes;
+      m.latest_zero = edge;
+    } else {
+      m.have_last_zero = 1;
+      m.last_zero = edge;
+    }
+  } else if (m.align_state == ALIGN_WINDOW && edge > m.window_open) {
+    if (zero_lanes) {
+      m.window_lanes |= zero_lanes;
+      m.latest_zero = edge;
+    }
+  }
+  if (m.align_state == ALIGN_WINDOW && edge == m.window_open + 16) finish_alignment(edge);
+}
+
+static void create_slot(long long beat) {
+  slot_entry *slot = &m.slots[m.next_serial % SLOT_HISTORY];
+  memset(slot, 0, sizeof(*slot));
+  slot->serial = m.next_serial;
+  slot->beat = beat;
+  slot->edge = beat + 37;
+  slot->crossing = m.next_crossing;
+  /* Read every lane as missing until the window closes */
+  slot->aligned = m.epoch_aligned && m.align_state == ALIGN_IDLE && beat > m.window_close;
+  slot->epoch_first = m.epoch_first_pending;
+  m.epoch_first_pending = 0;
+  slot->mask = m.global[L1C_G_LANE_MASK] & 0xFFFFFFu;
+  slot->quadrant = (int)(m.global[L1C_G_REGION] & 3u);
+  slot->side = (int)((m.global[L1C_G_REGION] >> 2) & 1u);
+  if (m.switch_requested && slot->crossing == 0 && beat > m.switch_request_edge) {
+    m.active_bank ^= 1;
+    m.switch_requested = 0;
+    m.pending_clear_edge = beat + 64;
+  }
+  slot->bank = m.active_bank;
+  m.next_serial++;
+  m.slots_created = m.next_serial;
+
+  m.next_beat = beat + 10;
+  m.next_crossing = (m.next_crossing + 1) % m.read_orbit;
+  if (m.schedule_switch && beat == m.switch_after_beat) {
+    m.next_beat = m.new_beat;
+    m.next_crossing = m.new_crossing;
+    m.read_orbit = m.new_orbit;
+    m.epoch_aligned = 1;
+    m.epoch_first_pending = 1;
+    m.schedule_switch = 0;
+  }
+}
+
+/* Frame evaluation */
+static const lane_record *find_on_time(const lane_state *lane, int crossing, long long beat) {
+  const lane_record *best = NULL;
+  long long count = lane->record_total < LANE_RECORDS ? lane->record_total : LANE_RECORDS;
+  for (long long i = 0; i < count; i++) {
+    const lane_record *record = &lane->records[(lane->record_total - 1 - i) % LANE_RECORDS];
+    long long edge = record->frame.edge;
+    if (record->frame.header_crossing == crossing && edge >= beat - 31 && edge <= beat - 4 &&
+        (!best || edge > best->frame.edge))
+      best = record;
+  }
+  return best;
+}
+
+static void evaluate_slot(slot_entry *slot) {
+  static uint16_t raw[L1C_ROWS][L1C_COLS];
+  static l1c_result result;
+  memset(raw, 0, sizeof(raw));
+  uint64_t status = 0;
+
+  if (slot->epoch_first) {
+    m.realign_needed = 0;
+    for (int l = 0; l < L1C_LANES; l++) m.lane[l].missing_run = 0;
+  }
+
+  /* Read every lane */
+  for (int l = 0; l < L1C_LANES; l++) {
+    lane_state *lane = &m.lane[l];
+    int masked = (slot->mask >> l) & 1;
+    if (!slot->aligned || masked) {
+      status |= 1ull << (2 * l);
+      lane->missing_run = 0;
+      continue;
+    }
+    const lane_record *record = find_on_time(lane, slot->crossing, slot->beat);
+    const crossing_entry *entry = record ? store_get(record->frame.seq) : NULL;
+    if (!record || !entry) {
+      if (record) fprintf(stderr, "l1c_model: crossing %lld left the scene store\n", record->frame.seq);
+      status |= 1ull << (2 * l);
+      lane->count_late = saturating_increment(lane->count_late);
+      if (++lane->missing_run >= 16) m.realign_needed = 1;
+      continue;
+    }
+    lane->missing_run = 0;
+    uint64_t words[9];
+    int incomplete = 0;
+    for (int k = 1; k <= 9; k++) {
+      words[k - 1] = (record->frame.valid_mask >> k) & 1 ? entry->payload[l][k - 1] : 0;
+      if (!((record->frame.valid_mask >> k) & 1)) incomplete = 1;
+    }
+    if (record->frame.flipped_word >= 1 && record->frame.flipped_word <= 9 &&
+        record->frame.flipped_bit >= 0 && record->frame.flipped_bit < 64)
+      words[record->frame.flipped_word - 1] ^= 1ull << record->frame.flipped_bit;
+    int crc_error = incomplete || record->next != NEXT_GOOD;
+    if (!crc_error) {
+      const crossing_entry *next = store_get(record->next_seq);
+      crc_error = !next || next->header_crc[l] != l1c_crc32_words(words, 9);
+    }
+    if (crc_error) {
+      status |= 2ull << (2 * l);
+      lane->count_crc = saturating_increment(lane->count_crc);
+    }
+    for (int g = 0; g < 9; g++) {
+      int row = 3 * g + l / 8;
+      if (row >= L1C_ROWS) continue;
+      for (int i = 0; i < 4; i++) raw[row][4 * (l % 8) + i] = (uint16_t)(words[g] >> (16 * i));
+    }
+  }
+  status |= (uint64_t)slot->aligned << 48 | (uint64_t)(slot->aligned && m.realign_needed) << 49 |
+            (uint64_t)slot->bank << 50;
+
+  /* Run the algorithms */
+  memset(&result, 0, sizeof(result));
+  if (slot->aligned) {
+    l1c_params params;
+    l1c_params_from_bank(m.bank[slot->bank], &params);
+    l1c_evaluate(&params, slot->quadrant, slot->side, raw, &result);
+  }
+
+  /* Build the output frames */
+  const l1c_object *objects[3] = {result.jet, result.eg, result.tau};
+  int counts[3] = {result.jet_count, result.eg_count, result.tau_count};
+  for (int lane = 0; lane < L1C_OUT_LANES; lane++) {
+    uint64_t *words = slot->words[lane];
+    for (int k = 1; k <= 6; k++) {
+      int low = 2 * k - 2, high = 2 * k - 1;
+      uint64_t low_word = low < counts[lane] ? l1c_object_word(&objects[lane][low]) : 0;
+      uint64_t high_word = high < counts[lane] ? l1c_object_word(&objects[lane][high]) : 0;
+      words[k] = low_word | high_word << 32;
+    }
+    words[7] = (uint64_t)result.sum_word[0] | (uint64_t)result.sum_word[1] << 32;
+    words[8] = (uint64_t)result.sum_word[2] | (uint64_t)result.sum_word[3] << 32;
+    words[9] = status;
+    uint32_t crc = m.out_first ? 0 : m.out_crc[lane];
+    words[0] = 0xBCull | (uint64_t)lane << 8 | (uint64_t)(slot->crossing & 0xFFF) << 16 |
+               (uint64_t)crc << 32;
+    m.out_crc[lane] = l1c_crc32_words(&words[1], 9);
+  }
+  m.out_first = 0;
+
+  /* Build the crossing record */
+  for (int lane = 0; lane < L1C_OUT_LANES; lane++)
+    for (int k = 1; k <= 6; k++) slot->record[6 * lane + k - 1] = slot->words[lane][k];
+  slot->record[18] = slot->words[0][7];
+  slot->record[19] = slot->words[0][8];
+  slot->record[20] = slot->words[0][9];
+  slot->record[21] = (uint64_t)(slot->crossing & 0xFFF) | (uint64_t)(slot->serial & 0xFFFF) << 16;
+
+  /* Keep the residuals */
+  for (int cls = 0; cls < 2; cls++)
+    for (int i = 0; i < L1C_MAX_OBJECTS; i++) {
+      const l1c_object *list = cls ? result.eg : result.jet;
+      int count = cls ? result.eg_count : result.jet_count;
+      slot->residual_valid[cls][i] = i < count;
+      if (i < count) {
+        slot->residual_fixed[cls][i] = list[i].et;
+        slot->residual_double[cls][i] = list[i].et_double;
+      }
+    }
+  slot->evaluated = 1;
+  m.slots_evaluated = slot->serial + 1;
+}
+
+static void step(long long edge) {
+  uint32_t zero_lanes = 0;
+  for (int l = 0; l < L1C_LANES; l++)
+    if (lane_step(l, edge)) zero_lanes |= 1u << l;
+  if (m.align_state != ALIGN_IDLE) alignment_step(edge, zero_lanes);
+  if (edge == m.next_beat) create_slot(edge);
+  while (m.slots_evaluated < m.slots_created) {
+    slot_entry *slot = &m.slots[m.slots_evaluated % SLOT_HISTORY];
+    if (edge < slot->beat + 8) break;
+    evaluate_slot(slot);
+  }
+}
+
+static void simulate_to(long long edge) {
+  if (!m.in_run) return;
+  while (m.done < edge - 1) {
+    m.done++;
+    step(m.done);
+  }
+}
+
+void l1c_model_advance(long long edge) { simulate_to(edge + 1); }
+
+/* Setup */
+int l1c_model_init(const char *cfg_path, const char *scene, long long seed, int eta, int phi,
+                   int et, int quadrant, int side) {
+  memset(&m, 0, sizeof(m));
+  if (l1c_config_load(cfg_path, &m.file_config)) return -1;
+  if (quadrant >= 0) m.file_config.global[L1C_G_REGION] = (m.file_config.global[L1C_G_REGION] & 4u) | ((uint32_t)quadrant & 3u);
+  if (side >= 0) m.file_config.global[L1C_G_REGION] = (m.file_config.global[L1C_G_REGION] & 3u) | ((uint32_t)(side & 1) << 2);
+  int scene_id = l1c_scene_by_name(scene);
+  if (scene_id < 0) {
+    fprintf(stderr, "l1c_model: unknown scene %s\n", scene);
+    return -1;
+  }
+  m.scene.scene = scene_id;
+  m.scene.seed = (uint64_t)seed;
+  m.scene.eta = eta;
+  m.scene.phi = phi;
+  m.scene.et_gev = et;
+  m.scene.quadrant = (int)(m.file_config.global[L1C_G_REGION] & 3u);
+  m.scene.side = (int)((m.file_config.global[L1C_G_REGION] >> 2) & 1u);
+  if (eta >= L1C_CORE_COLS || phi >= L1C_CORE_ROWS) {
+    fprintf(stderr, "l1c_model: object position eta %d phi %d outside the core\n", eta, phi);
+    return -1;
+  }
+  m.apb_count = l1c_config_writes(&m.file_config, 0, m.apb_addr, m.apb_data, APB_LIST_MAX);
+  m.initialized = 1;
+  registers_reset();
+  return 0;
+}
+
+int l1c_model_load_banked(const char *cfg_path) {
+  l1c_config config;
+  if (l1c_config_load(cfg_path, &config)) return -1;
+  m.apb_count = l1c_config_writes(&config, 1, m.apb_addr, m.apb_data, APB_LIST_MAX);
+  return 0;
+}
+
+int l1c_model_apb_count(void) { return m.apb_count; }
+
+int l1c_model_apb_get(int index, int *addr, int *data) {
+  if (index < 0 || index >= m.apb_count) return -1;
+  *addr = m.apb_addr[index];
+  *data = m.apb_data[index];
+  return 0;
+}
+
+void l1c_model_reset(long long edge_r0) {
+  registers_reset();
+  for (int l = 0; l < L1C_LANES; l++) {
+    lane_state *lane = &m.lane[l];
+    lane_frame queue[LANE_QUEUE];
+    int kept = 0;
+    for (int i = 0; i < lane->queue_count; i++)
+      if (lane->queue[i].edge >= edge_r0) queue[kept++] = lane->queue[i];
+    memset(lane, 0, sizeof(*lane));
+    memcpy(lane->queue, queue, sizeof(lane_frame) * (size_t)kept);
+    lane->queue_count = kept;
+    lane->state = HUNT;
+  }
+  m.r0 = edge_r0;
+  m.done = edge_r0 - 1;
+  m.in_run = 1;
+  start_alignment(edge_r0);
+  m.ever_aligned = 0;
+  m.window_close = edge_r0 - 1;
+  m.next_beat = edge_r0 + 10;
+  m.next_serial = 0;
+  m.next_crossing = 0;
+  m.read_orbit = DEFAULT_ORBIT;
+  m.epoch_aligned = 0;
+  m.epoch_first_pending = 0;
+  m.schedule_switch = 0;
+  m.realign_needed = 0;
+  m.slots_created = m.slots_evaluated = m.fetch_serial = 0;
+  m.fetched = NULL;
+  m.out_first = 1;
+  memset(m.out_crc, 0, sizeof(m.out_crc));
+  m.accept_head = m.accept_count = 0;
+  m.event_counter = 0;
+}
+
+/* APB */
+static uint32_t byte_mask(int strb) {
+  uint32_t mask = 0;
+  for (int b = 0; b < 4; b++)
+    if ((strb >> b) & 1) mask |= 0xFFu << (8 * b);
+  return mask;
+}
+
+static int is_stopped_register(int addr) {
+  return addr == 0x0010 || addr == 0x0014 || addr == 0x0028 || addr == 0x002C || addr == 0x0030;
+}
+
+int l1c_model_apb_write(long long edge, int addr, int data, int strb) {
+  simulate_to(edge);
+  int a = addr & 0xFFFC;
+  uint32_t bytes = byte_mask(strb), value = (uint32_t)data & bytes;
+  int index = 0;
+  const l1c_reg_def *def = l1c_reg_find(a, &index);
+  if (!def || def->kind == L1C_REG_RO) return 1;
+  uint32_t mask = l1c_reg_mask(a);
+
+  switch (def->kind) {
+    case L1C_REG_COUNTER:
+      if (a == 0x0060) m.count_l1a = 0;
+      if (a == 0x0064) m.count_dropped = 0;
+      if (a == 0x0068) m.count_nodata = 0;
+      if (a == 0x006C) m.count_refused = 0;
+      if (a == 0x0080) m.count_alignment = 0;
+      if (a >= 0x0100) {
+        lane_state *lane = &m.lane[(a - 0x0100) / 16];
+        switch (a & 0xC) {
+          case 0x0: lane->count_crc = 0; break;
+          case 0x4: lane->count_header = 0; break;
+          case 0x8: lane->count_lock_loss = 0; break;
+          default: lane->count_late = 0; break;
+        }
+      }
+      return 0;
+    case L1C_REG_BANKED: {
+      if (switch_pending(edge)) return 1;
+      uint32_t *word = &m.bank[m.active_bank ^ 1][index];
+      *word = ((*word & ~bytes) | value) & mask;
+      return 0;
+    }
+    case L1C_REG_SWITCH:
+      if ((value & 1u) && !switch_pending(edge)) {
+        m.switch_requested = 1;
+        m.switch_request_edge = edge;
+      }
+      return 0;
+    case L1C_REG_CONTROL:
+      if (bytes & 0xFF) m.global[L1C_G_CONTROL] = value & 1u;
+      if (value & 2u) l1c_model_resync(edge);
+      if (value & 4u) l1c_model_counter_reset(edge);
+      return 0;
+    default: {
+      int g = l1c_global_index(a);
+      uint32_t merged = ((m.global[g] & ~bytes) | value) & mask;
+      if (is_stopped_register(a) && (m.global[L1C_G_CONTROL] & 1u)) return 1;
+      if (a == 0x002C && ((merged & 7u) < 1 || (merged & 7u) > 5 || ((merged >> 4) & 7u) >= (merged & 7u)))
+        return 1;
+      if (a == 0x0014 && merged < 16) return 1;
+      m.global[g] = merged;
+      return 0;
+    }
+  }
+}
+
+int l1c_model_apb_read(long long edge, int addr, int *data, int *pslverr) {
+  simulate_to(edge);
+  int a = addr & 0xFFFC, index = 0;
+  *data = 0;
+  *pslverr = 0;
+  if (a >= L1C_BANK_BASE + L1C_MIRROR_OFFSET && a < L1C_BANK_BASE + L1C_MIRROR_OFFSET + 0x600) {
+    const l1c_reg_def *def = l1c_reg_find(a - L1C_MIRROR_OFFSET, &index);
+    if (!def) {
+      *pslverr = 1;
+      return 1;
+    }
+    *data = (int)m.bank[m.active_bank][index];
+    return 1;
+  }
+  const l1c_reg_def *def = l1c_reg_find(a, &index);
+  if (!def) {
+    *pslverr = 1;
+    return 1;
+  }
+  switch (def->kind) {
+    case L1C_REG_BANKED:
+      *data = (int)m.bank[m.active_bank ^ 1][index];
+      return 1;
+    case L1C_REG_SWITCH:
+      *data = switch_pending(edge) | m.active_bank << 1;
+      return 1;
+    case L1C_REG_CONTROL:
+      *data = (int)(m.global[L1C_G_CONTROL] & 1u);
+      return 1;
+    case L1C_REG_RW:
+      *data = (int)m.global[l1c_global_index(a)];
+      return 1;
+    default:
+      if (a == 0x0000 || a == 0x0004) {
+        *data = (int)def->reset;
+        return 1;
+      }
+      if (a == 0x0050) {
+        *data = (int)m.lane_aligned;
+        return 1;
+      }
+      if (a == 0x0044) {
+        *data = m.event_counter;
+        return 1;
+      }
+      return 0;
+  }
+}
+
+void l1c_model_resync(long long edge) {
+  simulate_to(edge);
+  start_alignment(edge);
+}
+
+void l1c_model_counter_reset(long long edge) {
+  simulate_to(edge);
+  m.event_counter = 0;
+}
+
+/* Lane frames */
+void l1c_model_lane_frame(long long seq, int lane_index, long long header_edge, int valid_mask,
+                          int header_ok, int header_crossing, int flipped_word, int flipped_bit) {
+  if (lane_index < 0 || lane_index >= L1C_LANES) return;
+  lane_state *lane = &m.lane[lane_index];
+  if (lane->queue_count == LANE_QUEUE) {
+    fprintf(stderr, "l1c_model: lane %d frame queue full\n", lane_index);
+    return;
+  }
+  lane_frame frame = {seq, header_edge, valid_mask, header_ok, header_crossing & 0xFFF,
+                      flipped_word, flipped_bit};
+  int at = lane->queue_count;
+  while (at > 0 && lane->queue[at - 1].edge > header_edge) {
+    lane->queue[at] = lane->queue[at - 1];
+    at--;
+  }
+  lane->queue[at] = frame;
+  lane->queue_count++;
+}
+
+/* Output frames */
+int l1c_model_next_frame(long long *edge, int *crossing, int *serial) {
+  if (m.fetch_serial >= m.slots_evaluated) return 0;
+  slot_entry *slot = &m.slots[m.fetch_serial % SLOT_HISTORY];
+  m.fetched = slot;
+  m.fetch_serial++;
+  *edge = slot->edge;
+  *crossing = slot->crossing;
+  *serial = (int)slot->serial;
+  return 1;
+}
+
+long long l1c_model_frame_word(int lane, int word) {
+  if (!m.fetched || lane < 0 || lane >= L1C_OUT_LANES || word < 0 || word >= L1C_FRAME_WORDS)
+    return 0;
+  return (long long)m.fetched->words[lane][word];
+}
+
+int l1c_model_frames_due(long long edge) {
+  simulate_to(edge + 1);
+  int due = 0;
+  for (long long s = m.fetch_serial; s < m.slots_created; s++)
+    if (m.slots[s % SLOT_HISTORY].edge <= edge) due++;
+  return due;
+}
+
+int l1c_model_frame_residual(int cls, int index, double *fixed_et, double *double_et) {
+  if (!m.fetched || cls < 0 || cls > 1 || index < 0 || index >= L1C_MAX_OBJECTS) return 0;
+  if (!m.fetched->residual_valid[cls][index]) return 0;
+  *fixed_et = m.fetched->residual_fixed[cls][index];
+  *double_et = m.fetched->residual_double[cls][index];
+  return 1;
+}
+
+/* Readout */
+static const slot_entry *latest_record(long long edge) {
+  for (long long s = m.slots_evaluated - 1; s >= 0 && s >= m.slots_evaluated - SLOT_HISTORY; s--) {
+    const slot_entry *slot = &m.slots[s % SLOT_HISTORY];
+    if (slot->edge + 16 < edge) return slot;
+  }
+  return NULL;
+}
+
+void l1c_model_l1a(long long edge, int local_crossing, long long orbit_count, int refused,
+                   int busy) {
+  simulate_to(edge);
+  if (refused) {
+    m.count_refused = saturating_increment(m.count_refused);
+    return;
+  }
+  m.count_l1a = saturating_increment(m.count_l1a);
+  if (m.accept_count == ACCEPT_QUEUE) {
+    fprintf(stderr, "l1c_model: accept queue full\n");
+    return;
+  }
+  accept_entry *a = &m.accepts[(m.accept_head + m.accept_count++) % ACCEPT_QUEUE];
+  memset(a, 0, sizeof(*a));
+  int orbit = (int)m.global[L1C_G_ORBIT];
+  int latency = (int)m.global[L1C_G_L1A_LATENCY];
+  int length = (int)(m.global[L1C_G_WINDOW] & 7u), pre = (int)((m.global[L1C_G_WINDOW] >> 4) & 7u);
+  int accepted = ((local_crossing - latency) % orbit + orbit) % orbit;
+  a->edge = edge;
+  a->local_crossing = local_crossing & 0xFFF;
+  a->orbit_count = orbit_count;
+  a->event_number = m.event_counter;
+  m.event_counter = (m.event_counter + 1) & 0xFFFFFF;
+  a->droppable = busy;
+  a->first_crossing = ((accepted - pre) % orbit + orbit) % orbit;
+  a->length = length;
+  a->orbit = orbit;
+  a->quadrant = (int)(m.global[L1C_G_REGION] & 3u);
+  a->side = (int)((m.global[L1C_G_REGION] >> 2) & 1u);
+  const slot_entry *latest = latest_record(edge);
+  if (!latest) {
+    a->no_record = 1;
+    return;
+  }
+  int last_crossing = (a->first_crossing + length - 1) % orbit;
+  int d = ((latest->crossing - last_crossing) % orbit + orbit) % orbit;
+  a->last_serial = d >= orbit - 16 ? latest->serial + (orbit - d) : latest->serial - d;
+}
+
+static void build_event(const accept_entry *a, long long edge) {
+  const slot_entry *latest = latest_record(edge);
+  int no_data = a->no_record || !latest;
+  int crc_flag = 0;
+  const slot_entry *records[5];
+  for (int i = 0; i < a->length && !no_data; i++) {
+    long long serial = a->last_serial - (a->length - 1 - i);
+    int crossing = (a->first_crossing + i) % a->orbit;
+    const slot_entry *slot = serial >= 0 && serial < m.slots_evaluated ? &m.slots[serial % SLOT_HISTORY] : NULL;
+    if (!slot || slot->serial != serial || serial <= latest->serial - RING_DEPTH ||
+        serial > latest->serial || slot->crossing != crossing) {
+      no_data = 1;
+      break;
+    }
+    records[i] = slot;
+    if (slot->record[20] & 0xAAAAAAAAAAAAull) crc_flag = 1;
+  }
+  if (no_data) {
+    crc_flag = 0;
+    m.count_nodata = saturating_increment(m.count_nodata);
+  }
+  memset(m.event_words, 0, sizeof(m.event_words));
+  m.event_words[0][0] = (uint64_t)(a->event_number & 0xFFFFFF) | (uint64_t)a->local_crossing << 32 |
+                        (uint64_t)a->first_crossing << 44 | (uint64_t)a->length << 56 |
+                        (uint64_t)no_data << 59 | (uint64_t)crc_flag << 60;
+  m.event_words[0][1] = (uint64_t)(a->orbit_count & 0xFFFFFFFFll) | (uint64_t)a->quadrant << 32 |
+                        (uint64_t)a->side << 34;
+  m.event_beats = 1;
+  if (no_data) return;
+  for (int i = 0; i < a->length; i++)
+    for (int j = 0; j < 6; j++) {
+      for (int w = 0; w < 4; w++) m.event_words[m.event_beats][w] = records[i]->record[4 * j + w];
+      m.event_beats++;
+    }
+}
+
+int l1c_model_next_event(int seen_event_number, int *beats, int *event_number) {
+  if (!m.accept_count) return -2;
+  int found = -1;
+  for (int i = 0; i < m.accept_count; i++)
+    if (m.accepts[(m.accept_head + i) % ACCEPT_QUEUE].event_number == (seen_event_number & 0xFFFFFF)) {
+      found = i;
+      break;
+    }
+  int result = 0;
+  if (found < 0) {
+    found = 0;
+    result = -1;
+  }
+  for (int i = 0; i < found; i++) {
+    const accept_entry *skipped = &m.accepts[(m.accept_head + i) % ACCEPT_QUEUE];
+    if (skipped->droppable) {
+      m.count_dropped = saturating_increment(m.count_dropped);
+      if (result >= 0) result++;
+    } else {
+      result = -1;
+    }
+  }
+  m.accept_head = (m.accept_head + found) % ACCEPT_QUEUE;
+  m.accept_count -= found;
+  const accept_entry *a = &m.accepts[m.accept_head];
+  build_event(a, m.done + 1);
+  *beats = m.event_beats;
+  *event_number = a->event_number;
+  m.accept_head = (m.accept_head + 1) % ACCEPT_QUEUE;
+  m.accept_count--;
+  return result;
+}
+
+long long l1c_model_event_word(int beat, int word) {
+  if (beat < 0 || beat >= m.event_beats || word < 0 || word > 3) return 0;
+  return (long long)m.event_words[beat][word];
+}
+
+/* Counters and fast-command code */
+int l1c_model_counter(int addr) {
+  int a = addr & 0xFFFC;
+  switch (a) {
+    case 0x0060: return (int)m.count_l1a;
+    case 0x0064: return (int)m.count_dropped;
+    case 0x0068: return (int)m.count_nodata;
+    case 0x006C: return (int)m.count_refused;
+    case 0x0080: return (int)m.count_alignment;
+    default: break;
+  }
+  if (a >= 0x0100 && a < 0x0100 + 16 * L1C_LANES) {
+    const lane_state *lane = &m.lane[(a - 0x0100) / 16];
+    switch (a & 0xC) {
+      case 0x0: return (int)lane->count_crc;
+      case 0x4: return (int)lane->count_header;
+      case 0x8: return (int)lane->count_lock_loss;
+      default: return (int)lane->count_late;
+    }
+  }
+  return -1;
+}
+
+int l1c_model_fc_encode(int command) { return l1c_hamming_encode(command & 0xF); }
+
+int l1c_model_fc_decode(int word, int *command) { return l1c_hamming_decode(word & 0xFF, command); }

@@ -1,0 +1,859 @@
+/* Cassis-L1CT model, standalone program */
+#include <math.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "l1c_model.h"
+#include "l1c_model_int.h"
+
+static int failures;
+
+static void check(int condition, const char *what) {
+  printf("  %-64s %s\n", what, condition ? "ok" : "FAIL");
+  if (!condition) failures++;
+}
+
+/* Dump */
+static void print_objects(const char *name, const l1c_object *list, int count) {
+  printf("  %-7s %2d\n", name, count);
+  for (int i = 0; i < count; i++)
+    printf("    [%2d] et %4d (%6.1f GeV, double %8.2f)  eta %2d  phi %2d  quality 0x%03X\n", i,
+           list[i].et, list[i].et * 0.5, list[i].et_double, list[i].eta, list[i].phi,
+           list[i].quality);
+}
+
+static void print_sum(const char *name, uint32_t word, int is_signed) {
+  int32_t value = (int32_t)(word & 0xFFFFFF);
+  if (is_signed && (value & 0x800000)) value -= 0x1000000;
+  printf(" %s %d%s", name, value, word >> 31 ? " (sat)" : "");
+}
+
+static void dump_result(long long seq, const l1c_result *r) {
+  printf("crossing %lld\n", seq);
+  print_objects("jets", r->jet, r->jet_count);
+  print_objects("egamma", r->eg, r->eg_count);
+  print_objects("tau", r->tau, r->tau_count);
+  printf("  sums   ");
+  print_sum("ET", r->sum_word[0], 0);
+  print_sum(" HT", r->sum_word[1], 0);
+  print_sum(" MEx", r->sum_word[2], 1);
+  print_sum(" MEy", r->sum_word[3], 1);
+  printf("   (0.5 GeV units)\n");
+}
+
+static int run_dump(const char *cfg, const l1c_scene *scene, int count) {
+  l1c_config config;
+  if (l1c_config_load(cfg, &config)) return 1;
+  l1c_params params;
+  l1c_params_from_bank(config.bank, &params);
+  static l1c_global_grid grid;
+  static uint16_t raw[L1C_ROWS][L1C_COLS];
+  static l1c_result result;
+  printf("scene %s seed %llu quadrant %d side %d config %s\n", l1c_scene_name(scene->scene),
+         (unsigned long long)scene->seed, scene->quadrant, scene->side, cfg);
+  for (int seq = 0; seq < count; seq++) {
+    l1c_scene_draw(scene, (uint64_t)seq, grid);
+    l1c_chip_view(grid, scene->quadrant, scene->side, raw);
+    l1c_evaluate(&params, scene->quadrant, scene->side, raw, &result);
+    dump_result(seq, &result);
+  }
+  return 0;
+}
+
+/* Global seed finder, written on the global grid as an independent check */
+static int global_value(const l1c_global_grid grid, int cls, int phi, int eta) {
+  if (eta < 0 || eta >= L1C_GLOBAL_ETA) return 0;
+  uint16_t tower = grid[((phi % 72) + 72) % 72][eta];
+  return cls == 1 ? 128 * (tower & 0xFF) : 128 * ((tower & 0xFF) + (tower >> 8));
+}
+
+static int global_seed(const l1c_global_grid grid, int cls, int phi, int eta, int threshold) {
+  int radius = cls == 0 ? 4 : 1;
+  int value = global_value(grid, cls, phi, eta);
+  if (value < (threshold ? threshold : 1) * 128) return 0;
+  for (int dp = -radius; dp <= radius; dp++)
+    for (int de = -radius; de <= radius; de++) {
+      if (!dp && !de) continue;
+      int p = ((phi + dp) % 72 + 72) % 72;
+      int neighbour = global_value(grid, cls, p, eta + de);
+      int upper = p > phi || (p == phi && eta + de > eta);
+      if (upper ? value <= neighbour : value < neighbour) return 0;
+    }
+  return 1;
+}
+
+typedef struct {
+  int count;
+  int phi[4096], eta[4096];
+} seed_list;
+
+static void chip_seeds(const l1c_params *params, const l1c_global_grid grid, seed_list lists[3],
+                       l1c_result *last) {
+  static uint16_t raw[L1C_ROWS][L1C_COLS];
+  static l1c_result result;
+  for (int cls = 0; cls < 3; cls++) lists[cls].count = 0;
+  for (int q = 0; q < 4; q++)
+    for (int s = 0; s < 2; s++) {
+      l1c_chip_view(grid, q, s, raw);
+      l1c_evaluate(params, q, s, raw, &result);
+      for (int cls = 0; cls < 3; cls++)
+        for (int k = 0; k < result.seed_count[cls]; k++) {
+          seed_list *list = &lists[cls];
+          list->phi[list->count] = l1c_global_phi(q, result.seed_row[cls][k]);
+          list->eta[list->count] = l1c_global_eta(s, result.seed_col[cls][k]);
+          list->count++;
+        }
+      if (last && q == 3 && s == 1) *last = result;
+    }
+}
+
+static int seeds_match_global(const l1c_params *params, const l1c_global_grid grid,
+                              const seed_list lists[3]) {
+  int thresholds[3] = {params->jet_seed_thr, params->eg_seed_thr, params->tau_seed_thr};
+  for (int cls = 0; cls < 3; cls++) {
+    int expected = 0;
+    for (int p = 0; p < 72; p++)
+      for (int e = 0; e < L1C_GLOBAL_ETA; e++)
+        if (global_seed(grid, cls, p, e, thresholds[cls])) {
+          expected++;
+          int found = 0;
+          for (int k = 0; k < lists[cls].count; k++)
+            if (lists[cls].phi[k] == p && lists[cls].eta[k] == e) found = 1;
+          if (!found) return 0;
+        }
+    if (expected != lists[cls].count) return 0;
+  }
+  return 1;
+}
+
+static int jet_seeds_apart(const seed_list *list) {
+  for (int i = 0; i < list->count; i++)
+    for (int j = i + 1; j < list->count; j++) {
+      int dp = abs(list->phi[i] - list->phi[j]);
+      if (dp > 36) dp = 72 - dp;
+      if (dp <= 4 && abs(list->eta[i] - list->eta[j]) <= 4) return 0;
+    }
+  return 1;
+}
+
+/* Self-tests */
+static void test_codes(void) {
+  printf("codes\n");
+  check(l1c_crc32_bytes((const uint8_t *)"123456789", 9) == 0xFC891918u,
+        "CRC-32/BZIP2 check value 0xFC891918");
+  int clean = 1, single = 1, dual = 1;
+  for (int command = 0; command < 16; command++) {
+    int word = l1c_model_fc_encode(command), decoded;
+    if (l1c_model_fc_decode(word, &decoded) != 0 || decoded != command) clean = 0;
+    for (int a = 0; a < 8; a++) {
+      if (l1c_model_fc_decode(word ^ (1 << a), &decoded) != 1 || decoded != command) single = 0;
+      for (int b = a + 1; b < 8; b++)
+        if (l1c_model_fc_decode(word ^ (1 << a) ^ (1 << b), &decoded) != 2) dual = 0;
+    }
+  }
+  check(clean, "Hamming round trip, 16 commands");
+  check(single, "Hamming single errors corrected, 128 cases");
+  check(dual, "Hamming double errors detected, 448 cases");
+  check(l1c_cos_table(0) == 1023 && l1c_sin_table(0) == 45 && l1c_cos_table(18) == -45 &&
+            l1c_sin_table(54) == -1023,
+        "cos and sin tables at phi 0, 18 and 54");
+}
+
+static void test_saturated(const char *cfg) {
+  printf("saturated\n");
+  l1c_config config;
+  if (l1c_config_load(cfg, &config)) {
+    check(0, "load configuration");
+    return;
+  }
+  l1c_params params;
+  l1c_params_from_bank(config.bank, &params);
+  static l1c_global_grid grid;
+  static seed_list lists[3];
+  static l1c_result chip;
+  l1c_scene scene = {L1C_SCENE_SATURATED, 1, -1, -1, -1, 0, 0};
+  l1c_scene_draw(&scene, 0, grid);
+  chip_seeds(&params, grid, lists, &chip);
+  const char *names[3] = {"jet", "e/gamma", "tau"};
+  for (int cls = 0; cls < 3; cls++) {
+    char text[128];
+    snprintf(text, sizeof(text), "one %s seed in the calorimeter, at quadrant 3 side 1 row 21 col 31",
+             names[cls]);
+    check(lists[cls].count == 1 && lists[cls].phi[0] == 71 && lists[cls].eta[0] == 55, text);
+  }
+  check(chip.jet_count == 1 && chip.jet[0].et == 0xFFF && chip.jet[0].quality == 1 &&
+            chip.jet[0].phi == 17 && chip.jet[0].eta == 27,
+        "jet ET 0xFFF with sat9");
+  check(chip.tau_count == 1 && chip.tau[0].et == 0xFFF && (chip.tau[0].quality & 1),
+        "tau ET 0xFFF with sat3");
+  check(chip.eg_count == (params.eg_hoe >= 128) &&
+            (chip.eg_count == 0 || (chip.eg[0].et == 0xFFF && (chip.eg[0].quality & 1))),
+        "e/gamma vetoed by H/E unless EG_HOE is at least 1.0");
+  int ht_flag = (int)((params.ht_mask >> 27) & 1) && params.ht_thr <= 0xFFF;
+  check((chip.sum_word[0] >> 31) && (int)(chip.sum_word[1] >> 31) == ht_flag && (chip.sum_word[2] >> 31) &&
+            (chip.sum_word[3] >> 31),
+        "sums flagged saturated, HT when HT_MASK keeps the jet column");
+}
+
+static void test_plateaus(const char *cfg) {
+  printf("plateaus\n");
+  l1c_config config;
+  if (l1c_config_load(cfg, &config)) {
+    check(0, "load configuration");
+    return;
+  }
+  l1c_params params;
+  l1c_params_from_bank(config.bank, &params);
+  static l1c_global_grid grid;
+  static seed_list lists[3];
+  int regions[5][2] = {{0, 1}, {3, 1}, {1, 0}, {3, 0}, {0, 0}};
+  int all_global = 1, all_single = 1, all_apart = 1;
+  for (int r = 0; r < 5; r++)
+    for (int variant = 0; variant < 8; variant++) {
+      l1c_scene scene = {L1C_SCENE_PLATEAU, 1, -1, -1, -1, regions[r][0], regions[r][1]};
+      l1c_scene_draw(&scene, (uint64_t)variant, grid);
+      chip_seeds(&params, grid, lists, NULL);
+      if (!seeds_match_global(&params, grid, lists)) all_global = 0;
+      if (!jet_seeds_apart(&lists[0])) all_apart = 0;
+
+      /* Proper plateaus give one seed per class at the highest member */
+      if (variant == 4 || variant == 5 || variant == 6) continue;
+      int best_phi = -1, best_eta = -1;
+      for (int p = 0; p < 72; p++)
+        for (int e = 0; e < L1C_GLOBAL_ETA; e++)
+          if (grid[p][e] && (p > best_phi || (p == best_phi && e > best_eta))) {
+            best_phi = p;
+            best_eta = e;
+          }
+      for (int cls = 0; cls < 3; cls++)
+        if (lists[cls].count != 1 || lists[cls].phi[0] != best_phi || lists[cls].eta[0] != best_eta) {
+          all_single = 0;
+          printf("    region q%d s%d variant %d class %d: %d seeds\n", regions[r][0], regions[r][1],
+                 variant, cls, lists[cls].count);
+        }
+    }
+  check(all_global, "chip seeds equal a global evaluation, 5 regions x 8 variants");
+  check(all_single, "one seed per plateau per class, at its highest member");
+  check(all_apart, "no two jet seeds within four towers");
+}
+
+static void test_tie_break(void) {
+  printf("tie-break, reset values\n");
+  l1c_config config;
+  l1c_config_reset(&config);
+  l1c_params params;
+  l1c_params_from_bank(config.bank, &params);
+  static uint16_t raw[L1C_ROWS][L1C_COLS];
+  static l1c_result result;
+  memset(raw, 0, sizeof(raw));
+  int sites[4][2] = {{5 + 4, 10 + 4}, {5 + 4, 3 + 4}, {2 + 4, 20 + 4}, {14 + 4, 0 + 4}};
+  for (int i = 0; i < 4; i++) raw[sites[i][0]][sites[i][1]] = 80;
+  raw[sites[3][0]][sites[3][1]] = 81;
+  l1c_evaluate(&params, 0, 1, raw, &result);
+  check(result.eg_count == 4 && result.eg[0].phi == 14 && result.eg[1].phi == 2 &&
+            result.eg[2].phi == 5 && result.eg[2].eta == 3 && result.eg[3].eta == 10,
+        "e/gamma order: ET, then smaller phi, then smaller eta");
+  check(result.jet_count == 4 && result.jet[0].phi == 14 && result.jet[1].phi == 2 &&
+            result.jet[2].eta == 3 && result.jet[3].eta == 10 && result.jet[3].et == 80,
+        "jet order and ET of lone towers with zero pileup");
+
+  /* Scale one column to zero */
+  params.jet_scale[3] = 0;
+  l1c_evaluate(&params, 0, 1, raw, &result);
+  check(result.jet_count == 3 && result.seed_count[0] == 4 && result.eg_count == 4,
+        "jet of output ET 0 dropped, its seed kept");
+}
+
+static void test_residuals(const char *cfg) {
+  printf("residuals\n");
+  l1c_config config;
+  if (l1c_config_load(cfg, &config)) {
+    check(0, "load configuration");
+    return;
+  }
+  l1c_params params;
+  l1c_params_from_bank(config.bank, &params);
+  static l1c_global_grid grid;
+  static uint16_t raw[L1C_ROWS][L1C_COLS];
+  static l1c_result result;
+  l1c_scene scene = {L1C_SCENE_PILEUP, 11, -1, -1, -1, 1, 1};
+  long objects[2] = {0, 0}, within[2] = {0, 0};
+  double worst[2] = {0, 0};
+  int clashes = 0, close_jets = 0;
+  for (int seq = 0; seq < 2000; seq++) {
+    l1c_scene_draw(&scene, (uint64_t)seq, grid);
+    l1c_chip_view(grid, scene.quadrant, scene.side, raw);
+    l1c_evaluate(&params, scene.quadrant, scene.side, raw, &result);
+    clashes += result.jet_slot_clash;
+    for (int i = 0; i < result.seed_count[0]; i++)
+      for (int j = i + 1; j < result.seed_count[0]; j++)
+        if (abs(result.seed_row[0][i] - result.seed_row[0][j]) <= 4 &&
+            abs(result.seed_col[0][i] - result.seed_col[0][j]) <= 4)
+          close_jets++;
+    for (int cls = 0; cls < 2; cls++) {
+      const l1c_object *list = cls ? result.eg : result.jet;
+      int count = cls ? result.eg_count : result.jet_count;
+      for (int i = 0; i < count; i++) {
+        if (list[i].et <= 40) continue;
+        double residual = fabs(list[i].et - list[i].et_double);
+        double limit = fmax(1.0, 0.01 * list[i].et_double);
+        objects[cls]++;
+        if (residual <= limit) within[cls]++;
+        if (residual > worst[cls]) worst[cls] = residual;
+      }
+    }
+  }
+  printf("    jets above 20 GeV %ld, within %ld, worst %.3f LSB\n", objects[0], within[0], worst[0]);
+  printf("    e/gamma above 20 GeV %ld, within %ld, worst %.3f LSB\n", objects[1], within[1], worst[1]);
+  check(objects[0] > 500 && within[0] >= 0.995 * objects[0], "jets within max(1 LSB, 1%) of double");
+  check(objects[1] > 200 && within[1] >= 0.995 * objects[1], "e/gamma within max(1 LSB, 1%) of double");
+  check(worst[1] <= 0.5, "e/gamma residual at most half an LSB");
+  check(clashes == 0, "never two jet seeds in one 5 x 5 block");
+  check(close_jets == 0, "no two jet seeds within four towers in pileup");
+}
+
+/* Pipeline test through the DPI functions with ideal and damaged lanes */
+typedef struct {
+  int skew[L1C_LANES];
+  int drop_lane, drop_from, drop_to;
+  int flip_lane, flip_seq;
+  int cut_lane, cut_seq;
+} lane_plan;
+
+static void test_pipeline(const char *cfg) {
+  printf("pipeline\n");
+  if (l1c_model_init(cfg, "pileup", 7, -1, -1, -1, 2, 0)) {
+    check(0, "init");
+    return;
+  }
+  l1c_config config;
+  l1c_config_load(cfg, &config);
+  l1c_params params;
+  l1c_params_from_bank(config.bank, &params);
+  int orbit = (int)config.global[L1C_G_ORBIT];
+
+  lane_plan plan;
+  memset(&plan, 0, sizeof(plan));
+  uint64_t state = 99;
+  for (int l = 0; l < L1C_LANES; l++) plan.skew[l] = (int)(l1c_splitmix64(&state) % 17);
+  plan.skew[5] = 0;
+  plan.skew[9] = 16;
+  plan.drop_lane = 7;
+  plan.drop_from = 300;
+  plan.drop_to = 303;
+  plan.flip_lane = 3;
+  plan.flip_seq = 320;
+  plan.cut_lane = 12;
+  plan.cut_seq = 330;
+
+  const long long r0 = 1000, base = 1200;
+  const int crossings = 700, start = orbit - 150;
+  int relock = (int)(config.global[L1C_G_LOCK] & 0xF) - 1;
+  int apb_index = 0, apb_errors = 0;
+  long long next_apb = r0 + 2;
+  l1c_model_reset(r0);
+
+  static uint16_t raw[L1C_ROWS][L1C_COLS];
+  static l1c_global_grid grid;
+  static l1c_result expected;
+  l1c_scene scene = {L1C_SCENE_PILEUP, 7, -1, -1, -1, 2, 0};
+  int frames = 0, aligned_frames = 0, edge_errors = 0, content_errors = 0, status_errors = 0;
+  int last_crossing = -1, order_errors = 0, bank_one = 0;
+  long long made = -1;
+  int accept_done = 0, event_checked = 0;
+  uint64_t accept_words[5][24];
+  long long end = base + 10LL * (crossings - 10) + 50;
+
+  for (long long edge = r0; edge < end; edge++) {
+    /* Report lane frames at their header edge */
+    long long seq = (edge - base) / 10;
+    for (long long s = seq - 2; s <= seq; s++) {
+      if (s < 0 || s >= crossings) continue;
+      if (s > made) {
+        l1c_model_make_crossing(s, (int)((s + start) % orbit));
+        made = s;
+      }
+      for (int l = 0; l < L1C_LANES; l++) {
+        if (base + 10 * s + plan.skew[l] != edge) continue;
+        if (l == plan.drop_lane && s >= plan.drop_from && s <= plan.drop_to) continue;
+        int mask = 0x3FF, flip_word = -1, flip_bit = -1;
+        if (l == plan.flip_lane && s == plan.flip_seq) {
+          flip_word = 4;
+          flip_bit = 17;
+        }
+        if (l == plan.cut_lane && s == plan.cut_seq) mask = 0x01F;
+        l1c_model_lane_frame(s, l, edge, mask, 1, (int)((s + start) % orbit), flip_word, flip_bit);
+      }
+    }
+
+    /* Program the configuration */
+    if (apb_index < l1c_model_apb_count() && edge == next_apb) {
+      int addr, data;
+      l1c_model_apb_get(apb_index++, &addr, &data);
+      apb_errors += l1c_model_apb_write(edge, addr, data, 0xF);
+      next_apb = edge + 3;
+    }
+
+    /* Accept a window of crossings already read */
+    if (!accept_done && edge == base + 10 * 450) {
+      int latency = (int)config.global[L1C_G_L1A_LATENCY];
+      l1c_model_l1a(edge, (400 + start + latency) % orbit, 5, 0, 0);
+      accept_done = 1;
+    }
+
+    l1c_model_advance(edge);
+
+    /* Compare every frame due at this edge */
+    long long frame_edge;
+    int crossing, serial;
+    while (l1c_model_frames_due(edge) > 0 && l1c_model_next_frame(&frame_edge, &crossing, &serial)) {
+      frames++;
+      uint64_t status = (uint64_t)l1c_model_frame_word(0, 9);
+      if (!((status >> 48) & 1)) continue;
+      aligned_frames++;
+      if (last_crossing >= 0 && crossing != (last_crossing + 1) % orbit) order_errors++;
+      last_crossing = crossing;
+      if ((status >> 50) & 1) bank_one++;
+
+      /* Find the input crossing of this frame */
+      long long s = ((crossing - start) % orbit + orbit) % orbit;
+      while (s + orbit < crossings && base + 10 * (s + orbit) < frame_edge - 60) s += orbit;
+      int latest = 0;
+      for (int l = 0; l < L1C_LANES; l++)
+        if (plan.skew[l] > latest) latest = plan.skew[l];
+      if (frame_edge != base + 10 * s + latest + 41) edge_errors++;
+
+      /* Expected link status */
+      uint64_t expected_status = 1ull << 48 | (status & (1ull << 50));
+      int damaged = 0;
+      if (s >= plan.drop_from && s <= plan.drop_to + relock) {
+        expected_status |= 1ull << (2 * plan.drop_lane);
+        damaged = 1;
+      }
+      if (s == plan.drop_from - 1) expected_status |= 2ull << (2 * plan.drop_lane);
+      if (s == plan.flip_seq) {
+        expected_status |= 2ull << (2 * plan.flip_lane);
+        damaged = 1;
+      }
+      if (s == plan.cut_seq) {
+        expected_status |= 2ull << (2 * plan.cut_lane);
+        damaged = 1;
+      }
+      if (status != expected_status) {
+        status_errors++;
+        if (status_errors < 4)
+          printf("    crossing %d seq %lld status %012llX expected %012llX\n", crossing, s,
+                 (unsigned long long)status, (unsigned long long)expected_status);
+      }
+
+      /* Expected objects from the scene itself */
+      if (!damaged && ((status >> 50) & 1)) {
+        l1c_scene_draw(&scene, (uint64_t)s, grid);
+        l1c_chip_view(grid, 2, 0, raw);
+        l1c_evaluate(&params, 2, 0, raw, &expected);
+        uint64_t word = (uint64_t)l1c_model_frame_word(0, 1);
+        uint64_t want = expected.jet_count ? l1c_object_word(&expected.jet[0]) : 0;
+        if (expected.jet_count > 1) want |= (uint64_t)l1c_object_word(&expected.jet[1]) << 32;
+        uint64_t sums = (uint64_t)expected.sum_word[0] | (uint64_t)expected.sum_word[1] << 32;
+        if (word != want || (uint64_t)l1c_model_frame_word(2, 7) != sums) content_errors++;
+      }
+      for (int i = 0; i < 5; i++)
+        if (crossing == (400 + start - 2 + i) % orbit && s >= 390 && s < 420) {
+          for (int lane = 0; lane < 3; lane++)
+            for (int k = 1; k <= 6; k++)
+              accept_words[i][6 * lane + k - 1] = (uint64_t)l1c_model_frame_word(lane, k);
+          accept_words[i][18] = (uint64_t)l1c_model_frame_word(0, 7);
+          accept_words[i][19] = (uint64_t)l1c_model_frame_word(0, 8);
+          accept_words[i][20] = (uint64_t)l1c_model_frame_word(0, 9);
+          accept_words[i][21] = (uint64_t)crossing | (uint64_t)(serial & 0xFFFF) << 16;
+          accept_words[i][22] = accept_words[i][23] = 0;
+        }
+    }
+
+    /* Check the event once it can be read */
+    if (accept_done && !event_checked && edge == base + 10 * 470) {
+      int beats, number;
+      int result = l1c_model_next_event(0, &beats, &number);
+      int good = result == 0 && beats == 31 && number == 0;
+      uint64_t header = (uint64_t)l1c_model_event_word(0, 0);
+      good = good && ((header >> 44) & 0xFFF) == (uint64_t)((400 + start - 2) % orbit) &&
+             ((header >> 56) & 7) == 5 && !((header >> 59) & 1);
+      for (int i = 0; i < 5 && good; i++)
+        for (int w = 0; w < 24; w++)
+          if ((uint64_t)l1c_model_event_word(1 + i * 6 + w / 4, w % 4) != accept_words[i][w]) good = 0;
+      check(good, "event of a five-crossing window carries the frames read");
+      event_checked = 1;
+    }
+  }
+  printf("    %d frames, %d aligned\n", frames, aligned_frames);
+  check(apb_errors == 0, "configuration writes accepted");
+  check(aligned_frames > 500, "alignment found within the run");
+  check(edge_errors == 0, "output header at the latest lane's last word + 32");
+  check(order_errors == 0, "crossing numbers consecutive after alignment");
+  check(status_errors == 0, "link status for dropped, flipped and cut frames");
+  check(content_errors == 0, "objects and sums equal a direct evaluation");
+  check(bank_one > 0, "file bank active after the first crossing 0");
+  printf("    lane %d late %d lock losses %d, lane %d CRC %d, lane %d CRC %d\n", plan.drop_lane,
+         l1c_model_counter(0x010C + 16 * plan.drop_lane), l1c_model_counter(0x0108 + 16 * plan.drop_lane),
+         plan.flip_lane, l1c_model_counter(0x0100 + 16 * plan.flip_lane), plan.cut_lane,
+         l1c_model_counter(0x0100 + 16 * plan.cut_lane));
+  check(l1c_model_counter(0x010C + 16 * plan.drop_lane) == plan.drop_to + relock - plan.drop_from + 1 &&
+            l1c_model_counter(0x0108 + 16 * plan.drop_lane) == 1,
+        "late crossings and one lock loss counted on the dropped lane");
+  check(l1c_model_counter(0x0100 + 16 * plan.flip_lane) == 1, "CRC error counted on the flipped lane");
+  check(event_checked, "event checked");
+}
+
+
+/* Alignment, resync, masking and readout windows through the DPI functions */
+typedef struct {
+  long long edge;
+  int crossing, serial;
+  uint64_t words[3][10];
+} kept_frame;
+
+static kept_frame kept[4096];
+
+static void test_alignment(const char *cfg) {
+  printf("alignment and readout\n");
+  if (l1c_model_init(cfg, "readout", 3, -1, -1, -1, 1, 1)) {
+    check(0, "init");
+    return;
+  }
+  const long long r0 = 500, base = 700;
+  const int orbit = 64, start = 60, latency = 20, crossings = 420;
+  int skew[L1C_LANES];
+  uint64_t state = 5;
+  for (int l = 0; l < L1C_LANES; l++) skew[l] = (int)(l1c_splitmix64(&state) % 13);
+  skew[9] = 12;
+  skew[2] = 0;
+  l1c_model_reset(r0);
+  int apb_errors = 0;
+  apb_errors += l1c_model_apb_write(r0 + 2, 0x0014, orbit, 0xF);
+  apb_errors += l1c_model_apb_write(r0 + 5, 0x0028, latency, 0xF);
+  apb_errors += l1c_model_apb_write(r0 + 8, 0x002C, 0x13, 0xF);
+  apb_errors += l1c_model_apb_write(r0 + 11, 0x0008, 1, 0xF);
+  int refused_write = l1c_model_apb_write(r0 + 14, 0x0014, 100, 0xF);
+  int bad_window = 0;
+  l1c_model_apb_write(r0 + 17, 0x0008, 0, 0xF);
+  bad_window = l1c_model_apb_write(r0 + 20, 0x002C, 0x33, 0xF);
+  l1c_model_apb_write(r0 + 23, 0x0008, 1, 0xF);
+
+  int count = 0, late_at_mask = -1;
+  long long made = -1;
+  long long accept_edge[5] = {-1, -1, -1, -1, -1};
+  int accept_serial[5] = {0}, events_checked = 0, events_good = 0;
+  long long end = base + 10LL * crossings;
+  long long resync_edge = base + 10 * 150 + 5, mask_edge = base + 10 * 300 + 5;
+  const int shift_seq = 110;
+
+  /* Find the window the resync opens */
+  long long resync_w0 = -1;
+  for (int s = (int)((resync_edge - base) / 10); s < crossings && resync_w0 < 0; s++) {
+    if ((s + start) % orbit) continue;
+    long long first = -1;
+    for (int l = 0; l < L1C_LANES; l++) {
+      long long arrival = base + 10LL * s + skew[l] + (s >= shift_seq ? 3 : 0);
+      if (first < 0 || arrival < first) first = arrival;
+    }
+    if (first > resync_edge + 17) resync_w0 = first;
+  }
+  int late_before = -1, late_after = -1;
+  for (long long edge = r0; edge < end; edge++) {
+    long long seq = (edge - base) / 10;
+    for (long long s = seq - 2; s <= seq; s++) {
+      if (s < 0 || s >= crossings) continue;
+      if (s > made) {
+        made++;
+        l1c_model_make_crossing(made, (int)((made + start) % orbit));
+      }
+      for (int l = 0; l < L1C_LANES; l++)
+        if (base + 10 * s + skew[l] + (s >= shift_seq ? 3 : 0) == edge)
+          l1c_model_lane_frame(s, l, edge, 0x3FF, 1, (int)((s + start) % orbit), -1, -1);
+    }
+    if (edge == resync_edge) l1c_model_resync(edge);
+    if (edge == mask_edge) {
+      apb_errors += l1c_model_apb_write(edge, 0x001C, 1 << 4, 0xF);
+      late_at_mask = l1c_model_counter(0x010C + 16 * 4);
+    }
+
+    /* Place the accepts against the frames already read */
+    if (count > 0) {
+      const kept_frame *latest = NULL;
+      for (int i = count - 1; i >= 0 && !latest; i--)
+        if (kept[i].edge + 16 < edge) latest = &kept[i];
+      int first_aligned = -1;
+      for (int i = 0; i < count && first_aligned < 0; i++)
+        if ((kept[i].words[0][9] >> 48) & 1) first_aligned = i;
+      if (first_aligned >= 0 && accept_edge[0] < 0 && edge == kept[first_aligned].edge + 30) {
+        int t = (kept[first_aligned].crossing - 1 + latency) % orbit;
+        l1c_model_l1a(edge, t, 1, 0, 0);
+        accept_edge[0] = edge;
+      }
+      if (edge == base + 1200 && latest) {
+        int t = ((latest->crossing - 5 - 1 + latency) % orbit + orbit) % orbit;
+        l1c_model_l1a(edge, t, 2, 0, 0);
+        accept_edge[1] = edge;
+        accept_serial[1] = latest->serial - 5;
+      }
+      if (edge == base + 1250) l1c_model_l1a(edge, 5, 2, 1, 0);
+      if (edge == base + 1300 && latest) {
+        int t = (latest->crossing + 3 - 1 + latency) % orbit;
+        l1c_model_l1a(edge, t, 2, 0, 0);
+        accept_edge[2] = edge;
+        accept_serial[2] = latest->serial + 3;
+      }
+      if (edge == base + 1350) l1c_model_l1a(edge, 10, 2, 0, 1);
+      if (edge == base + 1360 && latest) {
+        l1c_model_l1a(edge, (latest->crossing + latency) % orbit, 2, 0, 0);
+        accept_edge[3] = edge;
+        accept_serial[3] = latest->serial + 1;
+      }
+    }
+
+    l1c_model_advance(edge);
+
+    /* Sample the late counts around the realignment */
+    if (edge == resync_edge + 20 || edge == resync_w0 + 24) {
+      int late = 0;
+      for (int l = 0; l < L1C_LANES; l++) late += l1c_model_counter(0x010C + 16 * l);
+      if (edge == resync_edge + 20) late_before = late;
+      else late_after = late;
+    }
+
+    long long frame_edge;
+    int crossing, serial;
+    while (l1c_model_frames_due(edge) > 0 && l1c_model_next_frame(&frame_edge, &crossing, &serial) &&
+           count < 4096) {
+      kept_frame *f = &kept[count++];
+      f->edge = frame_edge;
+      f->crossing = crossing;
+      f->serial = serial;
+      for (int lane = 0; lane < 3; lane++)
+        for (int w = 0; w < 10; w++) f->words[lane][w] = (uint64_t)l1c_model_frame_word(lane, w);
+    }
+
+    /* Read back each event well after its accept */
+    for (int a = 0; a < 4; a++) {
+      if (accept_edge[a] < 0 || edge != accept_edge[a] + 400) continue;
+      int expected_number = a == 3 ? 4 : a;
+      int beats, number;
+      int result = l1c_model_next_event(expected_number, &beats, &number);
+      uint64_t header = (uint64_t)l1c_model_event_word(0, 0);
+      int good = number == expected_number && result == (a == 3 ? 1 : 0);
+      if (a == 0) good = good && beats == 1 && ((header >> 59) & 1);
+      if (a > 0) {
+        good = good && beats == 19 && !((header >> 59) & 1) && ((header >> 56) & 7) == 3;
+        for (int r = 0; r < 3 && good; r++) {
+          int serial_wanted = accept_serial[a] - 2 + r;
+          const kept_frame *f = NULL;
+          for (int i = 0; i < count; i++)
+            if (kept[i].serial == serial_wanted) f = &kept[i];
+          if (!f) {
+            good = 0;
+            break;
+          }
+          for (int lane = 0; lane < 3; lane++)
+            for (int k = 1; k <= 6; k++) {
+              int w = 6 * lane + k - 1;
+              if ((uint64_t)l1c_model_event_word(1 + 6 * r + w / 4, w % 4) != f->words[lane][k]) good = 0;
+            }
+          if ((uint64_t)l1c_model_event_word(1 + 6 * r + 5, 1) !=
+              ((uint64_t)f->crossing | (uint64_t)(f->serial & 0xFFFF) << 16))
+            good = 0;
+        }
+      }
+      events_checked++;
+      events_good += good;
+      if (!good) printf("    event %d: result %d beats %d number %d header %016llX\n", a, result, beats,
+                        number, (unsigned long long)header);
+    }
+  }
+
+  /* Check the frame stream */
+  int pre_good = 1, chain_good = 1, gaps = 0, spacing_good = 1, first_aligned = -1, realign_seen = 0;
+  int clean_after = 1, masked_good = 1;
+  int resync_frames = 0, resync_clear = 1, aligned_around = 1;
+  for (int i = 0; i < count; i++) {
+    const kept_frame *f = &kept[i];
+    uint64_t status = f->words[0][9];
+
+    /* Realignment after the resync */
+    long long beat = f->edge - 37;
+    if (beat >= resync_edge && beat <= resync_w0 + 16) {
+      int empty = (status & ~(1ull << 50)) == 0x555555555555ull;
+      for (int lane = 0; lane < 3; lane++)
+        for (int w = 1; w <= 8; w++)
+          if (f->words[lane][w]) empty = 0;
+      if (!empty && resync_clear)
+        printf("    serial %d read at %lld during the realignment, status %016llX\n", f->serial, beat,
+               (unsigned long long)status);
+      if (!empty) resync_clear = 0;
+      resync_frames++;
+    } else if ((beat >= resync_edge - 30 && beat < resync_edge) ||
+               (beat > resync_w0 + 16 && beat <= resync_w0 + 60)) {
+      if (!((status >> 48) & 1)) aligned_around = 0;
+    }
+
+    if (!((status >> 48) & 1)) {
+      if (first_aligned < 0 && (f->edge != r0 + 47 + 10LL * i || f->crossing != i % 3564 ||
+          (status & ~(1ull << 50)) != 0x555555555555ull || f->words[0][1] || f->words[0][7]))
+        pre_good = 0;
+    } else if (first_aligned < 0) {
+      first_aligned = i;
+    }
+    for (int lane = 0; lane < 3; lane++) {
+      uint32_t want = i ? l1c_crc32_words(&kept[i - 1].words[lane][1], 9) : 0;
+      if ((f->words[lane][0] >> 32) != want || (f->words[lane][0] & 0xFFFF) != (0xBCu | (unsigned)lane << 8))
+        chain_good = 0;
+    }
+    if (i) {
+      long long step = f->edge - kept[i - 1].edge;
+      if (step != 10) gaps++;
+      if (step < 10 || step > 19) spacing_good = 0;
+    }
+    if ((status >> 49) & 1) realign_seen = 1;
+    long long s_edge = f->edge - 41 - 12;
+    if (s_edge > resync_edge + 700 && s_edge < mask_edge - 100 && (status & 0x2FFFFFFFFFFFFull) != 0)
+      clean_after = 0;
+    if (f->edge - 37 > mask_edge + 10 && (status & 0xFFFFFFFFFFFFull) != 1ull << 8) {
+      if (masked_good) printf("    serial %d status %012llX\n", f->serial, (unsigned long long)status);
+      masked_good = 0;
+    }
+  }
+  long long first_p = base + 10LL * 68 + 12;
+  check(apb_errors == 0 && refused_write == 1 && bad_window == 1, "APB responses, stopped registers and WINDOW rule");
+  check(pre_good, "frames before alignment at R0 + 47 + 10 j, all lanes missing, no objects");
+  check(chain_good, "output header CRC chained over each lane's previous frame");
+  check(first_aligned >= 0 && kept[first_aligned].edge == first_p + 41 + 10LL * kept[first_aligned].crossing &&
+            kept[first_aligned].crossing <= 1,
+        "quiet rule skips the first orbit, alignment at the second");
+  check(gaps == 2 && spacing_good, "one idle gap under a frame time at each alignment");
+  check(realign_seen, "realign needed raised while the shifted lanes were late");
+  printf("    resync at %lld, window closed at %lld, %d frames read between\n", resync_edge,
+         resync_w0 + 16, resync_frames);
+  check(resync_w0 > 0 && resync_frames >= (int)((resync_w0 + 16 - resync_edge) / 10) && resync_clear,
+        "resync to window close: aligned clear, lanes missing, no objects");
+  check(aligned_around, "aligned before the resync and from the first read after the window");
+  check(late_before >= 0 && late_after == late_before, "no late crossings counted while realigning");
+  check(clean_after, "clean link status after the resync alignment");
+  check(masked_good && l1c_model_counter(0x010C + 16 * 4) == late_at_mask, "masked lane missing and not counted late");
+  check(events_checked == 4 && events_good == 4, "no-data, behind, ahead and dropped-accept events");
+  check(l1c_model_counter(0x006C) == 1 && l1c_model_counter(0x0064) == 1 && l1c_model_counter(0x0068) == 1,
+        "refused, dropped and no-data counters");
+}
+
+/* Counter width and clearing */
+static void test_counters(const char *cfg) {
+  printf("counters\n");
+  if (l1c_model_init(cfg, "links", 1, -1, -1, -1, 0, 0)) {
+    check(0, "init");
+    return;
+  }
+  const long long r0 = 100, base = 200;
+  l1c_model_reset(r0);
+
+  /* Keep the block unaligned so that only lane 0 counts */
+  int errors = l1c_model_apb_write(r0 + 2, 0x001C, 0xFFFFFF, 0xF);
+
+  /* Refused accepts */
+  int refused_top = 0;
+  for (int i = 0; i < 70000; i++) {
+    l1c_model_l1a(r0 + 4, 0, 0, 1, 1);
+    if (i == 65533) refused_top = l1c_model_counter(0x006C);
+  }
+  check(refused_top == 0xFFFE && l1c_model_counter(0x006C) == 0xFFFF,
+        "CNT_REFUSED counts to 0xFFFF and holds after 70000 accepts");
+  errors += l1c_model_apb_write(r0 + 6, 0x006C, 0x5A5A, 0x1);
+  check(l1c_model_counter(0x006C) == 0, "CNT_REFUSED cleared by a write of any data");
+
+  /* Lane 0 locks, then sees nine stray headers per crossing */
+  const int crossings = 7400, stray_from = 10;
+  int header_mid = -1;
+  for (int s = 0; s < crossings; s++) {
+    long long edge = base + 10LL * s;
+    l1c_model_lane_frame(s, 0, edge, 0x3FF, 1, s % 3564, -1, -1);
+    if (s >= stray_from)
+      for (int k = 1; k <= 9; k++) l1c_model_lane_frame(s, 0, edge + k, 0x001, 1, s % 3564, -1, -1);
+    l1c_model_advance(edge + 9);
+    if (s == stray_from + 999) header_mid = l1c_model_counter(0x0104);
+  }
+  printf("    lane 0 header errors %d after 1000 crossings, %d after %d\n", header_mid,
+         l1c_model_counter(0x0104), crossings - stray_from);
+  check(header_mid == 9000, "LANE_HEADER counts every stray header");
+  check(l1c_model_counter(0x0104) == 0xFFFF, "LANE_HEADER holds at 0xFFFF");
+  long long edge = base + 10LL * crossings;
+  errors += l1c_model_apb_write(edge, 0x0104, 0, 0xF);
+  check(l1c_model_counter(0x0104) == 0 && l1c_model_counter(0x0100) == 0,
+        "LANE_HEADER cleared by a write, its neighbours untouched");
+  check(errors == 0, "counter and LANE_MASK writes accepted");
+}
+
+static void usage(void) {
+  fprintf(stderr,
+          "usage: l1c_model --scene NAME --config FILE --dump [--seed N] [--n N]\n"
+          "                 [--eta E --phi P --et GEV] [--quadrant Q --side S]\n"
+          "       l1c_model --config FILE --apb\n"
+          "       l1c_model --selftest [--config FILE]\n");
+}
+
+int main(int argc, char **argv) {
+  const char *cfg = "cfg/default.cfg", *scene_name = "pileup";
+  long long seed = 1;
+  int count = 4, dump = 0, selftest = 0, apb = 0;
+  int eta = -1, phi = -1, et = -1, quadrant = -1, side = -1;
+  for (int i = 1; i < argc; i++) {
+    const char *arg = argv[i];
+    const char *value = i + 1 < argc ? argv[i + 1] : NULL;
+    if (!strcmp(arg, "--dump")) dump = 1;
+    else if (!strcmp(arg, "--selftest")) selftest = 1;
+    else if (!strcmp(arg, "--apb")) apb = 1;
+    else if (value && !strcmp(arg, "--scene")) scene_name = argv[++i];
+    else if (value && !strcmp(arg, "--config")) cfg = argv[++i];
+    else if (value && !strcmp(arg, "--seed")) seed = strtoll(argv[++i], NULL, 0);
+    else if (value && !strcmp(arg, "--n")) count = atoi(argv[++i]);
+    else if (value && !strcmp(arg, "--eta")) eta = atoi(argv[++i]);
+    else if (value && !strcmp(arg, "--phi")) phi = atoi(argv[++i]);
+    else if (value && !strcmp(arg, "--et")) et = atoi(argv[++i]);
+    else if (value && !strcmp(arg, "--quadrant")) quadrant = atoi(argv[++i]);
+    else if (value && !strcmp(arg, "--side")) side = atoi(argv[++i]);
+    else {
+      usage();
+      return 2;
+    }
+  }
+
+  if (selftest) {
+    printf("l1c_model self-test with %s\n", cfg);
+    test_codes();
+    test_saturated(cfg);
+    test_plateaus(cfg);
+    test_tie_break();
+    test_residuals(cfg);
+    test_pipeline(cfg);
+    test_alignment(cfg);
+    test_counters(cfg);
+    printf("%s: %d failure%s\n", failures ? "FAIL" : "PASS", failures, failures == 1 ? "" : "s");
+    return failures ? 1 : 0;
+  }
+
+  if (l1c_model_init(cfg, scene_name, seed, eta, phi, et, quadrant, side)) return 2;
+  if (apb) {
+    for (int i = 0; i < l1c_model_apb_count(); i++) {
+      int addr, data;
+      l1c_model_apb_get(i, &addr, &data);
+      printf("0x%04X 0x%08X\n", addr, (unsigned)data);
+    }
+    return 0;
+  }
+  if (!dump) {
+    usage();
+    return 2;
+  }
+  l1c_config config;
+  l1c_config_load(cfg, &config);
+  l1c_scene scene = {l1c_scene_by_name(scene_name), (uint64_t)seed, eta, phi, et,
+                     quadrant >= 0 ? quadrant : (int)(config.global[L1C_G_REGION] & 3u),
+                     side >= 0 ? side : (int)((config.global[L1C_G_REGION] >> 2) & 1u)};
+  return run_dump(cfg, &scene, count);
+}

@@ -1,0 +1,236 @@
+/* Scene generators */
+#include <math.h>
+#include <string.h>
+
+#include "l1c_model_int.h"
+
+static const char *const scene_names[L1C_SCENE_COUNT] = {
+    "pileup", "jet", "egamma", "tau", "plateau", "saturated", "links", "readout", "reconfig"};
+
+int l1c_scene_by_name(const char *name) {
+  for (int i = 0; i < L1C_SCENE_COUNT; i++)
+    if (strcmp(name, scene_names[i]) == 0) return i;
+  return -1;
+}
+
+const char *l1c_scene_name(int scene) { return scene_names[scene]; }
+
+/* splitmix64 (Steele, Lea and Flood), the only generator of the model */
+uint64_t l1c_splitmix64(uint64_t *state) {
+  uint64_t z = (*state += 0x9E3779B97F4A7C15ull);
+  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+  return z ^ (z >> 31);
+}
+
+static double uniform(uint64_t *state) {
+  return (double)(l1c_splitmix64(state) >> 11) * (1.0 / 9007199254740992.0);
+}
+
+static int poisson(uint64_t *state, double mean) {
+  double limit = exp(-mean), product = uniform(state);
+  int count = 0;
+  while (product > limit) {
+    product *= uniform(state);
+    count++;
+  }
+  return count;
+}
+
+static double exponential(uint64_t *state, double mean) {
+  return -mean * log(1.0 - uniform(state));
+}
+
+/* Coordinates */
+int l1c_global_phi(int quadrant, int row) { return ((18 * quadrant + row - 4) % 72 + 72) % 72; }
+
+int l1c_global_eta(int side, int col) { return side ? col + 24 : 31 - col; }
+
+void l1c_chip_view(const l1c_global_grid grid, int quadrant, int side,
+                   uint16_t raw[L1C_ROWS][L1C_COLS]) {
+  for (int r = 0; r < L1C_ROWS; r++)
+    for (int c = 0; c < L1C_COLS; c++)
+      raw[r][c] = grid[l1c_global_phi(quadrant, r)][l1c_global_eta(side, c)];
+}
+
+/* Adds ECAL and HCAL in LSB to a tower given in chip coordinates */
+static void deposit(l1c_global_grid grid, const l1c_scene *scene, int row, int col, double ecal,
+                    double hcal) {
+  int eta = l1c_global_eta(scene->side, col);
+  if (eta < 0 || eta >= L1C_GLOBAL_ETA) return;
+  uint16_t *tower = &grid[l1c_global_phi(scene->quadrant, row)][eta];
+  int e = (*tower & 0xFF) + (int)lround(ecal);
+  int h = (*tower >> 8) + (int)lround(hcal);
+  if (e > 255) e = 255;
+  if (h > 255) h = 255;
+  *tower = (uint16_t)(e | h << 8);
+}
+
+static void add_pileup(l1c_global_grid grid, const l1c_scene *scene, uint64_t *state) {
+  for (int r = 0; r < L1C_ROWS; r++)
+    for (int c = 0; c < L1C_COLS; c++) {
+      double forward = c >= L1C_CORE_COL0 ? (c - L1C_CORE_COL0) / 27.0 : 0.0;
+      deposit(grid, scene, r, c, poisson(state, 0.5 + 1.0 * forward),
+              poisson(state, 0.4 + 1.2 * forward));
+    }
+}
+
+static void add_jet(l1c_global_grid grid, const l1c_scene *scene, uint64_t *state, int row,
+                    int col, double et_gev, int exact) {
+  double sigma = exact ? 1.1 : 0.9 + 0.5 * uniform(state);
+  double ecal_fraction = exact ? 0.4 : 0.25 + 0.35 * uniform(state);
+  double weight[9][9], total = 0;
+  for (int dr = -4; dr <= 4; dr++)
+    for (int dc = -4; dc <= 4; dc++) {
+      double w = exp(-(dr * dr + dc * dc) / (2.0 * sigma * sigma));
+      if (!exact) w *= 0.85 + 0.3 * uniform(state);
+      weight[dr + 4][dc + 4] = w;
+      total += w;
+    }
+  double lsb = 2.0 * et_gev;
+  for (int dr = -4; dr <= 4; dr++)
+    for (int dc = -4; dc <= 4; dc++) {
+      double tower = lsb * weight[dr + 4][dc + 4] / total;
+      deposit(grid, scene, row + dr, col + dc, tower * ecal_fraction, tower * (1 - ecal_fraction));
+    }
+}
+
+static void add_egamma(l1c_global_grid grid, const l1c_scene *scene, uint64_t *state, int row,
+                       int col, double et_gev, int exact) {
+  static const double shape[3][3] = {{0.005, 0.07, 0.005}, {0.02, 0.78, 0.02}, {0.005, 0.07, 0.005}};
+  double lsb = 2.0 * et_gev;
+  double leak = exact ? 0.02 : 0.04 * uniform(state);
+  for (int dr = -1; dr <= 1; dr++)
+    for (int dc = -1; dc <= 1; dc++) {
+      double fraction = shape[dr + 1][dc + 1];
+      deposit(grid, scene, row + dr, col + dc, lsb * fraction,
+              dr == 0 && dc == 0 ? lsb * leak : 0.0);
+    }
+}
+
+static void add_tau(l1c_global_grid grid, const l1c_scene *scene, uint64_t *state, int row,
+                    int col, double et_gev, int exact) {
+  double lsb = 2.0 * et_gev;
+  double ecal_fraction = exact ? 0.35 : 0.2 + 0.3 * uniform(state);
+  int second = exact ? 1 : (int)(l1c_splitmix64(state) % 8);
+  static const int offset[8][2] = {{0, 1}, {1, 0}, {0, -1}, {-1, 0}, {1, 1}, {-1, -1}, {1, -1}, {-1, 1}};
+  deposit(grid, scene, row, col, 0.7 * lsb * ecal_fraction, 0.7 * lsb * (1 - ecal_fraction));
+  deposit(grid, scene, row + offset[second][0], col + offset[second][1], 0.22 * lsb * ecal_fraction,
+          0.22 * lsb * (1 - ecal_fraction));
+  for (int dr = -1; dr <= 1; dr++)
+    for (int dc = -1; dc <= 1; dc++)
+      if (dr || dc) deposit(grid, scene, row + dr, col + dc, 0.0, 0.01 * lsb);
+}
+
+typedef void (*object_adder)(l1c_global_grid, const l1c_scene *, uint64_t *, int, int, double, int);
+
+static void add_random(l1c_global_grid grid, const l1c_scene *scene, uint64_t *state,
+                       object_adder adder, int count, double floor_gev, double mean_gev) {
+  for (int i = 0; i < count; i++) {
+    int row = 2 + (int)(l1c_splitmix64(state) % 22);
+    int col = 2 + (int)(l1c_splitmix64(state) % 30);
+    double et = floor_gev + exponential(state, mean_gev);
+    if (et > 400) et = 400;
+    adder(grid, scene, state, row, col, et, 0);
+  }
+}
+
+/* Equal-tower plateaus, 60 LSB ECAL and 6 LSB HCAL, so every class sees them */
+#define PLATEAU_VARIANTS 8
+
+static void plateau_tower(l1c_global_grid grid, int phi, int eta) {
+  grid[((phi % 72) + 72) % 72][eta] = (uint16_t)(60 | 6 << 8);
+}
+
+static void chip_tower(l1c_global_grid grid, const l1c_scene *scene, int row, int col) {
+  plateau_tower(grid, l1c_global_phi(scene->quadrant, row), l1c_global_eta(scene->side, col));
+}
+
+static void add_plateau(l1c_global_grid grid, const l1c_scene *scene, int variant) {
+  switch (variant) {
+    case 0:
+      for (int r = 21; r <= 22; r++)
+        for (int c = 12; c <= 13; c++) chip_tower(grid, scene, r, c);
+      break;
+    case 1:
+      for (int r = 3; r <= 4; r++)
+        for (int c = 20; c <= 21; c++) chip_tower(grid, scene, r, c);
+      break;
+    case 2:
+      for (int r = 10; r <= 11; r++)
+        for (int c = 3; c <= 4; c++) chip_tower(grid, scene, r, c);
+      break;
+    case 3:
+      for (int c = 16; c <= 17; c++) {
+        plateau_tower(grid, 71, l1c_global_eta(scene->side, c));
+        plateau_tower(grid, 0, l1c_global_eta(scene->side, c));
+      }
+      break;
+    case 4:
+      chip_tower(grid, scene, 19, 9);
+      chip_tower(grid, scene, 23, 9);
+      break;
+    case 5:
+      chip_tower(grid, scene, 12, 10);
+      chip_tower(grid, scene, 12, 15);
+      break;
+    case 6:
+      chip_tower(grid, scene, 10, 12);
+      chip_tower(grid, scene, 9, 13);
+      chip_tower(grid, scene, 10, 14);
+      break;
+    default:
+      for (int r = 12; r <= 14; r++)
+        for (int c = 15; c <= 17; c++) chip_tower(grid, scene, r, c);
+      break;
+  }
+}
+
+void l1c_scene_draw(const l1c_scene *scene, uint64_t seq, l1c_global_grid grid) {
+  memset(grid, 0, sizeof(l1c_global_grid));
+  uint64_t state = scene->seed ^ (seq * 0xD1B54A32D192ED03ull);
+  l1c_splitmix64(&state);
+  int hand = scene->eta >= 0 && scene->phi >= 0 && scene->et_gev >= 0;
+  int hand_row = scene->phi + L1C_CORE_ROW0, hand_col = scene->eta + L1C_CORE_COL0;
+
+  switch (scene->scene) {
+    case L1C_SCENE_SATURATED:
+      for (int p = 0; p < L1C_GLOBAL_PHI; p++)
+        for (int e = 0; e < L1C_GLOBAL_ETA; e++) grid[p][e] = 0xFFFF;
+      return;
+    case L1C_SCENE_PLATEAU:
+      add_plateau(grid, scene, (int)(seq % PLATEAU_VARIANTS));
+      return;
+    case L1C_SCENE_JET:
+      if (hand) {
+        add_jet(grid, scene, &state, hand_row, hand_col, scene->et_gev, 1);
+        return;
+      }
+      add_pileup(grid, scene, &state);
+      add_random(grid, scene, &state, add_jet, 1 + poisson(&state, 1.0), 30, 60);
+      return;
+    case L1C_SCENE_EGAMMA:
+      if (hand) {
+        add_egamma(grid, scene, &state, hand_row, hand_col, scene->et_gev, 1);
+        return;
+      }
+      add_pileup(grid, scene, &state);
+      add_random(grid, scene, &state, add_egamma, 1 + poisson(&state, 1.0), 10, 25);
+      return;
+    case L1C_SCENE_TAU:
+      if (hand) {
+        add_tau(grid, scene, &state, hand_row, hand_col, scene->et_gev, 1);
+        return;
+      }
+      add_pileup(grid, scene, &state);
+      add_random(grid, scene, &state, add_tau, 1 + poisson(&state, 0.7), 15, 20);
+      return;
+    default:
+      add_pileup(grid, scene, &state);
+      add_random(grid, scene, &state, add_jet, poisson(&state, 1.5), 20, 40);
+      add_random(grid, scene, &state, add_egamma, poisson(&state, 0.8), 10, 20);
+      add_random(grid, scene, &state, add_tau, poisson(&state, 0.5), 15, 20);
+      if (hand) add_jet(grid, scene, &state, hand_row, hand_col, scene->et_gev, 1);
+      return;
+  }
+}
