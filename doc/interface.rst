@@ -781,6 +781,8 @@ it, whatever its data.
      - PSLVERR
    * - write to ``ORBIT_LENGTH`` below 16
      - PSLVERR
+   * - write to ``BUSY_LEVELS`` with high above 32 or low not below high
+     - PSLVERR
 
 Banks
 ~~~~~

@@ -1,0 +1,927 @@
+// Readout unit testbench
+
+// Testbench processes keep their state in blocking variables with initial values
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off PROCASSINIT */
+
+module tb_l1c_readout;
+  import l1c_pkg::*;
+
+  localparam longint WatchdogCycles = 3_000_000;
+  localparam int unsigned RingRecords = 512;
+  localparam int unsigned SerialSpan = 65536;
+  localparam int QualityWordIndex = 20;
+  localparam int IntegrityWordIndex = 21;
+
+  typedef logic [RecordWidth-1:0] record_bits_t;
+
+  // Expected event, computed from the accept as the specification states
+  typedef struct {
+    int          number;
+    int          crossing;
+    logic [31:0] orbit_count;
+    int          length;
+    int          first_crossing;
+    int          orbit;
+    int          first_serial;
+    int          accept_serial;
+    bit          may_drop;
+  } expected_event_t;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  always #1 clk_i = !clk_i;
+
+  l1c_cfg_if cfg ();
+  l1c_fc_if fc ();
+  l1c_record_if record ();
+
+  logic [CfgDataWidth-1:0] cfg_rdata;
+  logic m_axis_tvalid;
+  logic m_axis_tready;
+  logic [AxisWidth-1:0] m_axis_tdata;
+  logic m_axis_tlast;
+
+  l1c_readout u_dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg            (cfg.unit),
+      .cfg_rdata_o    (cfg_rdata),
+      .fc             (fc.readout),
+      .record         (record.sink),
+      .m_axis_tvalid_o(m_axis_tvalid),
+      .m_axis_tready_i(m_axis_tready),
+      .m_axis_tdata_o (m_axis_tdata),
+      .m_axis_tlast_o (m_axis_tlast)
+  );
+
+  // Test state
+  int errors = 0;
+  longint cycle = 0;
+  int epoch = 0;
+  string phase = "reset";
+
+  // Helpers
+  function automatic int modulo(int value, int base);
+    int r;
+    r = value % base;
+    return (r < 0) ? r + base : r;
+  endfunction
+
+  function automatic logic [63:0] mix64(logic [63:0] value);
+    logic [63:0] x;
+    x = value;
+    x = x ^ (x >> 33);
+    x = x * 64'hff51_afd7_ed55_8ccd;
+    x = x ^ (x >> 33);
+    x = x * 64'hc4ce_b9fe_1a85_ec53;
+    x = x ^ (x >> 33);
+    return x;
+  endfunction
+
+  function automatic logic [63:0] word_value(int serial, int crossing, int record_epoch, int word);
+    return mix64(mix64({unsigned'(serial), unsigned'(crossing)}) ^
+                 {unsigned'(record_epoch), unsigned'(word)});
+  endfunction
+
+  function automatic bit crc_flag(int serial, int record_epoch);
+    return mix64({unsigned'(record_epoch), unsigned'(serial)} ^ 64'h0bad_f00d_0000_00c3) % 16 == 0;
+  endfunction
+
+  function automatic logic [63:0] quality_word(int serial, int crossing, int record_epoch);
+    logic [63:0] w;
+    w = word_value(serial, crossing, record_epoch, QualityWordIndex) & 64'h0000_5555_5555_5555;
+    if (crc_flag(serial, record_epoch)) w[2*(serial%24)+1] = 1'b1;
+    return w;
+  endfunction
+
+  // Record as the ring must hold it
+  function automatic record_bits_t stored_record(int serial, int crossing, int record_epoch);
+    record_bits_t r;
+    r = '0;
+    for (int w = 0; w < QualityWordIndex; w++) begin
+      r[w*64+:64] = word_value(serial, crossing, record_epoch, w);
+    end
+    r[QualityWordIndex*64+:64] = quality_word(serial, crossing, record_epoch);
+    r[IntegrityWordIndex*64+:12] = 12'(crossing);
+    r[IntegrityWordIndex*64+16+:16] = 16'(serial);
+    return r;
+  endfunction
+
+  function automatic void fail(string message);
+    errors++;
+    $display("[%0d] ERROR (%s): %s", cycle, phase, message);
+    if (errors > 20) begin
+      $display("FAIL: too many errors");
+      $finish(1);
+    end
+  endfunction
+
+  // Record history of the current epoch
+  int history_serial[SerialSpan];
+  int history_crossing[SerialSpan];
+  int history_epoch[SerialSpan];
+  int latest_serial = -1;
+  int latest_crossing = 0;
+
+  function automatic bit written(int serial);
+    if (serial < 0) return 1'b0;
+    return history_serial[serial%SerialSpan] == serial && history_epoch[serial%SerialSpan] == epoch;
+  endfunction
+
+  // Shadow of the settings
+  int shadow_latency = 128;
+  int shadow_length = 5;
+  int shadow_pre = 2;
+  int shadow_high = 32;
+  int shadow_low = 24;
+  int event_number = 0;
+
+  // Scoreboard
+  expected_event_t expected_q[$];
+  expected_event_t current;
+  bit in_flight = 1'b0;
+  bit at_header = 1'b1;
+  bit current_no_data;
+  int record_index;
+  int beat_index;
+  int events_sent = 0;
+  int no_data_sent = 0;
+  int dropped_seen = 0;
+  int accepts = 0;
+  int accepts_while_busy = 0;
+
+  // Coverage of the cases the test must reach
+  int cover_ring_wrap[6];
+  int cover_orbit_wrap[6];
+  int cover_ahead = 0;
+  int cover_crc = 0;
+  int cover_no_data = 0;
+  int cover_drops = 0;
+
+  function automatic void cover_event(expected_event_t ev, bit no_data, bit crc);
+    int last_serial;
+    last_serial = ev.first_serial + ev.length - 1;
+    if (no_data) begin
+      cover_no_data++;
+      return;
+    end
+    if (ev.first_serial / RingRecords != last_serial / RingRecords ||
+        (ev.length == 1 && (ev.first_serial % RingRecords == 0 ||
+                            ev.first_serial % RingRecords == RingRecords - 1)))
+      cover_ring_wrap[ev.length]++;
+    if (ev.first_crossing + ev.length > ev.orbit ||
+        (ev.length == 1 && (ev.first_crossing == 0 || ev.first_crossing == ev.orbit - 1)))
+      cover_orbit_wrap[ev.length]++;
+    if (last_serial > ev.accept_serial) cover_ahead++;
+    if (crc) cover_crc++;
+  endfunction
+
+  // Busy checks
+  bit check_levels_exact = 1'b0;
+  bit check_levels_loose = 1'b0;
+  bit level_model = 1'b0;
+  bit level_model_q = 1'b0;
+  bit enable_q = 1'b0;
+  bit reset_q = 1'b0;
+  bit reset_seen = 1'b0;
+  bit check_drained = 1'b0;
+  bit check_never_busy = 1'b0;
+  int peak_outstanding = 0;
+  bit lifetime_armed = 1'b0;
+  bit lifetime_done = 1'b0;
+  int lifetime_serial = 0;
+  longint lifetime_cross = -1;
+
+  function automatic int outstanding();
+    return expected_q.size() + (in_flight ? 1 : 0);
+  endfunction
+
+  // Expected no-data outcome: 1 yes, 0 no, -1 either
+  function automatic int expected_no_data(expected_event_t ev, output bit crc);
+    bit bad;
+    bit either;
+    bad = 1'b0;
+    either = 1'b0;
+    crc = 1'b0;
+    for (int i = 0; i < ev.length; i++) begin
+      int serial;
+      int crossing;
+      serial   = ev.first_serial + i;
+      crossing = modulo(ev.first_crossing + i, ev.orbit);
+      if (!written(serial)) bad = 1'b1;
+      else if (history_crossing[serial%SerialSpan] != crossing) bad = 1'b1;
+      else if (serial + RingRecords <= ev.accept_serial) bad = 1'b1;
+      else begin
+        if (serial + RingRecords <= latest_serial) either = 1'b1;
+        if (crc_flag(serial, epoch)) crc = 1'b1;
+      end
+    end
+    if (bad) return 1;
+    if (either) return -1;
+    return 0;
+  endfunction
+
+  // Check one beat on the stream
+  task automatic check_beat();
+    logic [AxisWidth-1:0] beat;
+    beat = m_axis_tdata;
+    if (at_header) begin
+      int number;
+      int expect_no_data;
+      bit crc;
+      number = int'(beat[23:0]);
+      while (expected_q.size() > 0 && expected_q[0].number != number) begin
+        if (expected_q[0].may_drop) begin
+          dropped_seen++;
+          cover_drops++;
+        end else begin
+          fail($sformatf("event %0d lost, got event %0d", expected_q[0].number, number));
+        end
+        void'(expected_q.pop_front());
+      end
+      if (expected_q.size() == 0) begin
+        fail($sformatf("unexpected event %0d", number));
+        at_header = m_axis_tlast;
+        return;
+      end
+      current = expected_q.pop_front();
+      expect_no_data = expected_no_data(current, crc);
+      current_no_data = beat[59];
+      if (int'(beat[43:32]) != current.crossing)
+        fail($sformatf(
+             "event %0d accept crossing %0d, expected %0d", number, beat[43:32], current.crossing));
+      if (int'(beat[55:44]) != current.first_crossing)
+        fail($sformatf(
+             "event %0d first crossing %0d, expected %0d",
+             number,
+             beat[55:44],
+             current.first_crossing
+             ));
+      if (int'(beat[58:56]) != current.length)
+        fail($sformatf("event %0d length %0d, expected %0d", number, beat[58:56], current.length));
+      if (beat[95:64] != current.orbit_count)
+        fail($sformatf(
+             "event %0d orbit count %h, expected %h", number, beat[95:64], current.orbit_count));
+      if (beat[97:96] != cfg.quadrant || beat[98] != cfg.eta_side)
+        fail($sformatf("event %0d region bits %b", number, beat[98:96]));
+      if (beat[31:24] != '0 || beat[63:61] != '0 || beat[AxisWidth-1:99] != '0)
+        fail($sformatf("event %0d header reserved bits set", number));
+      if (expect_no_data >= 0 && current_no_data != expect_no_data[0])
+        fail($sformatf(
+             "event %0d no-data %0b, expected %0d (first serial %0d, accept serial %0d)",
+             number,
+             current_no_data,
+             expect_no_data,
+             current.first_serial,
+             current.accept_serial
+             ));
+      if (beat[60] != (crc && !current_no_data))
+        fail($sformatf(
+             "event %0d CRC flag %0b, expected %0b", number, beat[60], crc && !current_no_data));
+      if (m_axis_tlast != current_no_data)
+        fail($sformatf("event %0d last flag on header %0b", number, m_axis_tlast));
+      cover_event(current, current_no_data, beat[60]);
+      if (current_no_data) begin
+        no_data_sent++;
+        events_sent++;
+        in_flight = 1'b0;
+      end else begin
+        in_flight = 1'b1;
+        record_index = 0;
+        beat_index = 0;
+      end
+      at_header = m_axis_tlast;
+    end else begin
+      int serial;
+      record_bits_t expected_record;
+      bit last;
+      serial = current.first_serial + record_index;
+      expected_record = stored_record(serial, history_crossing[serial%SerialSpan], epoch);
+      last = (record_index == current.length - 1) && (beat_index == BeatsPerRecord - 1);
+      if (beat != expected_record[beat_index*AxisWidth+:AxisWidth])
+        fail($sformatf(
+             "event %0d record %0d beat %0d data differs", current.number, record_index, beat_index
+             ));
+      if (m_axis_tlast != last)
+        fail($sformatf(
+             "event %0d record %0d beat %0d last flag %0b",
+             current.number,
+             record_index,
+             beat_index,
+             m_axis_tlast
+             ));
+      if (beat_index == BeatsPerRecord - 1) begin
+        beat_index = 0;
+        record_index++;
+      end else begin
+        beat_index++;
+      end
+      if (m_axis_tlast) begin
+        events_sent++;
+        in_flight = 1'b0;
+      end
+      at_header = m_axis_tlast;
+    end
+  endtask
+
+  // Turn an accept into its expected event
+  task automatic expect_accept();
+    expected_event_t ev;
+    int orbit;
+    int c0;
+    int end_crossing;
+    int distance;
+    int last_serial;
+    orbit = int'(cfg.orbit_length);
+    ev.number = event_number;
+    ev.crossing = int'(fc.l1a_crossing);
+    ev.orbit_count = fc.orbit_count;
+    ev.length = shadow_length;
+    ev.orbit = orbit;
+    c0 = modulo(ev.crossing - shadow_latency, orbit);
+    ev.first_crossing = modulo(c0 - shadow_pre, orbit);
+    end_crossing = modulo(ev.first_crossing + shadow_length - 1, orbit);
+    distance = modulo(latest_crossing - end_crossing, orbit);
+    if (distance >= orbit - 16) last_serial = latest_serial + (orbit - distance);
+    else last_serial = latest_serial - distance;
+    ev.first_serial = last_serial - shadow_length + 1;
+    ev.accept_serial = latest_serial;
+    ev.may_drop = fc.busy;
+    expected_q.push_back(ev);
+    accepts++;
+    if (fc.busy) accepts_while_busy++;
+    event_number = (event_number + 1) % (1 << EventNumberWidth);
+  endtask
+
+  // Monitor: sample the ports as the design does
+  always @(posedge clk_i) begin
+    cycle++;
+    if (cycle > WatchdogCycles) begin
+      $display("[%0d] ERROR: watchdog expired in phase %s", cycle, phase);
+      $display("FAIL");
+      $finish(1);
+    end
+
+    // Outputs that follow the previous edge
+    if (reset_q && (m_axis_tvalid || !fc.busy)) fail("stream valid or busy low after reset");
+    if (reset_seen && !reset_q && !enable_q && !fc.busy) fail("busy low while readout is disabled");
+    if (!reset_q && check_levels_exact && fc.busy != (level_model_q || !enable_q))
+      fail($sformatf(
+           "busy %0b, expected %0b (outstanding %0d)", fc.busy, level_model_q, outstanding()));
+    if (!reset_q && check_levels_loose && accepts_while_busy == 0 && level_model_q && !fc.busy)
+      fail($sformatf("busy low at outstanding %0d", outstanding()));
+    if (!reset_q && check_drained && fc.drained != (outstanding() == 0))
+      fail($sformatf("drained %0b with %0d outstanding", fc.drained, outstanding()));
+
+    if (lifetime_armed) begin
+      if (lifetime_cross < 0 || cycle <= lifetime_cross + 2) begin
+        if (fc.busy) fail("lifetime busy raised early");
+      end else begin
+        if (!fc.busy) fail("lifetime busy not raised");
+        lifetime_armed = 1'b0;
+        lifetime_done  = 1'b1;
+      end
+    end
+
+    if (check_never_busy && fc.busy)
+      fail($sformatf("busy under the accept model, %0d outstanding", outstanding()));
+    if (outstanding() > peak_outstanding) peak_outstanding = outstanding();
+
+    reset_q  <= !rst_ni;
+    enable_q <= fc.readout_enable;
+
+    if (!rst_ni) begin
+      reset_seen = 1'b1;
+      expected_q.delete();
+      in_flight = 1'b0;
+      at_header = 1'b1;
+      latest_serial = -1;
+      latest_crossing = 0;
+      event_number = 0;
+      shadow_latency = 128;
+      shadow_length = 5;
+      shadow_pre = 2;
+      shadow_high = 32;
+      shadow_low = 24;
+      level_model = 1'b0;
+    end else begin
+      if (m_axis_tvalid && m_axis_tready) check_beat();
+      if (fc.l1a) expect_accept();
+      if (fc.counter_reset) event_number = 0;
+      if (cfg.valid && cfg.write) begin
+        case (cfg.addr)
+          RegL1aLatency: shadow_latency = int'(cfg.wdata[8:0]);
+          RegWindow: begin
+            shadow_length = int'(cfg.wdata[2:0]);
+            shadow_pre = int'(cfg.wdata[6:4]);
+          end
+          RegBusyLevels: begin
+            shadow_high = int'(cfg.wdata[5:0]);
+            shadow_low  = int'(cfg.wdata[13:8]);
+          end
+          default: ;
+        endcase
+      end
+      if (record.valid) begin
+        int index;
+        index = int'(record.serial);
+        if (latest_serial >= 0 && (latest_serial + 1) % SerialSpan != index)
+          fail("testbench serials out of step");
+        latest_serial = (latest_serial < 0) ? index : latest_serial + 1;
+        latest_crossing = int'(record.crossing);
+        history_serial[latest_serial%SerialSpan] = latest_serial;
+        history_crossing[latest_serial%SerialSpan] = latest_crossing;
+        history_epoch[latest_serial%SerialSpan] = epoch;
+      end
+      if (lifetime_armed && lifetime_cross < 0 && latest_serial - lifetime_serial >= 384)
+        lifetime_cross = cycle;
+      if (outstanding() >= shadow_high) level_model = 1'b1;
+      else if (outstanding() <= shadow_low) level_model = 1'b0;
+    end
+    level_model_q <= level_model;
+  end
+
+  // Record source: one record every ten cycles
+  int source_serial = 0;
+  int source_start = 0;
+  int source_crossing = 0;
+  int source_orbit = 3564;
+  int source_gap = 0;
+  int source_phase = 0;
+  bit source_run = 1'b0;
+
+  always @(posedge clk_i) begin
+    record.valid <= 1'b0;
+    if (!rst_ni) begin
+      source_serial = source_start;
+      source_phase  = 0;
+    end else if (source_run) begin
+      if (source_gap > 0) begin
+        source_gap--;
+      end else begin
+        if (source_phase == 0) begin
+          record.valid <= 1'b1;
+          record.serial <= 16'(source_serial);
+          record.crossing <= 12'(source_crossing);
+          for (int w = 0; w < RecordWords; w++) begin
+            if (w == QualityWordIndex)
+              record.word[w] <= quality_word(source_serial, source_crossing, epoch);
+            else record.word[w] <= word_value(source_serial, source_crossing, epoch, w);
+          end
+          source_serial++;
+          source_crossing = (source_crossing + 1) % source_orbit;
+        end
+        source_phase = (source_phase + 1) % BeatsPerCrossing;
+      end
+    end
+  end
+
+  // Sink: ready on a share of the cycles
+  int ready_percent = 50;
+  always @(posedge clk_i) begin
+    m_axis_tready <= ($urandom_range(99) < ready_percent);
+  end
+
+  // Stimulus tasks
+  task automatic tick(int cycles = 1);
+    repeat (cycles) @(posedge clk_i);
+  endtask
+
+  task automatic cfg_access(logic write, logic [15:0] addr, logic [31:0] data);
+    cfg.valid <= 1'b1;
+    cfg.write <= write;
+    cfg.addr  <= addr;
+    cfg.wdata <= data;
+    tick();
+    cfg.valid <= 1'b0;
+    cfg.write <= 1'b0;
+  endtask
+
+  task automatic cfg_read_check(logic [15:0] addr, logic [31:0] expected, string name);
+    cfg_access(1'b0, addr, '0);
+    tick();
+    if (cfg_rdata !== expected)
+      fail($sformatf("%s reads %h, expected %h", name, cfg_rdata, expected));
+  endtask
+
+  task automatic cfg_write(logic [15:0] addr, logic [31:0] data);
+    cfg_access(1'b1, addr, data);
+    tick();
+    if (cfg_rdata !== '0) fail("read data not zero after a write");
+  endtask
+
+  // Settings change only while the readout is disabled
+  task automatic configure(int latency, int length, int pre, int high, int low);
+    fc.readout_enable <= 1'b0;
+    tick(2);
+    cfg_write(RegL1aLatency, unsigned'(latency));
+    cfg_write(RegWindow, unsigned'(length) | (unsigned'(pre) << 4));
+    cfg_write(RegBusyLevels, unsigned'(high) | (unsigned'(low) << 8));
+    cfg_read_check(RegL1aLatency, unsigned'(latency), "L1A_LATENCY");
+    cfg_read_check(RegWindow, unsigned'(length) | (unsigned'(pre) << 4), "WINDOW");
+    cfg_read_check(RegBusyLevels, unsigned'(high) | (unsigned'(low) << 8), "BUSY_LEVELS");
+    fc.readout_enable <= 1'b1;
+    tick(2);
+  endtask
+
+  // Accept the window whose last crossing is age crossings behind the latest record
+  task automatic accept_age(int age, bit with_counter_reset = 1'b0);
+    int orbit;
+    int end_crossing;
+    orbit = int'(cfg.orbit_length);
+    end_crossing = modulo(latest_crossing - age, orbit);
+    fc.l1a <= 1'b1;
+    fc.l1a_crossing <= 12'(modulo(
+        end_crossing - shadow_length + 1 + shadow_pre + shadow_latency, orbit
+    ));
+    fc.orbit_count <= $urandom();
+    fc.counter_reset <= with_counter_reset;
+    tick();
+    fc.l1a <= 1'b0;
+    fc.counter_reset <= 1'b0;
+  endtask
+
+  task automatic random_accept();
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < 5) accept_age($urandom_range(1500, 600));
+    else if (pick < 15) accept_age(-$urandom_range(15, 1));
+    else accept_age($urandom_range(300, 0));
+  endtask
+
+  task automatic wait_serial(int target, int limit = 200000);
+    int waited;
+    waited = 0;
+    while (latest_serial < target) begin
+      tick();
+      waited++;
+      if (waited > limit) begin
+        fail($sformatf("serial %0d never reached", target));
+        return;
+      end
+    end
+  endtask
+
+  // Wait until every expected event has left and the design is drained
+  task automatic drain(int limit = 200000);
+    int waited;
+    waited = 0;
+    while (!(fc.drained && !in_flight && !m_axis_tvalid)) begin
+      tick();
+      waited++;
+      if (waited > limit) begin
+        fail($sformatf("not drained, %0d events outstanding", outstanding()));
+        return;
+      end
+    end
+    tick(4);
+    while (expected_q.size() > 0) begin
+      if (expected_q[0].may_drop) begin
+        dropped_seen++;
+        cover_drops++;
+      end else fail($sformatf("event %0d never sent", expected_q[0].number));
+      void'(expected_q.pop_front());
+    end
+  endtask
+
+  task automatic realign(int crossing, int orbit, int gap);
+    source_crossing = crossing;
+    source_orbit = orbit;
+    source_gap = gap;
+    cfg.orbit_length <= 12'(orbit);
+  endtask
+
+  task automatic start_phase(string name);
+    phase = name;
+    $display("[%0d] phase %s", cycle, name);
+  endtask
+
+  task automatic check_counters(int expected_accepts, int expected_dropped, int expected_empty);
+    cfg_read_check(RegCntL1a, unsigned'(expected_accepts), "CNT_L1A");
+    cfg_read_check(RegCntDropped, unsigned'(expected_dropped), "CNT_DROPPED");
+    cfg_read_check(RegCntNoData, unsigned'(expected_empty), "CNT_NODATA");
+    cfg_read_check(RegEventCount, unsigned'(event_number), "EVENT_COUNT");
+  endtask
+
+  task automatic clear_counters();
+    cfg_write(RegCntL1a, 32'hdead_beef);
+    cfg_write(RegCntDropped, '0);
+    cfg_write(RegCntNoData, 32'h1);
+    cfg_read_check(RegCntL1a, '0, "CNT_L1A after clear");
+    cfg_read_check(RegCntDropped, '0, "CNT_DROPPED after clear");
+    cfg_read_check(RegCntNoData, '0, "CNT_NODATA after clear");
+    accepts = 0;
+    dropped_seen = 0;
+    no_data_sent = 0;
+  endtask
+
+  task automatic reset_block(int cycles, int start_crossing, int start_serial);
+    source_start = start_serial;
+    rst_ni <= 1'b0;
+    fc.readout_enable <= 1'b0;
+    source_run = 1'b0;
+    tick(cycles);
+    epoch++;
+    source_crossing = start_crossing;
+    source_orbit = 3564;
+    cfg.orbit_length <= 12'(3564);
+    accepts = 0;
+    dropped_seen = 0;
+    no_data_sent = 0;
+    // Access the registers in the first cycle after reset
+    rst_ni <= 1'b1;
+    cfg_read_check(RegL1aLatency, 32'd128, "L1A_LATENCY after reset");
+    cfg_read_check(RegWindow, 32'h25, "WINDOW after reset");
+    cfg_read_check(RegBusyLevels, 32'h1820, "BUSY_LEVELS after reset");
+    cfg_read_check(RegEventCount, '0, "EVENT_COUNT after reset");
+    cfg_read_check(RegId, '0, "an address of another unit");
+    check_counters(0, 0, 0);
+    if (!fc.busy || !fc.drained) fail("busy low or drained low after reset");
+    source_run = 1'b1;
+  endtask
+
+  // Random traffic with the given accept spacing in crossings
+  task automatic traffic(int crossings, int min_gap, int max_gap);
+    int stop;
+    stop = latest_serial + crossings;
+    while (latest_serial < stop) begin
+      if (!fc.busy) random_accept();
+      tick($urandom_range(max_gap * BeatsPerCrossing, min_gap * BeatsPerCrossing));
+    end
+  endtask
+
+
+  // Bursts of eight accepts spaced by the window, burst starts from a Poisson process
+  task automatic accept_model(int crossings, int mean_spacing);
+    int  stop;
+    real burst_gap;
+    stop = latest_serial + crossings;
+    while (latest_serial < stop) begin
+      repeat (8) begin
+        accept_age(20);
+        tick(shadow_length * BeatsPerCrossing - 1);
+      end
+      // Start at the first Poisson point after this burst, with the mean chosen so that burst
+      // starts average eight accept spacings apart
+      burst_gap = 8.0 * shadow_length;
+      burst_gap += -8.0 * (mean_spacing - shadow_length) * $ln(
+          1.0 - $urandom_range(999_999) / 1_000_000.0
+      );
+      tick(int'(burst_gap - 8.0 * shadow_length) * BeatsPerCrossing);
+    end
+  endtask
+
+  initial begin
+    int seed;
+    int first;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_l1c_readout: seed %0d", seed);
+
+    cfg.valid = 1'b0;
+    cfg.write = 1'b0;
+    cfg.addr = '0;
+    cfg.wdata = '0;
+    cfg.bank = 1'b0;
+    cfg.quadrant = 2'd2;
+    cfg.eta_side = 1'b1;
+    cfg.orbit_length = 12'd3564;
+    cfg.realign = 1'b0;
+    cfg.switch_request = 1'b0;
+    fc.l1a = 1'b0;
+    fc.l1a_crossing = '0;
+    fc.orbit_count = '0;
+    fc.resync = 1'b0;
+    fc.counter_reset = 1'b0;
+    fc.readout_enable = 1'b0;
+    record.valid = 1'b0;
+    record.serial = '0;
+    record.crossing = '0;
+    record.word = '0;
+    for (int i = 0; i < SerialSpan; i++) history_serial[i] = -1;
+
+    // Reset and first access
+    start_phase("reset");
+    reset_block(5, 3400, 0);
+    wait_serial(40);
+    if (latest_crossing != 3440) fail("record source out of step");
+
+    // Windows of one crossing across the ring and orbit wraps
+    start_phase("window 1");
+    configure(100, 1, 0, 32, 24);
+    check_levels_loose = 1'b1;
+    wait_serial(170);
+    for (int target = 161; target <= 166; target++) begin
+      accept_age(latest_serial - target);
+      tick(3);
+    end
+    traffic(300, 1, 6);
+    wait_serial(520);
+    for (int target = 508; target <= 515; target++) begin
+      accept_age(latest_serial - target);
+      tick(3);
+    end
+    wait_serial(700);
+    traffic(100, 1, 3);
+    drain();
+    check_counters(accepts, 0, no_data_sent);
+
+    // Windows of five crossings on a short orbit
+    start_phase("window 5");
+    configure(128, 5, 2, 32, 24);
+    clear_counters();
+    realign(0, 64, 13);
+    wait_serial(latest_serial + 40);
+    traffic(400, 2, 12);
+    first = latest_serial - (latest_serial % RingRecords) + RingRecords + 3;
+    wait_serial(first);
+    accept_age(1);
+    tick(30);
+    while (latest_crossing != 1) tick();
+    accept_age(0);
+    tick(30);
+    while (latest_crossing != 2) tick();
+    accept_age(0);
+    traffic(700, 2, 10);
+    drain();
+    check_counters(accepts, 0, no_data_sent);
+
+    // Windows older than the ring
+    start_phase("old windows");
+    clear_counters();
+    realign(100, 3564, 13);
+    wait_serial(latest_serial + 20);
+    repeat (6) begin
+      accept_age($urandom_range(2000, 520));
+      tick(40);
+    end
+    drain();
+    if (no_data_sent != 6) fail($sformatf("%0d no-data events of 6", no_data_sent));
+    check_counters(accepts, 0, no_data_sent);
+
+    // Hysteresis without drops
+    start_phase("busy levels");
+    check_levels_loose = 1'b0;
+    configure(128, 5, 2, 8, 4);
+    clear_counters();
+    check_levels_exact = 1'b1;
+    check_drained = 1'b1;
+    repeat (3) begin
+      ready_percent = 0;
+      repeat (12) begin
+        accept_age($urandom_range(40, 0));
+        tick(BeatsPerCrossing - 1);
+      end
+      tick(200);
+      if (!fc.busy) fail("busy low with twelve events held");
+      ready_percent = 5;
+      drain();
+    end
+    check_levels_exact = 1'b0;
+    check_drained = 1'b0;
+    check_counters(accepts, 0, no_data_sent);
+
+    // Drops on a full queue while the sink stalls
+    start_phase("drops");
+    configure(128, 5, 2, 32, 24);
+    clear_counters();
+    ready_percent = 0;
+    repeat (60) begin
+      accept_age($urandom_range(20, 0));
+      tick(BeatsPerCrossing - 1);
+    end
+    tick(100);
+    cfg_read_check(RegCntDropped, 32'd12, "CNT_DROPPED with the sink stalled");
+    ready_percent = 50;
+    drain();
+    if (dropped_seen != 12) fail($sformatf("%0d drops seen, expected 12", dropped_seen));
+    check_counters(accepts, 12, no_data_sent);
+
+    // Ring lifetime guard
+    start_phase("lifetime");
+    configure(128, 1, 0, 63, 62);
+    clear_counters();
+    ready_percent = 0;
+    repeat (20) begin
+      accept_age(0);
+      tick(BeatsPerCrossing - 1);
+    end
+    lifetime_serial = expected_q[16].first_serial;
+    lifetime_cross  = -1;
+    lifetime_done   = 1'b0;
+    lifetime_armed  = 1'b1;
+    wait_serial(lifetime_serial + 400);
+    tick(5);
+    if (!lifetime_done) fail("lifetime check did not finish");
+    lifetime_armed = 1'b0;
+    ready_percent  = 60;
+    drain();
+    tick(5);
+    if (fc.busy) fail("busy still high after draining");
+    check_counters(accepts, 0, no_data_sent);
+
+    // Resync during a burst
+    start_phase("resync");
+    configure(128, 5, 2, 32, 24);
+    clear_counters();
+    check_drained = 1'b1;
+    ready_percent = 50;
+    repeat (4) begin
+      accept_age($urandom_range(3, 0));
+      tick(2 * BeatsPerCrossing - 1);
+    end
+    fc.resync <= 1'b1;
+    tick();
+    fc.resync <= 1'b0;
+    realign(7, 64, 15);
+    if (fc.drained) fail("drained with a burst pending");
+    drain();
+    if (!fc.drained) fail("not drained after the resync");
+    check_drained = 1'b0;
+    check_counters(accepts, 0, no_data_sent);
+
+    // Counter reset, alone and with an accept
+    start_phase("counter reset");
+    accept_age(3);
+    tick(15);
+    fc.counter_reset <= 1'b1;
+    tick();
+    fc.counter_reset <= 1'b0;
+    tick();
+    cfg_read_check(RegEventCount, '0, "EVENT_COUNT after counter reset");
+    accept_age(2);
+    tick(15);
+    accept_age(1, 1'b1);
+    tick(15);
+    accept_age(0);
+    drain();
+    cfg_read_check(RegEventCount, 32'd1, "EVENT_COUNT after a shared counter reset");
+
+    // Accept model at one accept per 40 crossings
+    start_phase("accept model");
+    configure(128, 5, 2, 32, 24);
+    clear_counters();
+    realign(0, 3564, 13);
+    wait_serial(latest_serial + 30);
+    ready_percent = 50;
+    peak_outstanding = 0;
+    check_never_busy = 1'b1;
+    accept_model(20000, 40);
+    drain();
+    check_never_busy = 1'b0;
+    $display("[%0d] accept model: %0d accepts, peak of %0d events outstanding", cycle, accepts,
+             peak_outstanding);
+    check_counters(accepts, 0, no_data_sent);
+
+    // Serials past sixteen bits
+    start_phase("serial wrap");
+    reset_block(3, 1000, 65000);
+    wait_serial(65020);
+    configure(64, 5, 2, 32, 24);
+    traffic(480, 2, 10);
+    wait_serial(SerialSpan + 3);
+    accept_age(1);
+    tick(30);
+    accept_age(2);
+    traffic(60, 2, 10);
+
+    // Reset in the middle of traffic, with stale records that look valid
+    start_phase("reset in traffic");
+    ready_percent = 40;
+    repeat (10) begin
+      random_accept();
+      tick($urandom_range(30, 10));
+    end
+    reset_block($urandom_range(4, 1), (1000 + SerialSpan - 65000) % 3564, 0);
+    wait_serial(20);
+    configure(64, 3, 1, 32, 24);
+    for (int back = 3; back <= 12; back += 3) begin
+      accept_age(latest_serial + back);
+      tick(12);
+    end
+    traffic(600, 1, 5);
+    drain();
+    check_counters(accepts, 0, no_data_sent);
+
+    tick(10);
+    $display(
+        "coverage: ring wrap %0d/%0d, orbit wrap %0d/%0d (windows of 1/5), ahead %0d, CRC %0d, no data %0d, drops %0d",
+        cover_ring_wrap[1], cover_ring_wrap[5], cover_orbit_wrap[1], cover_orbit_wrap[5],
+        cover_ahead, cover_crc, cover_no_data, cover_drops);
+    if (cover_ring_wrap[1] == 0 || cover_ring_wrap[5] == 0 || cover_orbit_wrap[1] == 0 ||
+        cover_orbit_wrap[5] == 0 || cover_ahead == 0 || cover_crc == 0 || cover_no_data == 0 ||
+        cover_drops == 0)
+      fail("a required case was not reached");
+    $display("[%0d] %0d events sent in all, %0d with no data, %0d drops", cycle, events_sent,
+             cover_no_data, cover_drops);
+    if (errors == 0) begin
+      $display("PASS");
+      $finish(0);
+    end else begin
+      $display("FAIL: %0d errors", errors);
+      $finish(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+check/l1c_readout_checker.sv

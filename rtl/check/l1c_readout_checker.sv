@@ -1,0 +1,237 @@
+// Readout checker
+
+module l1c_readout_checker
+  import l1c_pkg::*;
+  import l1c_readout_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Stream
+    input logic       tvalid_i,
+    input logic       tready_i,
+    input beat_data_t tdata_i,
+    input logic       tlast_i,
+
+    // Accepts
+    input logic          l1a_i,
+    input logic          counter_reset_i,
+    input logic          kept_i,
+    input event_number_t event_count_i,
+
+    // Descriptor queue
+    input logic                       push_i,
+    input logic                       pop_i,
+    input logic [QueueCountWidth-1:0] queue_reserved_i,
+    input logic [QueueCountWidth-1:0] queue_count_i,
+
+    // Derandomizer pointers
+    input logic [SlotPointerWidth-1:0] alloc_pointer_i,
+    input logic [SlotPointerWidth-1:0] done_pointer_i,
+    input logic [SlotPointerWidth-1:0] fetch_pointer_i,
+    input logic [SlotPointerWidth-1:0] load_pointer_i,
+    input logic [SlotPointerWidth-1:0] sent_pointer_i,
+    input logic                        derand_write_i,
+    input logic                        derand_grant_i,
+
+    // Busy
+    input logic [PendingWidth-1:0] pending_i,
+    input logic                    level_busy_i,
+    input logic [  LevelWidth-1:0] high_i,
+    input logic [  LevelWidth-1:0] low_i,
+    input logic                    busy_i,
+    input logic                    drained_i,
+
+    // Ring writes
+    input logic    record_valid_i,
+    input serial_t record_serial_i
+);
+
+  localparam int unsigned OrderDepth = 64;
+  localparam int unsigned OrderIndexWidth = $clog2(OrderDepth);
+
+  logic [SlotPointerWidth-1:0] allocated;
+  logic [SlotPointerWidth-1:0] done;
+  logic [SlotPointerWidth-1:0] fetched;
+  logic [SlotPointerWidth-1:0] loaded;
+  logic handshake;
+
+  assign handshake = tvalid_i && tready_i;
+  assign allocated = alloc_pointer_i - sent_pointer_i;
+  assign done = done_pointer_i - sent_pointer_i;
+  assign fetched = fetch_pointer_i - sent_pointer_i;
+  assign loaded = load_pointer_i - sent_pointer_i;
+
+  // Hold every beat until the sink takes it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tvalid_i && !tready_i |=> tvalid_i && $stable(
+      tdata_i
+  ) && $stable(
+      tlast_i
+  ))
+  else $error("stream beat changed while stalled");
+
+  // Keep the descriptor queue within bounds
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      queue_reserved_i <= QueueCountWidth'(DescriptorDepth) && queue_count_i <= queue_reserved_i)
+  else $error("descriptor queue over its depth");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> queue_count_i != '0)
+  else $error("descriptor queue popped while empty");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_i |-> queue_count_i < queue_reserved_i)
+  else $error("descriptor pushed without a reserved entry");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      kept_i |-> queue_reserved_i < QueueCountWidth'(DescriptorDepth))
+  else $error("accept kept with a full descriptor queue");
+
+  // Keep the derandomizer pointers in order
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      allocated <= SlotPointerWidth'(DerandEvents) && done <= allocated &&
+      fetched <= done && loaded <= done)
+  else $error("derandomizer pointers out of order");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(derand_write_i && derand_grant_i))
+  else $error("derandomizer read granted over a write");
+
+  // Count pending events from the queue and the derandomizer
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pending_i == PendingWidth'(queue_reserved_i) + PendingWidth'(allocated))
+  else $error("pending count differs from the queues");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drained_i == (pending_i == '0))
+  else $error("drained differs from the pending count");
+
+  // Follow the busy hysteresis
+  assert property (@(posedge clk_i) disable iff (!rst_ni) level_busy_i && !$past(
+      level_busy_i
+  ) |-> pending_i >= PendingWidth'($past(
+      high_i
+  )))
+  else $error("busy rose below the high level");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !level_busy_i && $past(
+      level_busy_i
+  ) |-> pending_i <= PendingWidth'($past(
+      low_i
+  )))
+  else $error("busy fell above the low level");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_i >= PendingWidth'($past(
+      high_i
+  )) |-> level_busy_i)
+  else $error("busy low at the high level");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) level_busy_i |-> busy_i)
+  else $error("level busy not on the busy output");
+
+  // Number accepts in order, dropped ones included
+  event_number_t expected_count_q;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) expected_count_q <= '0;
+    else if (counter_reset_i) expected_count_q <= '0;
+    else if (l1a_i) expected_count_q <= expected_count_q + 1'b1;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) event_count_i == expected_count_q)
+  else $error("event number does not follow the accepts");
+
+  // Send kept events in accept order
+  event_number_t order_q[OrderDepth];
+  logic [OrderIndexWidth-1:0] order_write_q;
+  logic [OrderIndexWidth-1:0] order_read_q;
+  logic [OrderIndexWidth:0] order_count_q;
+  logic at_header_q;
+  logic [RecordIndexWidth+BeatIndexWidth+1:0] beats_left_q;
+  logic header_handshake;
+  logic [RecordIndexWidth+BeatIndexWidth+1:0] header_beats;
+
+  assign header_handshake = handshake && at_header_q;
+  assign header_beats = tdata_i[HeaderNoDataBit] ? '0 : ($bits(
+      header_beats
+  ))'(BeatsPerRecord * tdata_i[HeaderLengthLsb+:WindowFieldWidth]);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      order_write_q <= '0;
+      order_read_q  <= '0;
+      order_count_q <= '0;
+      at_header_q   <= 1'b1;
+      beats_left_q  <= '0;
+    end else begin
+      if (kept_i) begin
+        order_q[order_write_q] <= event_count_i;
+        order_write_q <= order_write_q + 1'b1;
+      end
+      if (header_handshake) order_read_q <= order_read_q + 1'b1;
+      order_count_q <= order_count_q + (OrderIndexWidth + 1)'(kept_i) -
+          (OrderIndexWidth + 1)'(header_handshake);
+      if (handshake) begin
+        at_header_q <= tlast_i;
+        if (at_header_q) beats_left_q <= header_beats;
+        else beats_left_q <= beats_left_q - 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      header_handshake |-> order_count_q != '0 &&
+      tdata_i[EventNumberWidth-1:0] == order_q[order_read_q])
+  else $error("event sent out of accept order");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      handshake |-> tlast_i == (at_header_q ? (header_beats == '0) : (beats_left_q == 1)))
+  else $error("event length differs from its header");
+
+  // Expect consecutive serials from the framer
+  logic record_seen_q;
+  serial_t record_serial_q;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      record_seen_q   <= 1'b0;
+      record_serial_q <= '0;
+    end else if (record_valid_i) begin
+      record_seen_q   <= 1'b1;
+      record_serial_q <= record_serial_i;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid_i && record_seen_q |-> record_serial_i == record_serial_q + 1'b1)
+  else $error("crossing record serial skipped");
+
+endmodule
+
+bind l1c_readout l1c_readout_checker u_readout_checker (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .tvalid_i        (m_axis_tvalid_o),
+    .tready_i        (m_axis_tready_i),
+    .tdata_i         (m_axis_tdata_o),
+    .tlast_i         (m_axis_tlast_o),
+    .l1a_i           (fc.l1a),
+    .counter_reset_i (fc.counter_reset),
+    .kept_i          (kept),
+    .event_count_i   (event_count),
+    .push_i          (push),
+    .pop_i           (pop),
+    .queue_reserved_i(u_queue.reserved_q),
+    .queue_count_i   (u_queue.count_q),
+    .alloc_pointer_i (u_copy.alloc_pointer_q),
+    .done_pointer_i  (done_pointer),
+    .fetch_pointer_i (u_stream.fetch_pointer_q),
+    .load_pointer_i  (u_stream.load_pointer_q),
+    .sent_pointer_i  (sent_pointer),
+    .derand_write_i  (derand_write),
+    .derand_grant_i  (derand_grant),
+    .pending_i       (u_busy.pending_q),
+    .level_busy_i    (u_busy.level_busy_q),
+    .high_i          (high),
+    .low_i           (low),
+    .busy_i          (fc.busy),
+    .drained_i       (fc.drained),
+    .record_valid_i  (record.valid),
+    .record_serial_i (record.serial)
+);

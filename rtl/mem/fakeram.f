@@ -1,0 +1,2 @@
+fakeram7_256x256.sv
+fakeram7_64x256.sv

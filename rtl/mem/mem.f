@@ -1,0 +1,1 @@
+l1c_ram_sp.sv

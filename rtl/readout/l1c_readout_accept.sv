@@ -1,0 +1,189 @@
+// Accept window to serial conversion
+
+module l1c_readout_accept
+  import l1c_pkg::*;
+  import l1c_readout_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Accepts from control
+    input logic                            l1a_i,
+    input crossing_t                       l1a_crossing_i,
+    input logic      [OrbitCountWidth-1:0] orbit_count_i,
+    input logic                            counter_reset_i,
+
+    // Settings
+    input logic          [LatencyWidth-1:0] latency_i,
+    input window_field_t                    length_i,
+    input window_field_t                    pre_i,
+    input crossing_t                        orbit_length_i,
+
+    // Latest ring record
+    input serial_t   latest_serial_i,
+    input crossing_t latest_crossing_i,
+
+    // Descriptor queue
+    input  logic        queue_full_i,
+    output logic        reserve_o,
+    output logic        push_o,
+    output descriptor_t push_descriptor_o,
+
+    // Counted events
+    output logic          accept_o,
+    output logic          drop_o,
+    output event_number_t event_count_o
+);
+
+  localparam int unsigned OffsetWidth = CrossingWidth + 1;
+  localparam int unsigned Stages = 9;
+
+  typedef logic [OffsetWidth-1:0] offset_t;
+
+  typedef struct packed {
+    logic        valid;
+    event_info_t info;
+    crossing_t   orbit;
+    serial_t     latest_serial;
+    crossing_t   latest_crossing;
+    offset_t     offset;
+    crossing_t   end_crossing;
+    crossing_t   distance;
+    serial_t     last_serial;
+    serial_t     first_serial;
+  } stage_t;
+
+  stage_t stage_q[Stages];
+  stage_t stage_d[Stages];
+  event_number_t event_count_q;
+
+  // Subtract the shifted orbit length when it fits
+  function automatic offset_t reduce_step(offset_t value, crossing_t orbit, int unsigned shift);
+    logic [OffsetWidth+ReduceSteps-1:0] divisor;
+    logic [OffsetWidth+ReduceSteps-1:0] wide;
+    divisor = (OffsetWidth + ReduceSteps)'(orbit) << shift;
+    wide = (OffsetWidth + ReduceSteps)'(value);
+    return (wide >= divisor) ? offset_t'(wide - divisor) : value;
+  endfunction
+
+  // Add the orbit length back to a negative difference
+  function automatic crossing_t wrap_difference(offset_t difference, crossing_t orbit);
+    return difference[OffsetWidth-1] ? crossing_t'(difference + offset_t'(orbit))
+                                     : crossing_t'(difference);
+  endfunction
+
+  assign accept_o = l1a_i;
+  assign drop_o = l1a_i && queue_full_i;
+  assign reserve_o = l1a_i && !queue_full_i;
+  assign event_count_o = event_count_q;
+
+  // Number events, dropped ones included
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) event_count_q <= '0;
+    else if (counter_reset_i) event_count_q <= '0;
+    else if (l1a_i) event_count_q <= event_count_q + 1'b1;
+  end
+
+  // Capture the accept with the distance back to the last crossing
+  always_comb begin
+    stage_d[0] = '0;
+    stage_d[0].valid = reserve_o;
+    stage_d[0].info.event_number = event_count_q;
+    stage_d[0].info.accept_crossing = l1a_crossing_i;
+    stage_d[0].info.orbit_count = orbit_count_i;
+    stage_d[0].info.length = length_i;
+    stage_d[0].orbit = orbit_length_i;
+    stage_d[0].latest_serial = latest_serial_i;
+    stage_d[0].latest_crossing = latest_crossing_i;
+    stage_d[0].offset = offset_t'(latency_i) + offset_t'(pre_i) + 1'b1 - offset_t'(length_i);
+  end
+
+  // Bring a negative distance into range
+  always_comb begin
+    stage_d[1] = stage_q[0];
+    if (stage_q[0].offset[OffsetWidth-1]) begin
+      stage_d[1].offset = stage_q[0].offset + offset_t'(stage_q[0].orbit);
+    end
+  end
+
+  // Reduce the distance modulo the orbit length, two steps a stage. The latency can span several
+  // short orbits, so one conditional subtract is not enough.
+  for (genvar s = 0; s < ReduceSteps / 2; s++) begin : g_reduce
+    always_comb begin
+      stage_d[s+2] = stage_q[s+1];
+      stage_d[s+2].offset = reduce_step(
+        reduce_step(
+          stage_q[s+1].offset, stage_q[s+1].orbit, ReduceSteps - 1 - 2 * s
+        ),
+        stage_q[s+1].orbit,
+        ReduceSteps - 2 - 2 * s
+      );
+    end
+  end
+
+  // Find the last crossing of the window
+  always_comb begin
+    stage_d[5] = stage_q[4];
+    stage_d[5].end_crossing = wrap_difference(
+        offset_t'(stage_q[4].info.accept_crossing) - stage_q[4].offset, stage_q[4].orbit);
+  end
+
+  // Measure the distance from the latest record and find the first crossing
+  always_comb begin
+    stage_d[6] = stage_q[5];
+    stage_d[6].distance = wrap_difference(offset_t'(stage_q[5].latest_crossing) -
+                                          offset_t'(stage_q[5].end_crossing), stage_q[5].orbit);
+    stage_d[6].info.first_crossing = wrap_difference(
+      offset_t'(stage_q[5].end_crossing) - offset_t'(stage_q[5].info.length) + 1'b1,
+      stage_q[5].orbit
+    );
+  end
+
+  // Turn the distance into the last serial, ahead or behind
+  always_comb begin
+    logic ahead;
+    ahead = (offset_t'(stage_q[6].distance) + offset_t'(AheadLimit)
+             >= offset_t'(stage_q[6].orbit)) && (stage_q[6].distance < stage_q[6].orbit);
+    stage_d[7] = stage_q[6];
+    if (ahead) begin
+      stage_d[7].last_serial = stage_q[6].latest_serial +
+          (serial_t'(stage_q[6].orbit) - serial_t'(stage_q[6].distance));
+    end else begin
+      stage_d[7].last_serial = stage_q[6].latest_serial - serial_t'(stage_q[6].distance);
+    end
+  end
+
+  // Step back to the first serial
+  always_comb begin
+    stage_d[8] = stage_q[7];
+    stage_d[8].first_serial = stage_q[7].last_serial - serial_t'(stage_q[7].info.length) + 1'b1;
+  end
+
+  // Pipeline registers
+  for (genvar s = 0; s < Stages; s++) begin : g_stage
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) stage_q[s].valid <= 1'b0;
+      else stage_q[s].valid <= stage_d[s].valid;
+    end
+
+    // Data fields follow the valid bit and need no reset
+    always_ff @(posedge clk_i) begin
+      if (stage_d[s].valid) begin
+        stage_q[s].info            <= stage_d[s].info;
+        stage_q[s].orbit           <= stage_d[s].orbit;
+        stage_q[s].latest_serial   <= stage_d[s].latest_serial;
+        stage_q[s].latest_crossing <= stage_d[s].latest_crossing;
+        stage_q[s].offset          <= stage_d[s].offset;
+        stage_q[s].end_crossing    <= stage_d[s].end_crossing;
+        stage_q[s].distance        <= stage_d[s].distance;
+        stage_q[s].last_serial     <= stage_d[s].last_serial;
+        stage_q[s].first_serial    <= stage_d[s].first_serial;
+      end
+    end
+  end
+
+  assign push_o = stage_q[Stages-1].valid;
+  assign push_descriptor_o.info = stage_q[Stages-1].info;
+  assign push_descriptor_o.first_serial = stage_q[Stages-1].first_serial;
+
+endmodule

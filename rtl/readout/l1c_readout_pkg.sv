@@ -1,0 +1,97 @@
+// Readout definitions
+
+package l1c_readout_pkg;
+  import l1c_pkg::*;
+
+  // Memory geometry
+  localparam int unsigned RingAddrWidth = $clog2(RingDepth);
+  localparam int unsigned DerandDepth = DerandEvents * DerandRowsPerEvent;
+  localparam int unsigned DerandAddrWidth = $clog2(DerandDepth);
+  localparam int unsigned SlotWidth = $clog2(DerandEvents);
+  localparam int unsigned SlotPointerWidth = SlotWidth + 1;
+  localparam int unsigned RecordIndexWidth = $clog2(DerandRowsPerEvent);
+  localparam int unsigned BeatIndexWidth = $clog2(BeatsPerRecord);
+  localparam int unsigned QueueIndexWidth = $clog2(DescriptorDepth);
+  localparam int unsigned QueueCountWidth = QueueIndexWidth + 1;
+  localparam int unsigned WrittenCountWidth = RingAddrWidth + 1;
+
+  // Register fields
+  localparam int unsigned LatencyWidth = 9;
+  localparam int unsigned WindowFieldWidth = 3;
+  localparam int unsigned WindowPreLsb = 4;
+  localparam int unsigned LevelWidth = 6;
+  localparam int unsigned LevelLowLsb = 8;
+  localparam int unsigned CounterWidth = 16;
+  localparam int unsigned OrbitCountWidth = 32;
+  localparam int unsigned PendingWidth = 7;
+  localparam logic [LatencyWidth-1:0] LatencyReset = 9'd128;
+  localparam logic [WindowFieldWidth-1:0] LengthReset = 3'd5;
+  localparam logic [WindowFieldWidth-1:0] PreReset = 3'd2;
+  localparam logic [LevelWidth-1:0] HighReset = 6'd32;
+  localparam logic [LevelWidth-1:0] LowReset = 6'd24;
+
+  // Window rules
+  localparam int unsigned AheadLimit = 16;
+  localparam int unsigned LifetimeLimit = 384;
+  localparam int unsigned ReduceSteps = 6;
+
+  // Crossing record layout
+  localparam int unsigned QualityWord = 20;
+  localparam int unsigned IntegrityWord = 21;
+  localparam int unsigned IntegritySerialLsb = 16;
+  localparam logic [LaneWordWidth-1:0] CrcErrorMask = 64'h0000_AAAA_AAAA_AAAA;
+
+  // Event header beat
+  localparam int unsigned HeaderCrossingLsb = 32;
+  localparam int unsigned HeaderFirstLsb = 44;
+  localparam int unsigned HeaderLengthLsb = 56;
+  localparam int unsigned HeaderNoDataBit = 59;
+  localparam int unsigned HeaderCrcBit = 60;
+  localparam int unsigned HeaderOrbitLsb = 64;
+  localparam int unsigned HeaderQuadrantLsb = 96;
+  localparam int unsigned HeaderEtaSideBit = 98;
+
+  typedef logic [EventNumberWidth-1:0] event_number_t;
+  typedef logic [WindowFieldWidth-1:0] window_field_t;
+  typedef logic [RecordWidth-1:0] record_t;
+  typedef logic [AxisWidth-1:0] beat_data_t;
+
+  // Event fields known at the accept
+  typedef struct packed {
+    event_number_t              event_number;
+    crossing_t                  accept_crossing;
+    logic [OrbitCountWidth-1:0] orbit_count;
+    crossing_t                  first_crossing;
+    window_field_t              length;
+  } event_info_t;
+
+  // Descriptor queue entry
+  typedef struct packed {
+    event_info_t info;
+    serial_t     first_serial;
+  } descriptor_t;
+
+  // Derandomizer slot header
+  typedef struct packed {
+    event_info_t info;
+    logic        no_data;
+    logic        crc_error;
+  } slot_header_t;
+
+  function automatic beat_data_t header_beat(slot_header_t slot, logic [1:0] quadrant,
+                                             logic eta_side);
+    beat_data_t beat;
+    beat = '0;
+    beat[EventNumberWidth-1:0] = slot.info.event_number;
+    beat[HeaderCrossingLsb+:CrossingWidth] = slot.info.accept_crossing;
+    beat[HeaderFirstLsb+:CrossingWidth] = slot.info.first_crossing;
+    beat[HeaderLengthLsb+:WindowFieldWidth] = slot.info.length;
+    beat[HeaderNoDataBit] = slot.no_data;
+    beat[HeaderCrcBit] = slot.crc_error;
+    beat[HeaderOrbitLsb+:OrbitCountWidth] = slot.info.orbit_count;
+    beat[HeaderQuadrantLsb+:2] = quadrant;
+    beat[HeaderEtaSideBit] = eta_side;
+    return beat;
+  endfunction
+
+endpackage

@@ -1,0 +1,86 @@
+// Latency ring
+
+module l1c_readout_ring
+  import l1c_pkg::*;
+  import l1c_readout_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Crossing records
+    input logic                                           record_valid_i,
+    input serial_t                                        record_serial_i,
+    input crossing_t                                      record_crossing_i,
+    input logic      [RecordWords-1:0][LaneWordWidth-1:0] record_word_i,
+
+    // Copy reads, granted on cycles without a record
+    input  logic                        read_i,
+    input  logic    [RingAddrWidth-1:0] read_addr_i,
+    output logic                        read_grant_o,
+    output record_t                     read_data_o,
+
+    // Latest record
+    output logic                              written_o,
+    output serial_t                           latest_serial_o,
+    output crossing_t                         latest_crossing_o,
+    output logic      [WrittenCountWidth-1:0] written_count_o
+);
+
+  logic ram_request;
+  logic [RingAddrWidth-1:0] ram_addr;
+  record_t write_data;
+  logic written_q;
+  serial_t latest_serial_q;
+  crossing_t latest_crossing_q;
+  logic [WrittenCountWidth-1:0] written_count_q;
+
+  // Build the stored record with its integrity word
+  always_comb begin
+    write_data = '0;
+    for (int w = 0; w < IntegrityWord; w++) begin
+      write_data[w*LaneWordWidth+:LaneWordWidth] = record_word_i[w];
+    end
+    write_data[IntegrityWord*LaneWordWidth+:CrossingWidth] = record_crossing_i;
+    write_data[IntegrityWord*LaneWordWidth+IntegritySerialLsb+:SerialWidth] = record_serial_i;
+  end
+
+  // Give the port to the record, else to the copy engine
+  assign read_grant_o = read_i && !record_valid_i;
+  assign ram_request = record_valid_i || read_i;
+  assign ram_addr = record_valid_i ? record_serial_i[RingAddrWidth-1:0] : read_addr_i;
+
+  l1c_ram_sp #(
+      .Depth(RingDepth),
+      .Width(RecordWidth)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .req_i  (ram_request),
+      .we_i   (record_valid_i),
+      .addr_i (ram_addr),
+      .wdata_i(write_data),
+      .rdata_o(read_data_o)
+  );
+
+  // Follow the latest record and count records since reset
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      written_q         <= 1'b0;
+      latest_serial_q   <= '0;
+      latest_crossing_q <= '0;
+      written_count_q   <= '0;
+    end else if (record_valid_i) begin
+      written_q         <= 1'b1;
+      latest_serial_q   <= record_serial_i;
+      latest_crossing_q <= record_crossing_i;
+      if (written_count_q != WrittenCountWidth'(RingDepth)) begin
+        written_count_q <= written_count_q + 1'b1;
+      end
+    end
+  end
+
+  assign written_o = written_q;
+  assign latest_serial_o = latest_serial_q;
+  assign latest_crossing_o = latest_crossing_q;
+  assign written_count_o = written_count_q;
+
+endmodule
