@@ -1,0 +1,302 @@
+// Output lane framer
+
+module l1c_out_framer
+  import l1c_pkg::*;
+(
+    input  logic                                                          clk_i,
+    input  logic                                                          rst_ni,
+           l1c_raw_if.timing                                              timing,
+           l1c_obj_if.sink                                                jets,
+           l1c_obj_if.sink                                                egamma,
+           l1c_obj_if.sink                                                tau,
+           l1c_sums_if.sink                                               sums,
+           l1c_link_status_if.framer                                      status,
+    output logic                     [OutputLanes-1:0]                    tx_valid_o,
+    output logic                     [OutputLanes-1:0]                    tx_ctrl_o,
+    output logic                     [OutputLanes-1:0][LaneWordWidth-1:0] tx_data_o,
+           l1c_record_if.source                                           record
+);
+
+  localparam int unsigned TagDelay = FramerSlot - 1;
+  localparam int unsigned CrcWidth = 32;
+  localparam int unsigned SumWords = 4;
+  localparam int unsigned SumWidth = 32;
+  localparam int unsigned ObjectWords = ObjectsPerClass / 2;
+  localparam int unsigned ObjectBits = ObjectsPerClass * ObjectWidth;
+  localparam int unsigned SumsBits = SumWords * SumWidth;
+  localparam int unsigned StatusBits = 2 * InputLanes + 2;
+  localparam int unsigned QualityBankBit = 2 * InputLanes + 2;
+  localparam int unsigned LaneIdWidth = 8;
+  localparam int unsigned RecordPayloadWords = RecordWords - 2;
+  localparam int unsigned RecordSumsWord = OutputLanes * ObjectWords;
+  localparam int unsigned RecordQualityWord = RecordSumsWord + 2;
+  localparam int unsigned RecordTagWord = RecordQualityWord + 1;
+  localparam int unsigned RecordSerialLsb = 16;
+
+  // Stores keep a crossing until this many later ones have arrived
+  localparam int unsigned JetStoreBits = 1;
+  localparam int unsigned ClusterStoreBits = 2;
+  localparam int unsigned SumsStoreBits = 2;
+  localparam int unsigned StatusStoreBits = 2;
+
+  localparam beat_t HeaderBeat = 4'd0;
+  localparam beat_t FirstPayloadBeat = 4'd1;
+  localparam beat_t LastObjectBeat = 4'd6;
+  localparam beat_t SumsLowBeat = 4'd7;
+  localparam beat_t SumsHighBeat = 4'd8;
+  localparam beat_t QualityBeat = 4'd9;
+
+  localparam int unsigned InputJets = 0;
+  localparam int unsigned InputEgamma = 1;
+  localparam int unsigned InputTau = 2;
+  localparam int unsigned InputSums = 3;
+  localparam int unsigned InputStatus = 4;
+  localparam int unsigned Inputs = 5;
+
+  typedef logic [ObjectWords-1:0][LaneWordWidth-1:0] object_words_t;
+
+  tag_t [TagDelay-1:0] tag_q;
+  // The flag aligned is read only by the bound checker and first by nothing
+  /* verilator lint_off UNUSEDSIGNAL */
+  tag_t word_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  beat_t tx_beat_q;
+
+  object_words_t [OutputLanes-1:0] lane_objects;
+  logic [SumWords/2-1:0][LaneWordWidth-1:0] sum_words;
+  logic [StatusBits-1:0] status_entry;
+  logic [StatusBits-1:0] status_bits;
+  logic [LaneWordWidth-1:0] quality_word;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Inputs-1:0] read_strobe;
+  logic [Inputs-1:0] read_hit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [OutputLanes-1:0][LaneWordWidth-1:0] word_next;
+  logic [OutputLanes-1:0][CrcWidth-1:0] crc_q;
+  logic [OutputLanes-1:0][CrcWidth-1:0] crc_base;
+  logic [OutputLanes-1:0][CrcWidth-1:0] crc_stepped;
+  logic [OutputLanes-1:0][CrcWidth-1:0] crc_now;
+  logic [OutputLanes-1:0][CrcWidth-1:0] crc_field;
+  logic tx_payload;
+  logic frame_done;
+  logic sent_frame_q;
+
+  logic [RecordPayloadWords-1:0][LaneWordWidth-1:0] record_word_q;
+  logic record_valid_q;
+  serial_t record_serial_q;
+  crossing_t record_crossing_q;
+
+  // Delay the receiver's tag to the frame slot
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      tag_q <= '0;
+    end else begin
+      tag_q <= {tag_q[TagDelay-2:0], timing.tag};
+    end
+  end
+
+  assign word_tag = tag_q[TagDelay-1];
+
+  // Keep every input by serial
+  l1c_out_store #(
+      .Width(ObjectBits),
+      .IndexBits(JetStoreBits)
+  ) u_jet_store (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .write_i(jets.valid),
+      .write_serial_i(jets.serial),
+      .write_data_i(jets.obj),
+      .read_serial_i(word_tag.serial),
+      .read_data_o(lane_objects[InputJets]),
+      .read_hit_o(read_hit[InputJets])
+  );
+
+  l1c_out_store #(
+      .Width(ObjectBits),
+      .IndexBits(ClusterStoreBits)
+  ) u_egamma_store (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .write_i(egamma.valid),
+      .write_serial_i(egamma.serial),
+      .write_data_i(egamma.obj),
+      .read_serial_i(word_tag.serial),
+      .read_data_o(lane_objects[InputEgamma]),
+      .read_hit_o(read_hit[InputEgamma])
+  );
+
+  l1c_out_store #(
+      .Width(ObjectBits),
+      .IndexBits(ClusterStoreBits)
+  ) u_tau_store (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .write_i(tau.valid),
+      .write_serial_i(tau.serial),
+      .write_data_i(tau.obj),
+      .read_serial_i(word_tag.serial),
+      .read_data_o(lane_objects[InputTau]),
+      .read_hit_o(read_hit[InputTau])
+  );
+
+  // Sums may arrive in the cycle word 7 is formed, so the store passes them through
+  l1c_out_store #(
+      .Width(SumsBits),
+      .IndexBits(SumsStoreBits),
+      .Bypass(1'b1)
+  ) u_sums_store (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .write_i(sums.valid),
+      .write_serial_i(sums.serial),
+      .write_data_i(sums.word),
+      .read_serial_i(word_tag.serial),
+      .read_data_o(sum_words),
+      .read_hit_o(read_hit[InputSums])
+  );
+
+  assign status_entry = {status.realign_needed, status.aligned, status.lane};
+
+  l1c_out_store #(
+      .Width(StatusBits),
+      .IndexBits(StatusStoreBits)
+  ) u_status_store (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .write_i(status.valid),
+      .write_serial_i(status.serial),
+      .write_data_i(status_entry),
+      .read_serial_i(word_tag.serial),
+      .read_data_o(status_bits),
+      .read_hit_o(read_hit[InputStatus])
+  );
+
+  // Name the reads for the bound checker
+  always_comb begin
+    read_strobe = '0;
+    if (word_tag.valid) begin
+      if (word_tag.beat >= FirstPayloadBeat && word_tag.beat <= LastObjectBeat) begin
+        read_strobe[InputJets] = 1'b1;
+        read_strobe[InputEgamma] = 1'b1;
+        read_strobe[InputTau] = 1'b1;
+      end
+      read_strobe[InputSums]   = word_tag.beat == SumsLowBeat || word_tag.beat == SumsHighBeat;
+      read_strobe[InputStatus] = word_tag.beat == QualityBeat;
+    end
+  end
+
+  // Bank of the crossing from its own tag
+  always_comb begin
+    quality_word = '0;
+    quality_word[StatusBits-1:0] = status_bits;
+    quality_word[QualityBankBit] = word_tag.bank;
+  end
+
+  // Form the next word of each lane
+  always_comb begin
+    for (int lane = 0; lane < OutputLanes; lane++) begin
+      word_next[lane] = '0;
+      case (word_tag.beat)
+        HeaderBeat: begin
+          word_next[lane][HdrMarkerLsb+:$bits(FrameMarker)] = FrameMarker;
+          word_next[lane][HdrLaneLsb+:LaneIdWidth] = LaneIdWidth'(lane);
+          word_next[lane][HdrCrossingLsb+:CrossingWidth] = word_tag.crossing;
+          word_next[lane][HdrCrcLsb+:CrcWidth] = crc_field[lane];
+        end
+        4'd1, 4'd2, 4'd3, 4'd4, 4'd5, 4'd6: begin
+          word_next[lane] = lane_objects[lane][word_tag.beat-FirstPayloadBeat];
+        end
+        SumsLowBeat: word_next[lane] = sum_words[0];
+        SumsHighBeat: word_next[lane] = sum_words[1];
+        QualityBeat: word_next[lane] = quality_word;
+        default: word_next[lane] = '0;
+      endcase
+    end
+  end
+
+  // Run the CRC a cycle behind, on the words already sent
+  assign tx_payload = tx_valid_o[0] && tx_beat_q >= FirstPayloadBeat && tx_beat_q <= QualityBeat;
+  assign frame_done = tx_valid_o[0] && tx_beat_q == QualityBeat;
+
+  for (genvar lane = 0; lane < OutputLanes; lane++) begin : g_crc
+    assign crc_base[lane] = tx_beat_q == FirstPayloadBeat ? '1 : crc_q[lane];
+
+    l1c_out_crc64 u_crc (
+        .crc_i (crc_base[lane]),
+        .data_i(tx_data_o[lane]),
+        .crc_o (crc_stepped[lane])
+    );
+
+    assign crc_now[lane]   = tx_payload ? crc_stepped[lane] : crc_q[lane];
+    assign crc_field[lane] = (sent_frame_q || frame_done) ? ~crc_now[lane] : '0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      crc_q <= '0;
+      sent_frame_q <= 1'b0;
+    end else begin
+      crc_q <= crc_now;
+      sent_frame_q <= sent_frame_q || frame_done;
+    end
+  end
+
+  // Drive the lanes
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      tx_beat_q  <= '0;
+      tx_valid_o <= '0;
+      tx_ctrl_o  <= '0;
+      tx_data_o  <= '0;
+    end else begin
+      tx_beat_q  <= word_tag.beat;
+      tx_valid_o <= {OutputLanes{word_tag.valid}};
+      tx_ctrl_o  <= {OutputLanes{word_tag.valid && word_tag.beat == HeaderBeat}};
+      tx_data_o  <= word_tag.valid ? word_next : '0;
+    end
+  end
+
+  // Collect the crossing record as its words are sent
+  always_ff @(posedge clk_i) begin
+    if (word_tag.valid) begin
+      for (int lane = 0; lane < OutputLanes; lane++) begin
+        for (int word = 0; word < ObjectWords; word++) begin
+          if (word_tag.beat == FirstPayloadBeat + beat_t'(word)) begin
+            record_word_q[lane*ObjectWords+word] <= word_next[lane];
+          end
+        end
+      end
+      if (word_tag.beat == SumsLowBeat) begin
+        record_word_q[RecordSumsWord] <= word_next[0];
+      end
+      if (word_tag.beat == SumsHighBeat) begin
+        record_word_q[RecordSumsWord+1] <= word_next[0];
+      end
+      if (word_tag.beat == QualityBeat) begin
+        record_word_q[RecordQualityWord] <= word_next[0];
+        record_word_q[RecordTagWord] <= '0;
+        record_word_q[RecordTagWord][CrossingWidth-1:0] <= word_tag.crossing;
+        record_word_q[RecordTagWord][RecordSerialLsb+:SerialWidth] <= word_tag.serial;
+        record_serial_q <= word_tag.serial;
+        record_crossing_q <= word_tag.crossing;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      record_valid_q <= 1'b0;
+    end else begin
+      record_valid_q <= word_tag.valid && word_tag.beat == QualityBeat;
+    end
+  end
+
+  assign record.valid = record_valid_q;
+  assign record.serial = record_serial_q;
+  assign record.crossing = record_crossing_q;
+  assign record.word = {{(RecordWords - RecordPayloadWords) * LaneWordWidth{1'b0}}, record_word_q};
+
+endmodule

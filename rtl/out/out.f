@@ -1,0 +1,3 @@
+l1c_out_store.sv
+l1c_out_crc64.sv
+l1c_out_framer.sv
