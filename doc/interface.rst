@@ -311,7 +311,7 @@ after alignment, ``STATUS.realign_needed`` is set until the next alignment, beca
 resync can move the read timebase without breaking the fixed latency.
 
 Every counter of the register map, per lane or global, is 16 bits wide, saturates at 0xFFFF and
-is cleared by any write.
+is cleared by any write. A write in the cycle of a count clears the counter.
 
 
 Fast commands
@@ -363,6 +363,25 @@ after that strobe's update.
 An L1 accept is refused, and counted in ``CNT_REFUSED``, before the first BC0, during a phase
 error, during a resync and while readout is disabled. A refused accept does not advance the
 event number. Counter reset clears the orbit counter and the event number.
+
+.. list-table:: Fast-command corner cases
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - double-error word
+     - ignored, but the strobe still steps the crossing counter
+   * - BC0 and L1 accept in one word
+     - the accept is taken at crossing 0
+   * - BC0 and counter reset in one word
+     - the orbit counter ends at 0
+   * - strobes back on the learned phase during a phase error
+     - decoded, accepts still refused, and ``FC_CONFIG.relearn`` of them clear the flag
+       without waiting for a BC0
+   * - relearn
+     - ``CNT_FC_PHASE`` counts the ignored strobes only, so it grows by ``relearn − 1``
+   * - ``FC_CONFIG.relearn`` of 0
+     - acts as 1
 
 
 Trigger algorithms

@@ -1,0 +1,3 @@
+tb_ctrl_pkg.sv
+tb_ctrl_stub_unit.sv
+tb_l1c_ctrl.sv

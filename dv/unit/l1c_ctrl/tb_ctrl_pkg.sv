@@ -1,0 +1,140 @@
+// Control unit testbench definitions
+
+package tb_ctrl_pkg;
+
+  // Registers answered by the stub units
+  localparam int StubEntries = 11;
+  localparam logic [15:0] StubAddr[StubEntries] = '{
+      16'h001C,
+      16'h0020,
+      16'h0130,
+      16'h0028,
+      16'h002C,
+      16'h0030,
+      16'h0044,
+      16'h0060,
+      16'h1000,
+      16'h116C,
+      16'h15FC
+  };
+  localparam logic [31:0] StubReset[StubEntries] = '{
+      32'h0,
+      32'h0100_0304,
+      32'h42,
+      32'd128,
+      32'h25,
+      32'h1820,
+      32'h123,
+      32'h77,
+      32'd10,
+      32'd256,
+      32'h00C0_8040
+  };
+  localparam bit StubCounter[StubEntries] = '{0, 0, 1, 0, 0, 0, 0, 1, 0, 0, 0};
+  localparam bit StubBanked[StubEntries] = '{0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1};
+  localparam logic [StubEntries-1:0] OwnLink = 11'b000_0000_0111;
+  localparam logic [StubEntries-1:0] OwnReadout = 11'b000_1111_1000;
+  localparam logic [StubEntries-1:0] OwnJet = 11'b111_0000_0000;
+
+  // Access classes of the register map
+  typedef enum int {
+    ClsUnmapped,
+    ClsRw,
+    ClsRo,
+    ClsCounter,
+    ClsBanked,
+    ClsMirror
+  } cls_e;
+
+  typedef struct {
+    cls_e        cls;
+    bit          ctrl_owned;
+    bit          run_locked;
+    bit          window;
+    bit          orbit;
+    logic [15:0] target;
+  } addr_info_t;
+
+  function automatic bit in_banked(int unsigned a);
+    return (a >= 'h1000 && a <= 'h102C) || (a >= 'h1100 && a < 'h1100 + 4 * 28) ||
+        (a >= 'h1200 && a < 'h1200 + 16 * 32) || (a >= 'h1400 && a < 'h1400 + 16 * 32);
+  endfunction
+
+  // Classify an address from the register map table
+  function automatic addr_info_t classify(logic [15:0] address);
+    addr_info_t  info;
+    int unsigned a;
+    a = {address[15:2], 2'b00};
+    info.cls = ClsUnmapped;
+    info.ctrl_owned = 0;
+    info.run_locked = 0;
+    info.window = 0;
+    info.orbit = 0;
+    info.target = 16'(a);
+    case (a)
+      'h00, 'h04, 'h0C, 'h40, 'h48: begin
+        info.cls = ClsRo;
+        info.ctrl_owned = 1;
+      end
+      'h44, 'h4C, 'h50: info.cls = ClsRo;
+      'h08, 'h18, 'h24: begin
+        info.cls = ClsRw;
+        info.ctrl_owned = 1;
+      end
+      'h10, 'h14: begin
+        info.cls = ClsRw;
+        info.ctrl_owned = 1;
+        info.run_locked = 1;
+        info.orbit = a == 'h14;
+      end
+      'h1C, 'h20: info.cls = ClsRw;
+      'h28, 'h2C, 'h30: begin
+        info.cls = ClsRw;
+        info.run_locked = 1;
+        info.window = a == 'h2C;
+      end
+      'h60, 'h64, 'h68, 'h80: info.cls = ClsCounter;
+      'h6C, 'h70, 'h74, 'h78, 'h7C: begin
+        info.cls = ClsCounter;
+        info.ctrl_owned = 1;
+      end
+      default: ;
+    endcase
+    if (a >= 'h100 && a < 'h100 + 16 * 24) info.cls = ClsCounter;
+    if (in_banked(a)) info.cls = ClsBanked;
+    if (a >= 'h3000 && in_banked(a - 'h2000)) begin
+      info.cls = ClsMirror;
+      info.target = 16'(a - 'h2000);
+    end
+    return info;
+  endfunction
+
+  // Encode a command from the bit table of the specification
+  function automatic logic [7:0] fc_encode(logic [3:0] command);
+    logic [7:0] word;
+    logic d0, d1, d2, d3;
+    {d3, d2, d1, d0} = command;
+    word[0] = d0 ^ d1 ^ d3;
+    word[1] = d0 ^ d2 ^ d3;
+    word[2] = d0;
+    word[3] = d1 ^ d2 ^ d3;
+    word[4] = d1;
+    word[5] = d2;
+    word[6] = d3;
+    word[7] = ^word[6:0];
+    return word;
+  endfunction
+
+  // Decode by the nearest codeword: 0 clean, 1 single, 2 double
+  function automatic int fc_nearest(logic [7:0] word, output logic [3:0] command);
+    command = '0;
+    for (int candidate = 0; candidate < 16; candidate++) begin
+      if ($countones(word ^ fc_encode(4'(candidate))) <= 1) begin
+        command = 4'(candidate);
+        return $countones(word ^ fc_encode(4'(candidate)));
+      end
+    end
+    return 2;
+  endfunction
+
+endpackage

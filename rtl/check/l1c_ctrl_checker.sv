@@ -1,0 +1,109 @@
+// Control unit checker
+
+module l1c_ctrl_checker
+  import l1c_ctrl_pkg::*;
+(
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic                    psel_i,
+    input logic                    penable_i,
+    input logic                    pwrite_i,
+    input logic [ApbAddrWidth-1:0] paddr_i,
+    input logic [ApbDataWidth-1:0] pwdata_i,
+    input logic [ApbStrbWidth-1:0] pstrb_i,
+    input logic                    pready_i,
+    input logic                    pslverr_i,
+    input logic                    busy_i,
+    input logic                    cfg_valid_i,
+    input logic                    switch_request_i,
+    input logic                    bank_flip_i,
+    input logic                    l1a_i,
+    input logic                    readout_enable_i
+);
+
+  // APB master protocol
+  penable_in_transfer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) penable_i |-> psel_i);
+
+  access_after_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      psel_i && !penable_i |=> psel_i && penable_i);
+
+  enable_after_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      penable_i
+  ) |-> $past(
+      psel_i && !penable_i
+  ));
+
+  access_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      psel_i && penable_i && !pready_i |=> psel_i && penable_i && $stable(
+      paddr_i
+  ) && $stable(
+      pwrite_i
+  ) && $stable(
+      pwdata_i
+  ) && $stable(
+      pstrb_i
+  ));
+
+  // Exactly two wait states
+  two_wait_states :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      psel_i && !penable_i |=> !pready_i ##1 !pready_i ##1 pready_i);
+
+  ready_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_i |-> psel_i && penable_i);
+
+  error_with_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_i |-> pready_i);
+
+  // Reset values
+  ready_low_after_reset :
+  assert property (@(posedge clk_i) !rst_ni |=> !pready_i);
+
+  busy_after_reset :
+  assert property (@(posedge clk_i) !rst_ni |=> busy_i);
+
+  bus_idle_after_reset :
+  assert property (@(posedge clk_i) !rst_ni |=> !cfg_valid_i);
+
+  // Configuration bus requests last one cycle inside a transfer
+  request_one_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_valid_i |=> !cfg_valid_i);
+
+  request_in_transfer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_valid_i |-> psel_i);
+
+  // Bank flips answer a request
+  flip_after_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_flip_i |-> switch_request_i);
+
+  // Accepts and busy follow the readout enable
+  accept_needs_readout :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l1a_i |-> $past(readout_enable_i));
+
+  busy_while_disabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !readout_enable_i |=> busy_i);
+
+endmodule
+
+bind l1c_ctrl l1c_ctrl_checker u_checker (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .psel_i          (psel_i),
+    .penable_i       (penable_i),
+    .pwrite_i        (pwrite_i),
+    .paddr_i         (paddr_i),
+    .pwdata_i        (pwdata_i),
+    .pstrb_i         (pstrb_i),
+    .pready_i        (pready_o),
+    .pslverr_i       (pslverr_o),
+    .busy_i          (busy_o),
+    .cfg_valid_i     (cfg_valid),
+    .switch_request_i(switch_request),
+    .bank_flip_i     (bank_flip),
+    .l1a_i           (l1a),
+    .readout_enable_i(readout_enable)
+);

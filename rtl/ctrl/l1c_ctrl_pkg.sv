@@ -1,0 +1,135 @@
+// Control unit definitions
+
+package l1c_ctrl_pkg;
+  import l1c_pkg::*;
+
+  // Fast-command code word
+  localparam int unsigned FcWordWidth = 8;
+  localparam int unsigned FcBitP1 = 0;
+  localparam int unsigned FcBitP2 = 1;
+  localparam int unsigned FcBitBc0 = 2;
+  localparam int unsigned FcBitP4 = 3;
+  localparam int unsigned FcBitL1a = 4;
+  localparam int unsigned FcBitResync = 5;
+  localparam int unsigned FcBitCounterReset = 6;
+  localparam int unsigned FcBitP0 = 7;
+  localparam int unsigned FcSyndromeWidth = 3;
+  localparam int unsigned FcCodeBits = 7;
+
+  // Strobe phase and relearn
+  localparam int unsigned PhaseWidth = BeatWidth;
+  localparam int unsigned RelearnWidth = 4;
+  localparam int unsigned GapWidth = 4;
+
+  // APB access
+  localparam int unsigned ApbAddrWidth = 16;
+  localparam int unsigned ApbDataWidth = 32;
+  localparam int unsigned ApbStrbWidth = ApbDataWidth / 8;
+
+  // Register fields
+  localparam int unsigned ControlReadoutEnable = 0;
+  localparam int unsigned ControlResync = 1;
+  localparam int unsigned ControlCounterReset = 2;
+  localparam int unsigned StatusAligned = 0;
+  localparam int unsigned StatusRealignNeeded = 1;
+  localparam int unsigned StatusFcPhaseError = 2;
+  localparam int unsigned StatusBusy = 3;
+  localparam int unsigned StatusBc0Seen = 4;
+  localparam int unsigned StatusSwitchPending = 5;
+  localparam int unsigned StatusActiveBank = 6;
+  localparam int unsigned StatusResyncActive = 7;
+  localparam int unsigned RegionQuadrantLsb = 0;
+  localparam int unsigned RegionEtaSide = 2;
+  localparam int unsigned RegionWidth = 3;
+  localparam int unsigned BankSwitchRequest = 0;
+  localparam int unsigned BankSwitchActive = 1;
+  localparam int unsigned WindowLengthLsb = 0;
+  localparam int unsigned WindowPreLsb = 4;
+  localparam int unsigned WindowFieldWidth = 3;
+  localparam int unsigned OrbitLengthMin = 16;
+  localparam int unsigned BusyHighLsb = 0;
+  localparam int unsigned BusyLowLsb = 8;
+  localparam int unsigned BusyFieldWidth = 6;
+  localparam int unsigned BusyHighMax = 32;
+  localparam logic [RelearnWidth-1:0] FcRelearnDefault = 4'd8;
+
+  // Address ranges outside the fixed registers
+  localparam logic [15:0] RegLaneCountersEnd = 16'h0280;
+  localparam logic [15:0] RegBankedScalarEnd = 16'h1030;
+  localparam logic [15:0] RegJetScaleEnd = 16'h1170;
+  localparam logic [15:0] RegMirrorBase = RegBankedBase + RegMirrorOffset;
+  localparam logic [15:0] RegMirrorEnd = RegBankedEnd + RegMirrorOffset;
+
+  // Global counters held by the control unit
+  localparam int unsigned CounterWidth = 32;
+  localparam int unsigned ErrorCounterWidth = 16;
+  typedef enum logic [2:0] {
+    CountRefused  = 3'd0,
+    CountFcSingle = 3'd1,
+    CountFcDouble = 3'd2,
+    CountFcPhase  = 3'd3,
+    CountBc0      = 3'd4
+  } ctrl_counter_e;
+  localparam int unsigned CtrlCounters = 5;
+
+  // Registers held by the control unit
+  typedef enum logic [3:0] {
+    LocalNone        = 4'd0,
+    LocalId          = 4'd1,
+    LocalVersion     = 4'd2,
+    LocalControl     = 4'd3,
+    LocalStatus      = 4'd4,
+    LocalRegion      = 4'd5,
+    LocalOrbitLength = 4'd6,
+    LocalBankSwitch  = 4'd7,
+    LocalFcConfig    = 4'd8,
+    LocalOrbitCount  = 4'd9,
+    LocalCrossing    = 4'd10,
+    LocalCounter     = 4'd11
+  } local_reg_e;
+
+  // Address decode of one APB access
+  typedef struct packed {
+    logic                    mapped;
+    logic                    local_reg;
+    local_reg_e              select;
+    ctrl_counter_e           counter_index;
+    logic                    read_only;
+    logic                    banked;
+    logic                    mirror;
+    logic                    run_locked;
+    logic                    window;
+    logic                    busy_levels;
+    logic                    orbit_length;
+    logic                    counter;
+    logic [CfgAddrWidth-1:0] bus_addr;
+  } reg_decode_t;
+
+  // APB slave sequence
+  typedef enum logic [1:0] {
+    ApbIdle    = 2'd0,
+    ApbAccess1 = 2'd1,
+    ApbAccess2 = 2'd2,
+    ApbAccess3 = 2'd3
+  } apb_state_e;
+
+  // Decoded fast command
+  typedef struct packed {
+    logic counter_reset;
+    logic resync;
+    logic l1a;
+    logic bc0;
+  } fc_cmd_t;
+
+  // Outcome of one strobe
+  typedef struct packed {
+    logic    strobe;
+    fc_cmd_t cmd;
+    logic    single_error;
+    logic    double_error;
+    logic    phase_ignored;
+    logic    relearn;
+    logic    phase_error;
+  } fc_event_t;
+
+endpackage

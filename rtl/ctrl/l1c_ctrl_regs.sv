@@ -1,0 +1,174 @@
+// Control registers, bank switch and global counters
+
+module l1c_ctrl_regs
+  import l1c_pkg::*;
+  import l1c_ctrl_pkg::*;
+(
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  local_reg_e                       select_i,
+    input  ctrl_counter_e                    counter_i,
+    input  logic                             write_i,
+    input  logic          [ApbDataWidth-1:0] wdata_i,
+    output logic          [ApbDataWidth-1:0] rdata_o,
+    input  logic                             aligned_i,
+    input  logic                             realign_needed_i,
+    input  logic                             phase_error_i,
+    input  logic                             busy_i,
+    input  logic                             bc0_seen_i,
+    input  logic                             resync_active_i,
+    input  crossing_t                        crossing_i,
+    input  logic          [CounterWidth-1:0] orbit_count_i,
+    input  logic          [CtrlCounters-1:0] count_i,
+    input  logic                             bank_flip_i,
+    output logic                             readout_enable_o,
+    output logic          [             1:0] quadrant_o,
+    output logic                             eta_side_o,
+    output crossing_t                        orbit_length_o,
+    output logic          [RelearnWidth-1:0] relearn_o,
+    output logic                             resync_request_o,
+    output logic                             counter_reset_request_o,
+    output logic                             switch_request_o,
+    output logic                             switch_pending_o,
+    output logic                             active_bank_o
+);
+
+  localparam int unsigned DrainWidth = $clog2(BankDrainCycles);
+
+  logic                                                readout_enable_q;
+  logic      [ RegionWidth-1:0]                        region_q;
+  crossing_t                                           orbit_length_q;
+  logic      [RelearnWidth-1:0]                        relearn_q;
+  logic                                                resync_request_q;
+  logic                                                counter_reset_request_q;
+  logic                                                switch_request_q;
+  logic                                                pending_q;
+  logic                                                draining_q;
+  logic      [  DrainWidth-1:0]                        drain_q;
+  logic                                                active_bank_q;
+  logic      [CtrlCounters-1:0][ErrorCounterWidth-1:0] counter_q;
+
+  logic                                                write_control;
+  logic      [ApbDataWidth-1:0]                        status;
+
+  assign write_control = write_i && (select_i == LocalControl);
+
+  // Hold the plain registers
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      readout_enable_q        <= 1'b0;
+      region_q                <= '0;
+      orbit_length_q          <= crossing_t'(OrbitLengthDefault);
+      relearn_q               <= FcRelearnDefault;
+      resync_request_q        <= 1'b0;
+      counter_reset_request_q <= 1'b0;
+    end else begin
+      resync_request_q        <= write_control && wdata_i[ControlResync];
+      counter_reset_request_q <= write_control && wdata_i[ControlCounterReset];
+      if (write_control) begin
+        readout_enable_q <= wdata_i[ControlReadoutEnable];
+      end
+      if (write_i && select_i == LocalRegion) begin
+        region_q <= wdata_i[RegionWidth-1:0];
+      end
+      if (write_i && select_i == LocalOrbitLength) begin
+        orbit_length_q <= wdata_i[CrossingWidth-1:0];
+      end
+      if (write_i && select_i == LocalFcConfig) begin
+        relearn_q <= wdata_i[RelearnWidth-1:0];
+      end
+    end
+  end
+
+  // Switch banks at the receiver's flip and drain the old bank
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      switch_request_q <= 1'b0;
+      pending_q        <= 1'b0;
+      draining_q       <= 1'b0;
+      drain_q          <= '0;
+      active_bank_q    <= 1'b0;
+    end else begin
+      if (write_i && select_i == LocalBankSwitch && wdata_i[BankSwitchRequest] && !pending_q) begin
+        pending_q        <= 1'b1;
+        switch_request_q <= 1'b1;
+      end
+      if (bank_flip_i && switch_request_q) begin
+        switch_request_q <= 1'b0;
+        active_bank_q    <= !active_bank_q;
+        draining_q       <= 1'b1;
+        drain_q          <= DrainWidth'(BankDrainCycles - 1);
+      end else if (draining_q) begin
+        if (drain_q == '0) begin
+          draining_q <= 1'b0;
+          pending_q  <= 1'b0;
+        end else begin
+          drain_q <= drain_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count events, any write clears
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      counter_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < CtrlCounters; index++) begin
+        if (write_i && select_i == LocalCounter && counter_i == ctrl_counter_e'(index)) begin
+          counter_q[index] <= '0;
+        end else if (count_i[index] && counter_q[index] != '1) begin
+          counter_q[index] <= counter_q[index] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Assemble the status word
+  always_comb begin
+    status = '0;
+    status[StatusAligned] = aligned_i;
+    status[StatusRealignNeeded] = realign_needed_i;
+    status[StatusFcPhaseError] = phase_error_i;
+    status[StatusBusy] = busy_i;
+    status[StatusBc0Seen] = bc0_seen_i;
+    status[StatusSwitchPending] = pending_q;
+    status[StatusActiveBank] = active_bank_q;
+    status[StatusResyncActive] = resync_active_i;
+  end
+
+  // Select the read value
+  always_comb begin
+    rdata_o = '0;
+    case (select_i)
+      LocalNone: rdata_o = '0;
+      LocalId: rdata_o = IdValue;
+      LocalVersion: rdata_o = VersionValue;
+      LocalControl: rdata_o[ControlReadoutEnable] = readout_enable_q;
+      LocalStatus: rdata_o = status;
+      LocalRegion: rdata_o[RegionWidth-1:0] = region_q;
+      LocalOrbitLength: rdata_o[CrossingWidth-1:0] = orbit_length_q;
+      LocalBankSwitch: begin
+        rdata_o[BankSwitchRequest] = pending_q;
+        rdata_o[BankSwitchActive]  = active_bank_q;
+      end
+      LocalFcConfig: rdata_o[RelearnWidth-1:0] = relearn_q;
+      LocalOrbitCount: rdata_o = orbit_count_i;
+      LocalCrossing: rdata_o[CrossingWidth-1:0] = crossing_i;
+      LocalCounter: rdata_o = ApbDataWidth'(counter_q[counter_i]);
+      default: rdata_o = '0;
+    endcase
+  end
+
+  assign readout_enable_o = readout_enable_q;
+  assign quadrant_o = region_q[RegionQuadrantLsb+:2];
+  assign eta_side_o = region_q[RegionEtaSide];
+  assign orbit_length_o = orbit_length_q;
+  assign relearn_o = relearn_q;
+  assign resync_request_o = resync_request_q;
+  assign counter_reset_request_o = counter_reset_request_q;
+  assign switch_request_o = switch_request_q;
+  assign switch_pending_o = pending_q;
+  assign active_bank_o = active_bank_q;
+
+endmodule
