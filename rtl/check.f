@@ -3,3 +3,4 @@ check/l1c_jet_finder_checker.sv
 check/l1c_jet_sort_checker.sv
 check/l1c_out_framer_checker.sv
 check/l1c_ctrl_checker.sv
+check/l1c_link_rx_checker.sv
