@@ -1,0 +1,143 @@
+// Window engine
+
+module l1c_window
+  import l1c_pkg::*;
+  import l1c_window_pkg::*;
+(
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic               [1:0] quadrant_i,
+    input logic                     eta_side_i,
+          l1c_tower_if.window       tower,
+          l1c_site_if.source        site
+);
+
+  localparam int unsigned TagStages = 3;
+
+  // Region and tag, delayed with the data
+  tag_t [TagStages-1:0] tag_q;
+  tag_t site_tag_q;
+  logic [1:0] quadrant_q;
+  logic [1:0] eta_side_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      tag_q <= '0;
+      site_tag_q <= '0;
+      quadrant_q <= '0;
+      eta_side_q <= '0;
+    end else begin
+      tag_q <= {tag_q[TagStages-2:0], tower.tag};
+      site_tag_q <= tag_q[TagStages-1];
+      quadrant_q <= quadrant_i;
+      eta_side_q <= {eta_side_q[0], eta_side_i};
+    end
+  end
+
+  // Row stages of the arriving group
+  row_site_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving;
+
+  for (genvar row = 0; row < RowsPerGroup; row++) begin : g_row
+    l1c_window_row u_row (
+        .clk_i  (clk_i),
+        .tower_i(tower.tower[row]),
+        .site_o (arriving[row])
+    );
+  end
+
+  // Window row masks for the group leaving the row stages
+  logic [WindowRows-1:0] row_valid;
+  logic [RowsPerGroup-1:0][WindowRows-1:0] row_upper;
+  logic [WindowRows-1:0] row_valid_q;
+  logic [RowsPerGroup-1:0][WindowRows-1:0] row_upper_q;
+
+  always_comb begin
+    int first_row;
+    first_row = RowsPerGroup * int'(tag_q[0].beat) - int'(RowsPerGroup) - int'(BufferRows);
+    for (int row = 0; row < WindowRows; row++) begin
+      row_valid[row] = first_row + row >= 0 && first_row + row < int'(Rows);
+    end
+    for (int centre = 0; centre < RowsPerGroup; centre++) begin
+      for (int row = 0; row < WindowRows; row++) begin
+        row_upper[centre][row] = phi_key(first_row + row, quadrant_q) >
+            phi_key(first_row + centre + int'(JetRadius), quadrant_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    row_valid_q <= row_valid;
+    row_upper_q <= row_upper;
+  end
+
+  // Line buffer of three completed groups
+  row_done_t [BufferGroups-1:0][RowsPerGroup-1:0][CoreColumns-1:0] buffer_q;
+  row_done_t [BufferRows-1:0][CoreColumns-1:0] window_rows;
+
+  always_ff @(posedge clk_i) begin
+    for (int row = 0; row < RowsPerGroup; row++) begin
+      for (int column = 0; column < CoreColumns; column++) begin
+        buffer_q[0][row][column] <= complete_row(arriving[row][column]);
+      end
+    end
+    buffer_q[BufferGroups-1:1] <= buffer_q[BufferGroups-2:0];
+  end
+
+  // Order the buffered rows from the oldest
+  always_comb begin
+    for (int row = 0; row < BufferRows; row++) begin
+      int age;
+      int offset;
+      age = (BufferRows + RowsPerGroup - 1 - row) / RowsPerGroup;
+      offset = row + RowsPerGroup * age - int'(BufferRows);
+      window_rows[row] = buffer_q[age-1][offset];
+    end
+  end
+
+  // Column stages, one per centre row
+  site_t [RowsPerGroup-1:0][CoreColumns-1:0] centre_site;
+
+  for (genvar centre = 0; centre < RowsPerGroup; centre++) begin : g_centre
+    l1c_window_centre #(
+        .CentreIndex(centre)
+    ) u_centre (
+        .clk_i      (clk_i),
+        .buffer_i   (window_rows),
+        .arriving_i (arriving),
+        .row_valid_i(row_valid_q),
+        .row_upper_i(row_upper_q[centre]),
+        .eta_side_i (eta_side_q[1]),
+        .site_o     (centre_site[centre])
+    );
+  end
+
+  // Site bus, site 28 i + column - 4
+  assign site.tag = site_tag_q;
+
+  always_comb begin
+    for (int centre = 0; centre < RowsPerGroup; centre++) begin
+      for (int column = 0; column < CoreColumns; column++) begin
+        int index;
+        index = CoreColumns * centre + column;
+        site.t_centre[index] = centre_site[centre][column].t_centre;
+        site.e_centre[index] = centre_site[centre][column].e_centre;
+        site.t_3x3[index] = centre_site[centre][column].t_3x3;
+        site.t_5x5[index] = centre_site[centre][column].t_5x5;
+        site.t_9x9[index] = centre_site[centre][column].t_9x9;
+        site.e_3x3[index] = centre_site[centre][column].e_3x3;
+        site.h_3x3[index] = centre_site[centre][column].h_3x3;
+        site.e_strip[index] = centre_site[centre][column].e_strip;
+        site.t9_max_strict[index] = centre_site[centre][column].t9_max_strict;
+        site.t9_max_loose[index] = centre_site[centre][column].t9_max_loose;
+        site.e3_max_strict[index] = centre_site[centre][column].e3_max_strict;
+        site.e3_max_loose[index] = centre_site[centre][column].e3_max_loose;
+        site.t3_max_strict[index] = centre_site[centre][column].t3_max_strict;
+        site.t3_max_loose[index] = centre_site[centre][column].t3_max_loose;
+        site.t9_sat[index] = centre_site[centre][column].t9_sat;
+        site.t3_sat[index] = centre_site[centre][column].t3_sat;
+        site.e3_sat[index] = centre_site[centre][column].e3_sat;
+      end
+    end
+  end
+
+endmodule
