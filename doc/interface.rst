@@ -394,7 +394,9 @@ Calibration
 
 Each chip column ``c`` (0 to 31, halo included) has its own ECAL and HCAL calibration. A raw
 value ``x`` falls in segment 0 when ``x < b1``, segment 1 when ``b1 ≤ x < b2``, segment 2 when
-``b2 ≤ x < b3`` and segment 3 otherwise, with ``b0 = 0``. The calibrated value is
+``b2 ≤ x < b3`` and segment 3 otherwise, with ``b0 = 0``. The tests are made in this order, so
+with breakpoints out of order the first segment whose test holds is used. The calibrated value
+is
 
    ``v = o_s + m_s × (x − b_s)``
 
