@@ -1,0 +1,62 @@
+# Cassis-L1CT flow configuration for ASAP7
+#
+# Used as DESIGN_CONFIG by the stock OpenROAD flow for the top and for each
+# unit: set DESIGN_NAME to l1c_top or to a unit name on the make command line.
+
+L1C_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+L1C_ROOT := $(abspath $(L1C_SYN_DIR)/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= l1c_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+# Sources and constraints
+export VERILOG_FILES := $(shell $(L1C_SYN_DIR)/flist.sh $(L1C_ROOT)/rtl/l1c.f $(DESIGN_NAME))
+ifeq ($(strip $(VERILOG_FILES)),)
+  $(error no source files for $(DESIGN_NAME), see the flist.sh message above)
+endif
+export SDC_FILE = $(L1C_SYN_DIR)/constraints.sdc
+
+# Synthesis
+#
+# Units carry SystemVerilog interfaces on their ports, so slang is told to
+# accept them at the top and flattens each into one port per signal.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
+export SYNTH_ARGS ?= -noabc
+export ADDER_MAP_FILE =
+
+# Memory macros
+#
+# The fakeram Liberty files use ns and pF and come in one corner only, so the
+# same file serves both corners.
+L1C_MACROS = fakeram7_256x256 fakeram7_64x256
+export ADDITIONAL_LEFS = $(foreach macro,$(L1C_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(L1C_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+#
+# Low utilization leaves room on the die edge for the wide interface ports of
+# the units.
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN ?= 2
+export PLACE_DENSITY ?= 0.60
+
+# Reset timing after placement
+#
+# The SDC leaves the reset out until placement, and this hook brings it back
+# before the post-placement timing repair and before clock tree synthesis,
+# whose SDC every later step reads.
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(L1C_SYN_DIR)/reset_timing.tcl
+export PRE_CTS_TCL = $(L1C_SYN_DIR)/reset_timing.tcl
+
+export NUM_CORES ?= 2

@@ -1,0 +1,30 @@
+# Synthesis and layout targets
+#
+# Usage: make synth|pnr [DESIGN=l1c_top|<unit>] [PNR_TARGET=route|grt]
+
+SYN_SCRIPT := $(dir $(lastword $(MAKEFILE_LIST)))synth.sh
+DESIGN ?= l1c_top
+PNR_TARGET ?= route
+SYN_UNITS := l1c_link_rx l1c_tower_cal l1c_pileup l1c_window l1c_jet_finder \
+  l1c_jet_sort l1c_out_framer l1c_readout l1c_ctrl
+
+.PHONY: synth synth-units pnr pnr-units
+
+synth:
+	$(SYN_SCRIPT) synth $(DESIGN)
+
+synth-units:
+	@failed=""; \
+	for unit in $(SYN_UNITS); do \
+	  $(SYN_SCRIPT) synth $$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "synth-units: FAIL:$$failed"; exit 1; fi; \
+	echo "synth-units: PASS"
+
+pnr:
+	$(SYN_SCRIPT) pnr $(DESIGN) $(PNR_TARGET)
+
+pnr-units:
+	@for unit in $(SYN_UNITS); do \
+	  $(SYN_SCRIPT) pnr $$unit $(PNR_TARGET) || exit 1; \
+	done

@@ -1,0 +1,85 @@
+#!/usr/bin/env bash
+# Synthesis and layout runs
+#
+# Usage: synth.sh synth|report|pnr DESIGN [FLOW_TARGET]
+
+set -euo pipefail
+
+step=${1:?step synth or pnr}
+design=${2:?design name}
+target=${3:-route}
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+work=$root/build/syn/$design
+mkdir -p "$work"
+
+if [[ -z ${FLOW_HOME:-} || ! -f $FLOW_HOME/Makefile ]]; then
+  echo "synth.sh: FAIL, FLOW_HOME does not hold the OpenROAD flow" >&2
+  exit 1
+fi
+
+# Set a short TMPDIR and a real TERM, because abc hangs otherwise
+export TMPDIR=/tmp
+if [[ -z ${TERM:-} || $TERM == dumb ]]; then
+  export TERM=xterm
+fi
+
+flow=(make -f "$FLOW_HOME/Makefile" -C "$work"
+  DESIGN_CONFIG="$root/syn/config.mk"
+  DESIGN_NAME="$design"
+  WORK_HOME="$work"
+  NUM_CORES="${NUM_CORES:-2}")
+
+case $step in
+  synth | report)
+    report=$work/report.txt
+    rm -f "$report"
+
+    # Synthesize from scratch
+    if [[ $step == synth ]]; then
+      echo "synth.sh: synthesizing $design, log in $work/synth.log"
+      "${flow[@]}" clean_synth >/dev/null
+      if ! "${flow[@]}" synth >"$work/synth.log" 2>&1; then
+        tail -n 30 "$work/synth.log" >&2
+        echo "synth.sh: FAIL, synthesis of $design stopped" >&2
+        exit 1
+      fi
+    fi
+
+    # Time the netlist
+    echo "synth.sh: timing $design, log in $work/timing.log"
+    if ! "${flow[@]}" run RUN_SCRIPT="$root/syn/report.tcl" L1C_REPORT="$report" \
+      >"$work/timing.log" 2>&1; then
+      tail -n 30 "$work/timing.log" >&2
+      echo "synth.sh: FAIL, timing of $design stopped" >&2
+      exit 1
+    fi
+
+    # Check the report
+    slack=$(sed -nE 's/^worst setup slack: (-?[0-9.]+) ps$/\1/p' "$report" 2>/dev/null || true)
+    if [[ -z $slack ]]; then
+      echo "synth.sh: FAIL, no worst setup slack in $report" >&2
+      exit 1
+    fi
+    sed -n '1,/^macro area/p' "$report"
+    if awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then
+      echo "synth.sh: $design misses timing, worst setup slack $slack ps"
+      if [[ ${SLACK_FAILS:-0} == 1 ]]; then
+        exit 1
+      fi
+    else
+      echo "synth.sh: $design meets timing, worst setup slack $slack ps"
+    fi
+    ;;
+
+  pnr)
+    echo "synth.sh: layout of $design to $target, logs in $work/logs"
+    "${flow[@]}" "$target"
+    echo "synth.sh: layout of $design reached $target"
+    ;;
+
+  *)
+    echo "synth.sh: FAIL, unknown step $step" >&2
+    exit 1
+    ;;
+esac
