@@ -208,8 +208,10 @@ Each lane has a frame lock state machine.
 
 A good header has valid and control set, the marker and the lane's own id. Its crossing number
 is recorded with it. A locked lane's header that is present (valid set) but bad, a header whose
-crossing number is not the previous one plus one (or 0 after orbit length − 1), and a control
-word away from the expected cycle each increment the lane's header-error counter.
+crossing number is not the previous one plus one (or 0 after ``ORBIT_LENGTH`` − 1), and a
+control word away from the expected cycle each increment the lane's header-error counter. This
+check uses the register value as written, because the lanes number crossings with the system's
+orbit whether or not the block has aligned to it.
 
 A locked lane's frames are written into a 32-word elastic buffer. Headers are recorded from
 the one that completes verification onward, with their crossing numbers. Payload words that

@@ -42,9 +42,9 @@ module l1c_top
   l1c_cfg_if cfg ();
   l1c_fc_if fc ();
   l1c_raw_if raw ();
-  l1c_tower_if tower ();
+  l1c_tower_if towers ();
   l1c_site_if site ();
-  l1c_rho_if rho ();
+  l1c_rho_if rho_bus ();
   l1c_jet_cand_if jet_cand ();
   l1c_obj_if jets ();
   l1c_obj_if egamma ();
@@ -97,7 +97,7 @@ module l1c_top
       .cfg        (cfg.unit),
       .cfg_rdata_o(unit_rdata[CfgTowerCal]),
       .raw        (raw.sink),
-      .tower      (tower.source)
+      .tower      (towers.source)
   );
 
   // Pileup density
@@ -106,8 +106,8 @@ module l1c_top
       .rst_ni     (rst_ni),
       .cfg        (cfg.unit),
       .cfg_rdata_o(unit_rdata[CfgPileup]),
-      .tower      (tower.pileup),
-      .rho        (rho.source)
+      .tower      (towers.pileup),
+      .rho        (rho_bus.source)
   );
 
   // Window sums and maxima
@@ -116,7 +116,7 @@ module l1c_top
       .rst_ni    (rst_ni),
       .quadrant_i(cfg.quadrant),
       .eta_side_i(cfg.eta_side),
-      .tower     (tower.window),
+      .tower     (towers.window),
       .site      (site.source)
   );
 
@@ -127,7 +127,7 @@ module l1c_top
       .cfg        (cfg.unit),
       .cfg_rdata_o(unit_rdata[CfgJetFinder]),
       .site       (site.jet),
-      .rho        (rho.sink),
+      .rho        (rho_bus.sink),
       .cand       (jet_cand.source)
   );
 

@@ -19,9 +19,6 @@ module l1c_deskew
     input logic      switch_request_i,
     input crossing_t orbit_length_i,
 
-    // Effective orbit length
-    output crossing_t orbit_length_o,
-
     // Frame lookup at the start of a read crossing
     output logic      lookup_o,
     output crossing_t lookup_crossing_o,
@@ -289,7 +286,6 @@ module l1c_deskew
     end
   end
 
-  assign orbit_length_o = orbit_q;
 
   // Hold realign_needed until the next alignment
   always_ff @(posedge clk_i) begin

@@ -44,7 +44,6 @@ module l1c_link_rx
   lock_count_t                                      verify;
   lock_count_t                                      loss;
   timeout_t                                         timeout;
-  crossing_t                                        orbit_length;
 
   // Receive every lane
   logic         [InputLanes-1:0]                    locked;
@@ -84,7 +83,7 @@ module l1c_link_rx
         .stamp_i          (stamp_q),
         .verify_i         (verify),
         .loss_i           (loss),
-        .orbit_length_i   (orbit_length),
+        .orbit_length_i   (cfg.orbit_length),
         .locked_o         (locked[lane]),
         .zero_header_o    (zero_header[lane]),
         .header_error_o   (header_error[lane]),
@@ -132,7 +131,6 @@ module l1c_link_rx
       .realign_i         (cfg.realign),
       .switch_request_i  (cfg.switch_request),
       .orbit_length_i    (cfg.orbit_length),
-      .orbit_length_o    (orbit_length),
       .lookup_o          (lookup),
       .lookup_crossing_o (lookup_crossing),
       .start_crossing_o  (start_crossing),

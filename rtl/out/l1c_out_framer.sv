@@ -56,10 +56,7 @@ module l1c_out_framer
   typedef logic [ObjectWords-1:0][LaneWordWidth-1:0] object_words_t;
 
   tag_t [TagDelay-1:0] tag_q;
-  // The flag aligned is read only by the bound checker and first by nothing
-  /* verilator lint_off UNUSEDSIGNAL */
   tag_t word_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
   beat_t tx_beat_q;
 
   object_words_t [OutputLanes-1:0] lane_objects;
@@ -206,11 +203,14 @@ module l1c_out_framer
           word_next[lane][HdrCrossingLsb+:CrossingWidth] = word_tag.crossing;
           word_next[lane][HdrCrcLsb+:CrcWidth] = crc_field[lane];
         end
+        // Send no objects and no sums from a crossing read while not aligned
         4'd1, 4'd2, 4'd3, 4'd4, 4'd5, 4'd6: begin
-          word_next[lane] = lane_objects[lane][word_tag.beat-FirstPayloadBeat];
+          if (word_tag.aligned) begin
+            word_next[lane] = lane_objects[lane][word_tag.beat-FirstPayloadBeat];
+          end
         end
-        SumsLowBeat: word_next[lane] = sum_words[0];
-        SumsHighBeat: word_next[lane] = sum_words[1];
+        SumsLowBeat: if (word_tag.aligned) word_next[lane] = sum_words[0];
+        SumsHighBeat: if (word_tag.aligned) word_next[lane] = sum_words[1];
         QualityBeat: word_next[lane] = quality_word;
         default: word_next[lane] = '0;
       endcase

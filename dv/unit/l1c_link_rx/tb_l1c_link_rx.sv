@@ -350,7 +350,7 @@ module tb_l1c_link_rx;
           end
           if (good) begin
             rec = 1;
-            expected = (rx_last[lane] + 1 >= orbit_eff) ? 0 : rx_last[lane] + 1;
+            expected = (rx_last[lane] + 1 >= int'(cfg.orbit_length)) ? 0 : rx_last[lane] + 1;
             if (crossing != expected) ev_lane[lane][KindHeader].push_back(at);
             rx_count[lane] = 0;
           end else begin

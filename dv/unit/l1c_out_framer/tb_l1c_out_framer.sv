@@ -243,9 +243,10 @@ module tb_l1c_out_framer;
     word_t quality;
     have_previous = 1'b0;
     for (int serial = 0; serial < Crossings; serial++) begin
-      lane_objects[0] = jets_of[serial];
-      lane_objects[1] = egamma_sent[serial] ? egamma_of[serial] : '0;
-      lane_objects[2] = tau_sent[serial] ? tau_of[serial] : '0;
+      // Crossings read while not aligned carry no objects and no sums
+      lane_objects[0] = aligned_of[serial] ? jets_of[serial] : '0;
+      lane_objects[1] = aligned_of[serial] && egamma_sent[serial] ? egamma_of[serial] : '0;
+      lane_objects[2] = aligned_of[serial] && tau_sent[serial] ? tau_of[serial] : '0;
       quality = '0;
       for (int lane = 0; lane < InputLanes; lane++) begin
         quality[2*lane]   = lanes_of[serial][lane].missing;
@@ -267,8 +268,10 @@ module tb_l1c_out_framer;
             lane_objects[lane][2*word-1], lane_objects[lane][2*word-2]
           };
         end
-        frame_of[serial][lane][7] = sums_sent[serial] ? {sums_of[serial][1], sums_of[serial][0]} : '0;
-        frame_of[serial][lane][8] = sums_sent[serial] ? {sums_of[serial][3], sums_of[serial][2]} : '0;
+        frame_of[serial][lane][7] = aligned_of[serial] && sums_sent[serial] ?
+            {sums_of[serial][1], sums_of[serial][0]} : '0;
+        frame_of[serial][lane][8] = aligned_of[serial] && sums_sent[serial] ?
+            {sums_of[serial][3], sums_of[serial][2]} : '0;
         frame_of[serial][lane][9] = quality;
         for (int word = 0; word < PayloadWords; word++) begin
           previous[lane][word] = frame_of[serial][lane][word+1];

@@ -747,6 +747,14 @@ module tb_l1c_readout;
     drain();
     check_counters(accepts, 0, no_data_sent);
 
+    // Latency spanning several short orbits
+    start_phase("long latency");
+    configure(300, 5, 2, 32, 24);
+    clear_counters();
+    traffic(400, 2, 12);
+    drain();
+    check_counters(accepts, 0, no_data_sent);
+
     // Windows older than the ring
     start_phase("old windows");
     clear_counters();
@@ -872,6 +880,32 @@ module tb_l1c_readout;
     check_never_busy = 1'b0;
     $display("[%0d] accept model: %0d accepts, peak of %0d events outstanding", cycle, accepts,
              peak_outstanding);
+    check_counters(accepts, 0, no_data_sent);
+
+    // Three bursts starting within 39 crossings of each other
+    start_phase("three bursts");
+    clear_counters();
+    wait_serial(latest_serial + 30);
+    peak_outstanding = 0;
+    check_never_busy = 1'b1;
+    begin
+      int times[$];
+      int now;
+      for (int burst = 0; burst < 3; burst++) begin
+        for (int index = 0; index < 8; index++) times.push_back(13 * burst + 5 * index);
+      end
+      times.sort();
+      now = 0;
+      foreach (times[i]) begin
+        tick((times[i] - now) * BeatsPerCrossing);
+        now = times[i];
+        accept_age(20);
+      end
+    end
+    drain();
+    check_never_busy = 1'b0;
+    $display("[%0d] three bursts: peak of %0d events outstanding", cycle, peak_outstanding);
+    if (peak_outstanding < 12) fail("three bursts did not pile up past the old watermark");
     check_counters(accepts, 0, no_data_sent);
 
     // Serials past sixteen bits
