@@ -19,7 +19,9 @@ run_one() {
   if ! python3 dv/mutants/apply.py "$dir/$file" "$line" "$old" "$new"; then
     verdict=gone
   else
+    # Compile the copies with less C++ optimization, because each is built once and run once
     make --no-print-directory BUILD="$dir/build" RTL_F="$dir/rtl/l1c.f" CHECK_F="$dir/rtl/check.f" \
+      VJOBS=1 UNIT_VEXTRA="-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0" \
       "$dir/build/unit/$test/result" > "$dir/make.log" 2>&1
     case "$(cat "$dir/build/unit/$test/result" 2>/dev/null)" in
       PASS) verdict=survived ;;

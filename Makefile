@@ -1,0 +1,181 @@
+# Cassis-L1CT build and test
+
+SHELL := /bin/bash
+.DEFAULT_GOAL := help
+
+BUILD ?= build
+JOBS ?= 2
+VJOBS ?= 2
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+CC ?= cc
+
+# Run options, empty ones take the scene's default
+SCENE ?= pileup
+N ?=
+SEED ?= 1
+ETA ?=
+PHI ?=
+ET ?=
+SKEW ?=
+DROP_LANE ?=
+CRC_ERR ?=
+L1A_MEAN ?=
+BURST ?=
+WINDOW ?=
+SINK_READY ?=
+UNBUILT ?=
+VERBOSE ?=
+ARGS ?=
+
+# Sources
+RTL_F := rtl/l1c.f
+CHECK_F := rtl/check.f
+RTL_SRC := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
+TB_SRC := $(wildcard dv/tb/*)
+MODEL_SRC := $(wildcard dv/model/*.c)
+MODEL_HDR := $(wildcard dv/model/*.h)
+MODEL_DPI_SRC := $(filter-out dv/model/l1c_model_main.c,$(MODEL_SRC))
+WAIVERS := dv/lint/waivers.vlt
+TOP_TESTS_LIST := dv/tests/top_tests.txt
+KNOWN_ISSUES := dv/known_issues.txt
+UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f))))
+TOP_TESTS := $(shell awk '!/^\#/ && NF {print $$1}' $(TOP_TESTS_LIST) 2>/dev/null)
+
+# Simulation build: random initial state, assertions on
+VFLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique --threads 1 \
+	--build-jobs $(VJOBS) -Wno-fatal -Wno-lint -Wno-style
+RUNTIME_FLAGS := +verilator+rand+reset+2
+UNIT_VEXTRA ?=
+SIM_DIR := $(BUILD)/sim
+SIM := $(SIM_DIR)/tb_l1c_top
+MODEL_BIN := $(BUILD)/l1c_model
+
+RUN_ARGS := +SCENE=$(SCENE) +SEED=$(SEED) \
+	$(if $(N),+N=$(N)) $(if $(ETA),+ETA=$(ETA)) $(if $(PHI),+PHI=$(PHI)) $(if $(ET),+ET=$(ET)) \
+	$(if $(SKEW),+SKEW=$(SKEW)) $(if $(DROP_LANE),+DROP_LANE=$(DROP_LANE)) \
+	$(if $(CRC_ERR),+CRC_ERR=$(CRC_ERR)) $(if $(L1A_MEAN),+L1A_MEAN=$(L1A_MEAN)) \
+	$(if $(BURST),+BURST=$(BURST)) $(if $(WINDOW),+WINDOW=$(WINDOW)) \
+	$(if $(SINK_READY),+SINK_READY=$(SINK_READY)) $(if $(UNBUILT),+UNBUILT=$(UNBUILT)) \
+	$(if $(VERBOSE),+VERBOSE=$(VERBOSE)) $(ARGS)
+
+.PHONY: help run sim model lint elab unit test test-model test-unit test-top mutants clean FORCE
+
+help:
+	@echo "make run SCENE=<pileup|jet|egamma|tau|plateau|saturated|links|readout|reconfig|reset|commands> [N= SEED= ...]"
+	@echo "make model | lint | elab | unit | test | mutants | synth | pnr | clean"
+
+# Reference model, alone
+model: $(MODEL_BIN)
+
+$(MODEL_BIN): $(MODEL_SRC) $(MODEL_HDR)
+	@mkdir -p $(BUILD)
+	$(CC) -std=c99 -O2 -Wall -Wextra -o $@ $(MODEL_SRC) -lm
+
+# Top-level testbench
+sim: $(SIM)
+
+$(SIM): $(RTL_SRC) $(TB_SRC) $(MODEL_SRC) $(MODEL_HDR) Makefile
+	@test -f $(CHECK_F) || { echo "ERROR: $(CHECK_F) is missing, the bound checkers cannot run"; exit 1; }
+	@mkdir -p $(SIM_DIR)
+	@echo "[build] verilating tb_l1c_top"
+	$(VERILATOR) $(VFLAGS) --timescale 1ns/1ps -F $(RTL_F) -F $(CHECK_F) -F dv/tb/tb.f --top-module tb_l1c_top \
+		-CFLAGS "-I$(CURDIR)/dv/model -O2 -std=gnu99" $(addprefix $(CURDIR)/,$(MODEL_DPI_SRC)) \
+		-Mdir $(SIM_DIR)/obj -o ../tb_l1c_top > $(SIM_DIR)/build.log 2>&1 \
+		|| { tail -40 $(SIM_DIR)/build.log; exit 1; }
+
+run: $(SIM)
+	@mkdir -p $(BUILD)/run
+	@set -o pipefail; $(SIM) $(RUNTIME_FLAGS) +verilator+seed+$(SEED) $(RUN_ARGS) 2>&1 | tee $(BUILD)/run/$(SCENE).log
+
+# Lint of the shipped build and its checkers
+lint:
+	@test -f $(CHECK_F) || { echo "ERROR: $(CHECK_F) is missing"; exit 1; }
+	@echo "[lint] verilator -Wall"
+	$(VERILATOR) --lint-only -Wall $(WAIVERS) -F $(RTL_F) -F $(CHECK_F) --top-module l1c_top
+	@echo "[lint] slang"
+	$(SLANG) -q -F $(RTL_F) -F $(CHECK_F) --top l1c_top
+	@echo "[lint] PASS"
+
+# Elaboration: no latch, loop, undriven or multiply driven net
+elab:
+	@mkdir -p $(BUILD)/elab
+	@rm -f $(BUILD)/elab/yosys.log
+	@echo "[elab] yosys read_slang, hierarchy, proc, check"
+	@TMPDIR=/tmp $(YOSYS) -l $(BUILD)/elab/yosys.log -p "read_slang --no-synthesis-define -F $(RTL_F) --top l1c_top; \
+		hierarchy -check -top l1c_top; proc; opt_clean; check -nolatches" > /dev/null || true
+	@bash dv/lint/elab_report.sh $(BUILD)/elab
+
+# Unit testbenches
+unit: test-unit
+
+test-unit: $(addprefix $(BUILD)/unit/,$(addsuffix /result,$(UNITS)))
+	@bash dv/tests/summary.sh "unit" $(KNOWN_ISSUES) $^
+
+$(BUILD)/unit/%/result: FORCE
+	@mkdir -p $(BUILD)/unit/$*
+	@bin=$(BUILD)/unit/$*/tb_$*; \
+	if [ -x $$bin ] && [ -z "$$(find rtl dv/unit/$* Makefile -newer $$bin -print -quit)" ]; then \
+		echo "[unit] $* build is up to date"; \
+	else \
+		echo "[unit] $* build"; \
+		rm -f $$bin; \
+		$(VERILATOR) $(VFLAGS) $(UNIT_VEXTRA) -F $(RTL_F) -F $(CHECK_F) -F dv/unit/$*/tb.f --top-module tb_$* \
+			-Mdir $(BUILD)/unit/$*/obj -o ../tb_$* > $(BUILD)/unit/$*/build.log 2>&1; \
+	fi; \
+	if [ ! -x $$bin ]; then \
+		echo "FAIL build" > $@; echo "[unit] $* FAIL (build, see $(BUILD)/unit/$*/build.log)"; \
+	elif ( cd $(BUILD)/unit/$* && timeout 600 ./tb_$* $(RUNTIME_FLAGS) > run.log 2>&1 ) \
+		&& grep -q '^PASS' $(BUILD)/unit/$*/run.log; then \
+		echo "PASS" > $@; echo "[unit] $* PASS"; \
+	else \
+		echo "FAIL run" > $@; echo "[unit] $* FAIL (see $(BUILD)/unit/$*/run.log)"; tail -5 $(BUILD)/unit/$*/run.log; \
+	fi
+
+# Model self-test
+test-model: $(MODEL_BIN)
+	@mkdir -p $(BUILD)/test/model_selftest
+	@echo "[test] model_selftest"
+	@if $(MODEL_BIN) --selftest --config cfg/default.cfg > $(BUILD)/test/model_selftest/run.log 2>&1; \
+		then echo PASS > $(BUILD)/test/model_selftest/result; echo "[test] model_selftest PASS"; \
+		else echo FAIL > $(BUILD)/test/model_selftest/result; echo "[test] model_selftest FAIL"; \
+		tail -5 $(BUILD)/test/model_selftest/run.log; fi
+
+# Top-level test list
+test-top: $(addprefix $(BUILD)/test/,$(addsuffix /result,$(TOP_TESTS)))
+	@bash dv/tests/summary.sh "top" $(KNOWN_ISSUES) $^
+
+$(BUILD)/test/%/result: $(SIM) FORCE
+	@mkdir -p $(BUILD)/test/$*
+	@args=$$(awk -v name=$* '$$1 == name {$$1 = ""; print}' $(TOP_TESTS_LIST)); \
+	echo "[test] $* start:$$args"; \
+	start=$$(date +%s); \
+	if timeout 1200 $(SIM) $(RUNTIME_FLAGS) +TEST=$* $$args > $(BUILD)/test/$*/run.log 2>&1 \
+		&& grep -q '^\[tb\] PASS' $(BUILD)/test/$*/run.log; then r=PASS; else r=FAIL; fi; \
+	echo "$$r" > $@; \
+	echo "[test] $* $$r in $$(( $$(date +%s) - start )) s: $$(grep -m1 -E '^\[tb\] (PASS|FAIL)' $(BUILD)/test/$*/run.log || echo 'no verdict line')"
+
+test: test-model
+	@$(MAKE) --no-print-directory -j$(JOBS) test-top-results test-unit-results
+	@bash dv/tests/summary.sh "all" $(KNOWN_ISSUES) $(BUILD)/test/model_selftest/result \
+		$(addprefix $(BUILD)/unit/,$(addsuffix /result,$(UNITS))) \
+		$(addprefix $(BUILD)/test/,$(addsuffix /result,$(TOP_TESTS)))
+
+.PHONY: test-unit-results test-top-results
+test-unit-results: $(addprefix $(BUILD)/unit/,$(addsuffix /result,$(UNITS)))
+test-top-results: $(addprefix $(BUILD)/test/,$(addsuffix /result,$(TOP_TESTS)))
+
+# Mutants of the units whose own tests pass, each on a copy of the RTL
+MUTANT_UNITS ?= l1c_link_rx l1c_calo l1c_window l1c_jet_finder l1c_jet_sort l1c_out_framer l1c_readout l1c_ctrl
+MUTANT_JOBS ?= 4
+
+mutants:
+	@BUILD=$(BUILD) MUTANT_JOBS=$(MUTANT_JOBS) bash dv/mutants/run.sh $(MUTANT_UNITS)
+
+include syn/syn.mk
+
+FORCE:
+
+clean:
+	rm -rf $(BUILD)/sim $(BUILD)/unit $(BUILD)/test $(BUILD)/run $(BUILD)/elab $(MODEL_BIN)

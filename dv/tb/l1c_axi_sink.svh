@@ -1,0 +1,70 @@
+// AXI4-Stream sink with random ready
+
+class l1c_axi_sink;
+  l1c_rng rng;
+  int ready_percent = 50;
+
+  // Ready driven for the next edge
+  bit ready;
+
+  // Previous edge, for the hold rule
+  bit last_valid;
+  bit last_ready;
+  bit last_tlast;
+  bit [255:0] last_data;
+
+  // Event being assembled
+  bit [255:0] beats_q[$];
+  bit [255:0] event_q[$];
+  bit event_done;
+  longint event_start;
+  longint first_beat_edge;
+
+  int beats = 0;
+  int protocol_errors = 0;
+
+  function new(l1c_rng rng, int ready_percent);
+    this.rng = rng;
+    this.ready_percent = ready_percent;
+  endfunction
+
+  function void reset();
+    beats_q.delete();
+    event_done = 0;
+    last_valid = 0;
+    last_ready = 0;
+    ready = 0;
+  endfunction
+
+  // Sample edge e and draw ready for edge e + 1
+  function void step(longint e, bit tvalid, bit [255:0] tdata, bit tlast);
+    if (last_valid && !last_ready) begin
+      if (!tvalid) begin
+        protocol_errors++;
+        if (protocol_errors < 10)
+          $display("[axi] ERROR edge %0d: m_axis_tvalid_o dropped before ready", e);
+      end else if (tdata != last_data || tlast != last_tlast) begin
+        protocol_errors++;
+        if (protocol_errors < 10)
+          $display("[axi] ERROR edge %0d: m_axis_tdata_o changed before ready", e);
+      end
+    end
+    event_done = 0;
+    if (tvalid && ready) begin
+      beats++;
+      if (beats_q.size() == 0) first_beat_edge = e;
+      beats_q.push_back(tdata);
+      if (tlast) begin
+        event_q = beats_q;
+        event_start = first_beat_edge;
+        event_done = 1;
+        beats_q.delete();
+      end
+    end
+    last_valid = tvalid;
+    last_ready = ready;
+    last_tlast = tlast;
+    last_data = tdata;
+    ready = rng.percent(ready_percent);
+  endfunction
+endclass

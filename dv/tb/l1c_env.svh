@@ -1,0 +1,494 @@
+// Testbench environment and scenes
+
+class l1c_env extends l1c_env_base;
+
+  function new(virtual l1c_tb_if vif, l1c_tb_cfg cfg);
+    super.new(vif, cfg);
+  endfunction
+
+  function void build();
+    int shuffle[24];
+    int drop;
+    int wrong;
+    int late;
+    int guard;
+    setup_model();
+
+    // Place crossing zero after the configuration and the lock wait
+    guard = 10 + 4 * (list_addr.size() + 6) + 400;
+    if (cfg.scene == "links") guard += 10 * lock_timeout + 600;
+    g_zero = (r0 + guard - LaneStart) / 10;
+    store = new(cfg.orbit, int'((longint'(cfg.orbit) - g_zero % cfg.orbit) % cfg.orbit));
+    g_l1a_on = g_zero + l1a_latency + 12;
+
+    // Lanes with random skew, the extremes always present
+    for (int l = 0; l < 24; l++) begin
+      lanes[l] = new(l, store);
+      lanes[l].start_edge = LaneStart;
+      lanes[l].skew = cfg.skew > 0 ? rng.below(cfg.skew + 1) : 0;
+    end
+    for (int l = 0; l < 24; l++) shuffle[l] = l;
+    for (int l = 23; l > 0; l--) begin
+      int j;
+      int t;
+      j = rng.below(l + 1);
+      t = shuffle[l];
+      shuffle[l] = shuffle[j];
+      shuffle[j] = t;
+    end
+    lanes[shuffle[0]].skew = 0;
+    lanes[shuffle[1]].skew = cfg.skew;
+
+    fc = new(store, rng);
+    fc.start_edge = LaneStart;
+    // Keep the strobes five edges away from the read beats, which the model fixes edges to
+    fc.offset = (cfg.skew + 9) % 10;
+    fc.l1a_mean = cfg.l1a_mean;
+    fc.burst = cfg.burst;
+    fc.spacing = cfg.window;
+    fc_ref = new();
+    apb = new();
+    sink = new(rng, cfg.sink_ready);
+    sb = new(cfg, store);
+    sb.lanes = lanes;
+    if ($test$plusargs("QUADRANT=")) region_quadrant = cfg.quadrant;
+    if ($test$plusargs("SIDE=")) region_side = cfg.eta_side;
+    sb.quadrant = region_quadrant;
+    sb.eta_side = region_side;
+    sb.seed_threshold = seed_threshold;
+    sb.seed_check = identity_cal && cfg.scene != "reconfig";
+    $display("[tb] region quadrant %0d side %0d, seed check %s", region_quadrant, region_side,
+             sb.seed_check ? "on" : "off");
+
+    // Open with one burst of accepts so that short runs read out too
+    if (cfg.scene != "readout")
+      for (int i = 0; i < cfg.burst; i++) fc.extra[g_l1a_on+2+i*cfg.window] = 4'b0010;
+
+    // Scene faults and events
+    if (cfg.scene == "links") begin
+      drop = cfg.drop_lane >= 0 ? cfg.drop_lane % 24 : -1;
+      late = shuffle[1];
+      if (late == drop) late = shuffle[2];
+      wrong = shuffle[3];
+      if (wrong == drop) wrong = shuffle[4];
+      lanes[late].first_edge = r0 + 10 * lock_timeout + 100;
+      lanes[wrong].crossing_offset = -7;
+      $display(
+          "[tb] links: late lane %0d (skew %0d) starts at edge %0d, lane %0d numbers crossings 7 late",
+          late, lanes[late].skew, lanes[late].first_edge, wrong);
+      if (drop >= 0) begin
+        longint g_drop;
+        g_drop = g_zero + l1a_latency + 80;
+        lanes[drop].loss_edge = lanes[drop].header_edge(g_drop) + 5;
+        g_mask = g_drop + 30;
+        mask_lane = drop;
+        fc.extra[g_drop+l1a_latency] = 4'b0010;
+        $display(
+            "[tb] links: lane %0d lost inside crossing index %0d (edge %0d), masked at index %0d",
+            drop, g_drop, lanes[drop].loss_edge, g_mask);
+      end
+      // A lane that goes quiet at a header for 40 crossings, relocks and rejoins
+      begin
+        int quiet;
+        quiet = shuffle[5];
+        if (quiet == drop) quiet = shuffle[6];
+        lanes[quiet].loss_edge = lanes[quiet].header_edge(g_zero + l1a_latency + 300);
+        lanes[quiet].return_edge = lanes[quiet].header_edge(g_zero + l1a_latency + 340);
+        fc.extra[g_zero+2*l1a_latency+300] = 4'b0010;
+        $display("[tb] links: lane %0d silent from edge %0d to %0d", quiet, lanes[quiet].loss_edge,
+                 lanes[quiet].return_edge);
+      end
+      for (int i = 0; i < cfg.crc_errors; i++) begin
+        int lane;
+        longint g;
+        lane = rng.below(24);
+        if (lane == drop || lane == wrong) lane = (lane + 5) % 24;
+        g = g_zero + l1a_latency + 40 + 61 * i;
+        lanes[lane].flip_bit[g] = rng.below(lane >= 16 ? 512 : 576);
+        if (i == 0) fc.extra[g+l1a_latency] = 4'b0010;
+        $display("[tb] links: payload bit %0d of lane %0d flipped in crossing index %0d",
+                 lanes[lane].flip_bit[g], lane, g);
+      end
+    end
+    if (cfg.scene == "commands") begin
+      for (longint g = g_zero; g < g_zero + cfg.crossings; g++)
+      if (rng.percent(2)) fc.errors[g] = 1;
+      for (int i = 0; i < 3; i++) fc.errors[g_zero+300+97*i] = 2;
+      fc.extra[g_zero+450] = 4'b1000;
+
+      // An accept before the first BC0 is refused, a stray BC0 is counted twice
+      fc.extra[g_zero-5] = 4'b0010;
+      fc.extra[g_zero+cfg.orbit+150] = 4'b0001;
+      fc_resync_at.push_back(g_zero + 700);
+      fc.extra[g_zero+700] = 4'b0100;
+      g_apb_resync = g_zero + cfg.orbit + 300;
+      fc.phase_change_at = g_zero + 2 * cfg.orbit + 300;
+      fc.phase_change_by = 3;
+
+      // A short phase glitch, cleared by strobes back on the learned phase
+      fc.glitch_at = g_zero + 2 * cfg.orbit + 100;
+      fc.glitch_length = 4;
+      fc.glitch_by = 4;
+      $display(
+          "[tb] commands: counter reset at index %0d, resync at %0d, APB resync at %0d, phase change at %0d",
+          g_zero + 450, g_zero + 700, g_apb_resync, fc.phase_change_at);
+    end
+    if (cfg.scene == "reconfig") begin
+      string second;
+      second = "cfg/reconfig_b.cfg";
+      void'($value$plusargs("CONFIG2=%s", second));
+      for (int i = 1; i <= 2; i++) begin
+        longint g_flip;
+        g_flip = g_zero + (i + 1) * cfg.orbit;
+        g_switch.push_back(g_flip - 160);
+        switch_files.push_back(i % 2 == 1 ? second : cfg.config_file);
+        for (int k = 0; k < 8; k++) fc.extra[g_flip-20+3*k] = 4'b0010;
+      end
+    end
+    if (cfg.scene == "reset") g_reset = g_zero + 800;
+  endfunction
+
+  // Scene actions at the middle of each crossing of the lane timebase
+  function void scene_step();
+    longint g;
+    l1c_apb_txn txn;
+    if ((e - LaneStart - cfg.skew) % 10 != 0) return;
+    g = tx_index(e);
+
+    // Accepts run once the ring holds the crossings they read
+    if (g == g_l1a_on) begin
+      fc.l1a_enable = 1;
+      $display("[tb] accepts start at edge %0d", e);
+    end
+    foreach (fc_resync_at[i])
+    if (g == fc_resync_at[i] - 30) begin
+      fc.l1a_enable = 0;
+    end
+    if (g == g_apb_resync - 30) fc.l1a_enable = 0;
+
+    // Keep accepts away from the strobes that end a phase error
+    if (fc.glitch_at >= 0 && g == fc.glitch_at - 10) fc.l1a_enable = 0;
+    if (fc.glitch_at >= 0 && g == fc.glitch_at + 40 && stage == 0 && resync_state == 0)
+      fc.l1a_enable = 1;
+    if (g == g_apb_resync) begin
+      txn = new(1, 'h0008, 3, "resync");
+      apb.push(txn);
+      $display("[tb] CONTROL.resync written at edge %0d", e);
+    end
+    if (g == g_mask) begin
+      txn = new(1, 'h001C, 1 << mask_lane, "mask");
+      apb.push(txn);
+      $display("[tb] lane %0d masked at edge %0d", mask_lane, e);
+    end
+    foreach (g_switch[i])
+    if (g == g_switch[i]) begin
+      int addr;
+      int data;
+      void'(l1c_model_load_banked(switch_files[i]));
+      for (int k = 0; k < l1c_model_apb_count(); k++) begin
+        void'(l1c_model_apb_get(k, addr, data));
+        txn = new(1, addr, data, "bank");
+        apb.push(txn);
+      end
+      // A shadow write while the switch is pending must fail
+      txn = new(1, 'h1000, 7, "pending");
+      apb.push(txn);
+      $display("[tb] bank switch to %s requested from edge %0d (%0d writes)", switch_files[i], e,
+               l1c_model_apb_count());
+    end
+    if (g == g_reset) begin
+      reset_start = e + 1;
+      r0 = e + 1 + 6;
+      $display("[tb] reset from edge %0d to %0d", reset_start, r0 - 1);
+    end
+  endfunction
+
+  function void resync_step(bit busy);
+    if (fc_ref.got_resync) start_resync("fast command");
+    case (resync_state)
+      1: begin
+        if (busy) resync_state = 2;
+        else if (e > resync_edge + 40) begin
+          run_errors++;
+          $display("[tb] ERROR edge %0d: busy did not rise after the resync of edge %0d", e,
+                   resync_edge);
+          resync_state = 2;
+        end
+      end
+      2: begin
+        if (!busy) begin
+          fc_ref.resync_active = 0;
+          resync_state = 3;
+          resync_edge = e;
+          $display("[tb] resync over, busy fell at edge %0d", e);
+        end
+      end
+      3: begin
+        if (e > resync_edge + 2000) begin
+          resync_state = 0;
+          if (stage == 0 && tx_index(e) >= g_l1a_on) fc.l1a_enable = 1;
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Checks while rst_ni is low
+  function void reset_checks();
+    if (e <= reset_start) return;
+    if (vif.tx_valid_o !== 3'b000 || vif.m_axis_tvalid_o !== 1'b0 || vif.pready_o !== 1'b0 || vif.busy_o !== 1'b1)
+    begin
+      reset_errors++;
+      if (reset_errors < 10)
+        $display(
+            "[tb] ERROR edge %0d: in reset tx_valid %b tvalid %b pready %b busy %b",
+            e,
+            vif.tx_valid_o,
+            vif.m_axis_tvalid_o,
+            vif.pready_o,
+            vif.busy_o
+        );
+    end
+  endfunction
+
+  // Run stages: traffic, drain, final reads
+  function bit stage_step();
+    int outstanding;
+    case (stage)
+      0: begin
+        if (sb.aligned_frames >= cfg.crossings && tx_index(
+                e
+            ) > g_l1a_on + cfg.burst * cfg.window + 20) begin
+          stage = 1;
+          stage_edge = e;
+          fc.l1a_enable = 0;
+          $display("[tb] %0d crossings checked at edge %0d, draining readout", sb.aligned_frames,
+                   e);
+        end else if (tx_index(e) > g_zero + cfg.crossings + 3 * cfg.orbit + 2000) begin
+          run_errors++;
+          $display("[tb] ERROR: only %0d aligned frames after %0d input crossings",
+                   sb.aligned_frames, tx_index(e));
+          stage = 1;
+          stage_edge = e;
+        end
+      end
+      1: begin
+        // Drops at the end of the stream leave no gap, so an idle stream also ends the drain
+        outstanding = (fc_ref.accepted - epoch_accepted) - (sb.events + sb.events_dropped - epoch_events);
+        if ((outstanding <= 0 && e > stage_edge + 200 && resync_state == 0) ||
+            (e > stage_edge + 200 && e > last_event_edge + 5000) || e > stage_edge + 40000) begin
+          stage = 2;
+          push_final_reads();
+        end
+      end
+      2: begin
+        if (apb.idle()) begin
+          stage = 3;
+          check_accounting();
+          if (l1c_model_frames_due(e) != 0) begin
+            run_errors++;
+            $display("[tb] ERROR: %0d expected frames were never presented", l1c_model_frames_due(e
+                     ));
+          end
+          return 1;
+        end
+      end
+      default: return 1;
+    endcase
+    return 0;
+  endfunction
+
+  // Drive every input for the next edge
+  function void drive(longint next);
+    bit [23:0] valid;
+    bit [23:0] ctrl;
+    bit [23:0][63:0] data;
+    for (int l = 0; l < 24; l++) begin
+      lanes[l].step(next);
+      valid[l] = lanes[l].valid;
+      ctrl[l]  = lanes[l].ctrl;
+      data[l]  = lanes[l].data;
+    end
+    fc.step(next);
+    vif.rst_ni <= !(next >= reset_start && next < r0);
+    vif.rx_valid_i <= valid;
+    vif.rx_ctrl_i <= ctrl;
+    vif.rx_data_i <= data;
+    vif.fc_valid_i <= fc.valid;
+    vif.fc_word_i <= fc.word;
+    vif.psel_i <= apb.psel;
+    vif.penable_i <= apb.penable;
+    vif.pwrite_i <= apb.pwrite;
+    vif.paddr_i <= apb.paddr;
+    vif.pwdata_i <= apb.pwdata;
+    vif.pstrb_i <= apb.pstrb;
+    vif.m_axis_tready_i <= sink.ready;
+  endfunction
+
+  task run();
+    bit [2:0] tx_valid;
+    bit [2:0] tx_ctrl;
+    bit [2:0][63:0] tx_data;
+    bit tvalid;
+    bit tlast;
+    bit [255:0] tdata;
+    bit pready;
+    bit pslverr;
+    bit [31:0] prdata;
+    bit busy;
+    bit fc_valid;
+    bit [7:0] fc_word;
+    bit in_reset;
+    bit finished;
+
+    build();
+    cfg.show();
+    $display("[tb] crossing zero at input index %0d (edge %0d), accepts from index %0d", g_zero,
+             LaneStart + 10 * g_zero, g_l1a_on);
+    drive(1);
+    finished = 0;
+    while (!finished) begin
+      @(posedge vif.clk_i);
+      e++;
+      tx_valid = vif.tx_valid_o;
+      tx_ctrl = vif.tx_ctrl_o;
+      tx_data = vif.tx_data_o;
+      tvalid = vif.m_axis_tvalid_o;
+      tlast = vif.m_axis_tlast_o;
+      tdata = vif.m_axis_tdata_o;
+      pready = vif.pready_o;
+      pslverr = vif.pslverr_o;
+      prdata = vif.prdata_o;
+      busy = vif.busy_o;
+      fc_valid = vif.fc_valid_i;
+      fc_word = vif.fc_word_i;
+      in_reset = !vif.rst_ni;
+      @(negedge vif.clk_i);
+
+      if (e == reset_start && e > 1) begin
+        resets++;
+        apb.flush();
+        sink.reset();
+        sb.reset();
+        fc_ref.reset();
+        fc.l1a_enable = 0;
+        resync_state  = 0;
+      end
+      if (in_reset) begin
+        reset_checks();
+      end else begin
+        if (e == r0) begin
+          l1c_model_reset(r0);
+          sb.reset();
+          epoch_accepted = fc_ref.accepted;
+          epoch_events   = sb.events + sb.events_dropped;
+          $display("[tb] reset released, R0 = edge %0d", r0);
+          if (resets > 0) begin
+            longint g;
+            g = tx_index(e) + 1;
+            while (store.crossing_of(g) != 0) g++;
+            g_l1a_on = g + l1a_latency + 12;
+          end
+        end
+        fc_ref.step(e, fc_valid, fc_word, busy);
+        apb_done();
+        l1c_model_advance(e);
+        sb.step(e, tx_valid, tx_ctrl, tx_data);
+        sink.step(e, tvalid, tdata, tlast);
+        if (sink.event_done) begin
+          sb.check_event(e, sink.event_q, sink.event_start);
+          last_event_edge = e;
+        end
+        resync_step(busy);
+        if (e > r0 + 100 && stage == 0 && resync_state == 0 && fc_ref.bc0_seen && busy && !busy_last) begin
+          busy_rises++;
+          if (busy_rises < 10) $display("[tb] busy rose at edge %0d", e);
+        end
+        if (busy && e > r0 + 10 * (g_l1a_on - g_zero)) busy_edges++;
+        busy_last = busy;
+        scene_step();
+        if (stage_step()) finished = 1;
+      end
+      if (e + 1 == r0) push_config();
+      if (!in_reset || e + 1 == r0) apb.step(e, pready, prdata, pslverr);
+      else apb.step(e, 0, 0, 0);
+      if (sb.aligned_frames > 0 && sb.aligned_frames % 1000 == 0 && tx_valid[0] && tx_ctrl[0])
+        $display(
+            "[tb] progress: %0d of %0d crossings checked at edge %0d, %0d errors so far",
+            sb.aligned_frames,
+            cfg.crossings,
+            e,
+            errors()
+        );
+      if (longint'(e) >= cfg.watchdog) begin
+        watchdog_fired = 1;
+        $display("[tb] ERROR: watchdog at edge %0d, stage %0d", e, stage);
+        finished = 1;
+      end
+      drive(e + 1);
+    end
+  endtask
+
+  function bit report();
+    int total;
+    int frames_sent;
+    int flips_sent;
+    frames_sent = 0;
+    flips_sent  = 0;
+    foreach (lanes[l]) begin
+      frames_sent += lanes[l].frames_sent;
+      flips_sent += lanes[l].flips_sent;
+    end
+    $display("[tb] ---------------- summary ----------------");
+    cfg.show();
+    $display("[tb] input lane frames %0d, payload bits flipped %0d, BC0 sent %0d", frames_sent,
+             flips_sent, fc.sent_bc0);
+    sb.summary();
+    $display(
+        "[tb] accepts sent %0d, accepted %0d (while busy %0d), refused %0d, events %0d, dropped %0d",
+        fc.sent_l1a, fc_ref.accepted, fc_ref.accepted_busy, fc_ref.refused, sb.events,
+        sb.events_dropped);
+    $display("[tb] busy rises in traffic %0d, busy edges %0d, resets %0d", busy_rises, busy_edges,
+             resets);
+    $display(
+        "[tb] apb transfers %0d, apb errors %0d, protocol %0d/%0d, counters %0d, status %0d, reset %0d, run %0d",
+        apb.transfers, apb_errors, apb.protocol_errors, sink.protocol_errors, counter_errors,
+        status_errors, reset_errors, run_errors);
+    $display("[tb] unbuilt fields (compared, not in verdict): %s", cfg.unbuilt);
+    total = errors();
+    if (!sb.residual_ok()) total++;
+
+    // The readout target: nothing lost and busy never raised
+    if (cfg.scene == "readout" && !cfg.harsh && (busy_rises > 0 || sb.events_dropped > 0)) begin
+      total++;
+      $display("[tb] ERROR: readout target missed, busy rose %0d times, %0d events dropped",
+               busy_rises, sb.events_dropped);
+    end
+
+    // Every tower saturated: one jet on the chip of quadrant 3 and side 1 only
+    if (cfg.scene == "saturated") begin
+      int expected_jets;
+      expected_jets = (region_quadrant == 3 && region_side == 1) ? sb.seed_frames : 0;
+      if (sb.saturated_jets != expected_jets || sb.jets_seen != sb.saturated_jets) begin
+        total++;
+        $display(
+            "[tb] ERROR: saturated scene gives %0d jets (%0d at 0xFFF) in %0d frames, expected %0d",
+            sb.jets_seen, sb.saturated_jets, sb.seed_frames, expected_jets);
+      end
+    end
+    if (sb.aligned_frames == 0) begin
+      total++;
+      $display("[tb] ERROR: no aligned frame was checked");
+    end
+    if (total == 0)
+      $display(
+          "[tb] PASS %s: %0d crossings, %0d events, latency %0d",
+          cfg.test_name,
+          sb.aligned_frames,
+          sb.events,
+          sb.latency_max
+      );
+    else $display("[tb] FAIL %s: %0d errors", cfg.test_name, total);
+    return total == 0;
+  endfunction
+endclass

@@ -1,0 +1,331 @@
+// Testbench environment state and register checks
+
+class l1c_env_base;
+  virtual l1c_tb_if vif;
+  l1c_tb_cfg cfg;
+  l1c_rng rng;
+  l1c_tower_store store;
+  l1c_lane_phy lanes[24];
+  l1c_fc_source fc;
+  l1c_fc_ref fc_ref;
+  l1c_apb_driver apb;
+  l1c_axi_sink sink;
+  l1c_scoreboard sb;
+
+  // Time and reset
+  longint e = 0;
+  longint reset_start = 1;
+  longint r0 = 9;
+  int resets = 0;
+  localparam longint LaneStart = 5;
+
+  // Settings taken from the model's configuration
+  int list_addr[$];
+  int list_data[$];
+  int l1a_latency = 128;
+  int lock_timeout = 256;
+  int region_quadrant = 0;
+  int region_side = 0;
+  int seed_threshold = 10;
+  bit identity_cal = 1;
+  int identity[4] = '{32'h8080_8080, 32'h2000_0000, 32'h6000_4000, 32'h00C0_8040};
+  longint g_zero;
+
+  // Scene events by crossing index
+  longint g_l1a_on;
+  longint g_mask = -1;
+  int mask_lane = -1;
+  longint g_apb_resync = -1;
+  longint g_reset = -1;
+  longint g_switch[$];
+  string switch_files[$];
+  int resync_state = 0;
+  longint resync_edge = 0;
+  longint fc_resync_at[$];
+
+  // Run phases
+  int stage = 0;
+  longint stage_edge = 0;
+  int epoch_accepted = 0;
+  int epoch_events = 0;
+
+  // Errors found by the environment
+  int reset_errors = 0;
+  int apb_errors = 0;
+  int counter_errors = 0;
+  int status_errors = 0;
+  int run_errors = 0;
+  int busy_rises = 0;
+  int dropped_read = 0;
+  longint last_event_edge = 0;
+  longint busy_edges = 0;
+  bit busy_last = 1;
+  bit watchdog_fired = 0;
+
+  function new(virtual l1c_tb_if vif, l1c_tb_cfg cfg);
+    this.vif = vif;
+    this.cfg = cfg;
+    rng = new(longint'(cfg.seed) * 1000003 + 17);
+  endfunction
+
+  // Map a testbench scene to the model's scene
+  function string model_scene();
+    if (cfg.scene == "reset" || cfg.scene == "commands") return "pileup";
+    return cfg.scene;
+  endfunction
+
+  function bit single_object();
+    return cfg.scene == "jet" || cfg.scene == "egamma" || cfg.scene == "tau";
+  endfunction
+
+  // Load the model and take its register list
+  function void setup_model();
+    int addr;
+    int data;
+    int quadrant;
+    int side;
+    quadrant = $test$plusargs("QUADRANT=") ? cfg.quadrant : -1;
+    side = $test$plusargs("SIDE=") ? cfg.eta_side : -1;
+    if (l1c_model_init(
+            cfg.config_file,
+            model_scene(),
+            longint'(cfg.seed),
+            single_object() ? cfg.eta : -1,
+            single_object() ? cfg.phi : -1,
+            single_object() ? cfg.et : -1,
+            quadrant,
+            side
+        ) < 0) begin
+      $fatal(1, "[tb] FAIL: model init failed for %s scene %s", cfg.config_file, model_scene());
+    end
+    for (int i = 0; i < l1c_model_apb_count(); i++) begin
+      void'(l1c_model_apb_get(i, addr, data));
+      list_addr.push_back(addr);
+      list_data.push_back(data);
+      if (addr == 'h0014 && !cfg.orbit_set) cfg.orbit = data & 'hFFF;
+      if (addr == 'h0028) l1a_latency = data & 'h1FF;
+      if (addr == 'h0020) lock_timeout = (data >>> 16) & 'hFFFF;
+      if (addr == 'h0010) begin
+        region_quadrant = data & 3;
+        region_side = (data >> 2) & 1;
+      end
+      if (addr == 'h1000) seed_threshold = data & 'hFF;
+      if (addr >= 'h1200 && addr < 'h1600 && data != identity[(addr>>2)&3]) identity_cal = 0;
+    end
+    $display("[tb] model configuration %s: %0d register writes", cfg.config_file, list_addr.size());
+  endfunction
+
+  // Queue the configuration writes, first access in the first cycle after reset
+  function void push_config();
+    l1c_apb_txn txn;
+    int control;
+    control = 1;
+    txn = new(1, 'h0014, cfg.orbit, "orbit");
+    apb.push(txn);
+    foreach (list_addr[i]) begin
+      if (list_addr[i] == 'h0014) continue;
+      if (list_addr[i] == 'h0008) begin
+        control = list_data[i];
+        continue;
+      end
+      txn = new(1, list_addr[i], list_data[i], "config");
+      apb.push(txn);
+    end
+    if ($test$plusargs("WINDOW=") || cfg.scene == "readout") begin
+      txn = new(1, 'h002C, ((cfg.window > 2 ? 2 : cfg.window - 1) << 4) | cfg.window, "window");
+      apb.push(txn);
+    end
+    txn = new(1, 'h0008, control, "control");
+    apb.push(txn);
+  endfunction
+
+  // Crossing index of the lane timebase at edge e
+  function longint tx_index(longint at);
+    return (at - LaneStart) / 10;
+  endfunction
+
+  // Handle finished APB transfers
+  function void apb_done();
+    l1c_apb_txn txn;
+    int data;
+    int pslverr;
+    int predicted;
+    while (apb.done_q.size() > 0) begin
+      txn = apb.done_q.pop_front();
+      if (txn.write) begin
+        pslverr = l1c_model_apb_write(txn.done_edge, txn.addr, txn.data, txn.strb);
+        if (pslverr != int'(txn.slverr)) begin
+          apb_errors++;
+          $display("[apb] ERROR edge %0d: write 0x%04x = 0x%08x (%s) pslverr %0d, expected %0d",
+                   txn.done_edge, txn.addr, txn.data, txn.origin, txn.slverr, pslverr);
+        end
+        if (!txn.slverr) begin
+          if (txn.addr == 'h0008) fc_ref.readout_enable = txn.data[0];
+          if (txn.addr == 'h0014) fc_ref.orbit = txn.data & 'hFFF;
+          if (txn.addr == 'h0024) fc_ref.relearn = txn.data & 'hF;
+          if (txn.addr == 'h001C) sb.lane_mask = longint'(txn.data) & 'hFF_FFFF;
+          if (txn.addr == 'h0008 && txn.data[1]) start_resync("CONTROL.resync");
+        end
+      end else begin
+        predicted = l1c_model_apb_read(txn.done_edge, txn.addr, data, pslverr);
+        if (unbuilt_register(txn.addr)) begin
+          sb.note(GroupRegisters,
+                  pslverr == int'(txn.slverr) && (predicted != 1 || data == txn.rdata), $sformatf(
+                  "read 0x%04x = 0x%08x, expected 0x%08x", txn.addr, txn.rdata, data));
+        end else if (pslverr != int'(txn.slverr) || (predicted == 1 && !txn.slverr && data != txn.rdata) ||
+                     (txn.slverr && txn.rdata != 0)) begin
+          apb_errors++;
+          $display(
+              "[apb] ERROR edge %0d: read 0x%04x = 0x%08x pslverr %0d, expected 0x%08x pslverr %0d%s",
+              txn.done_edge, txn.addr, txn.rdata, txn.slverr, data, pslverr,
+              predicted ? "" : " (data not predicted)");
+        end
+        if (txn.check_counter) check_counter(txn);
+        if (txn.addr == 'h0064 && !txn.slverr) dropped_read = txn.rdata;
+        if (txn.addr == 'h000C) check_status(txn);
+      end
+    end
+  endfunction
+
+  // Registers of units that are not built yet
+  function bit unbuilt_register(int addr);
+    int offset;
+    offset = addr & 'hDFFF;
+    if (offset == 'h1008 || offset == 'h1010 || offset == 'h1014 || offset == 'h1018)
+      return cfg.unbuilt_egamma;
+    if (offset == 'h100C || offset == 'h101C) return cfg.unbuilt_tau;
+    if (offset >= 'h1020 && offset <= 'h102C) return cfg.unbuilt_sums;
+    return 0;
+  endfunction
+
+  function void check_counter(l1c_apb_txn txn);
+    int expected;
+    int slack;
+    expected = l1c_model_counter(txn.addr);
+    slack = (txn.addr >= 'h0100 && (txn.addr & 'hC) == 'hC) ? 2 : 0;
+
+    // Fast-command counters come from the testbench decoder
+    if (expected < 0) begin
+      case (txn.addr)
+        'h0070:  expected = fc_ref.single_errors;
+        'h0074:  expected = fc_ref.double_errors;
+        'h0078:  expected = fc_ref.phase_errors;
+        'h007C:  expected = fc_ref.bc0_errors;
+        default: return;
+      endcase
+      if (expected > 65535) expected = 65535;
+    end
+
+    // Drops at the end of the stream are checked with the accounting
+    if (txn.addr == 'h0064) return;
+
+    // No-data decisions that depend on the copy time follow the events that were sent
+    if (txn.addr == 'h0068 && sb.events_late_copy + sb.events_early_nodata > 0)
+      expected = sb.events_nodata;
+    if (txn.rdata > expected + slack || txn.rdata + slack < expected) begin
+      counter_errors++;
+      $display("[apb] ERROR edge %0d: counter 0x%04x reads %0d, model %0d", txn.done_edge,
+               txn.addr, txn.rdata, expected);
+    end else if (cfg.verbose > 1 || txn.rdata != 0) begin
+      $display("[apb] counter 0x%04x = %0d (model %0d)", txn.addr, txn.rdata, expected);
+    end
+  endfunction
+
+  // STATUS at the end of a run
+  function void check_status(l1c_apb_txn txn);
+    bit [31:0] s;
+    s = txn.rdata;
+    $display(
+        "[apb] STATUS 0x%02x: aligned %0d realign_needed %0d phase_error %0d busy %0d bc0_seen %0d bank %0d",
+        s[7:0], s[0], s[1], s[2], s[3], s[4], s[6]);
+    if (!s[0] || s[2] || !s[4] || s[7]) begin
+      status_errors++;
+      $display("[apb] ERROR: STATUS 0x%02x, expected aligned, bc0 seen, no phase error or resync",
+               s[7:0]);
+    end
+    if (cfg.scene != "links" && s[1]) begin
+      status_errors++;
+      $display("[apb] ERROR: realign_needed set in a scene without lane faults");
+    end
+  endfunction
+
+  // Reads of the final state
+  function void push_final_reads();
+    l1c_apb_txn txn;
+    int counters[$];
+    counters = '{'h0060, 'h0064, 'h0068, 'h006C, 'h0070, 'h0074, 'h0078, 'h007C, 'h0080};
+    for (int l = 0; l < 24; l++)
+    for (int k = 0; k < 4; k++) counters.push_back('h0100 + 16 * l + 4 * k);
+    txn = new(0, 'h000C, 0, "status");
+    apb.push(txn);
+    foreach (counters[i]) begin
+      txn = new(0, counters[i], 0, "counter");
+      txn.check_counter = 1;
+      apb.push(txn);
+    end
+    foreach (list_addr[i]) begin
+      txn = new(0, list_addr[i], 0, "readback");
+      apb.push(txn);
+      if (list_addr[i] >= 'h1000 && list_addr[i] < 'h1600) begin
+        txn = new(0, list_addr[i] + 'h2000, 0, "mirror");
+        apb.push(txn);
+      end
+    end
+    txn = new(0, 'h0000, 0, "id");
+    apb.push(txn);
+    txn = new(0, 'h0004, 0, "version");
+    apb.push(txn);
+
+    // Accesses that must fail
+    txn = new(1, 'h0000, 'h1234, "read-only");
+    apb.push(txn);
+    txn = new(0, 'h0800, 0, "spy");
+    apb.push(txn);
+    txn = new(1, 'h0800, 1, "spy");
+    apb.push(txn);
+    txn = new(1, 'h002C, 'h06, "window");
+    apb.push(txn);
+    txn = new(1, 'h0014, 8, "orbit");
+    apb.push(txn);
+    txn = new(1, 'h3000, 1, "mirror");
+    apb.push(txn);
+  endfunction
+
+  // Follow a resync: busy rises, then falls when the block is aligned and drained
+  function void start_resync(string how);
+    resync_state = 1;
+    resync_edge = e;
+    sb.realign_from = e;
+    fc_ref.resync_active = 1;
+    fc.l1a_enable = 0;
+    $display("[tb] resync by %s at edge %0d", how, e);
+  endfunction
+
+  // Every accept not refused gave one event or was dropped while busy
+  function void check_accounting();
+    int accepted;
+    int seen;
+    int dropped;
+    accepted = fc_ref.accepted - epoch_accepted;
+    seen = sb.events - epoch_events + sb.events_dropped;
+    dropped = dropped_read > sb.events_dropped ? dropped_read - sb.events_dropped : 0;
+    $display(
+        "[tb] accepts %0d since reset: %0d events, %0d dropped in the stream, CNT_DROPPED %0d, %0d while busy",
+        accepted, sb.events - epoch_events, sb.events_dropped, dropped_read, fc_ref.accepted_busy);
+    if (accepted != seen + dropped) begin
+      run_errors++;
+      $display("[tb] ERROR: %0d accepted events never came out", accepted - seen - dropped);
+    end
+    if (dropped_read > fc_ref.accepted_busy || dropped_read < sb.events_dropped) begin
+      run_errors++;
+      $display("[tb] ERROR: CNT_DROPPED %0d outside %0d to %0d", dropped_read, sb.events_dropped,
+               fc_ref.accepted_busy);
+    end
+  endfunction
+
+  function int errors();
+    return sb.built_errors() + reset_errors + apb_errors + apb.protocol_errors + sink.protocol_errors +
+        counter_errors + status_errors + run_errors + int'(watchdog_fired);
+  endfunction
+
+endclass

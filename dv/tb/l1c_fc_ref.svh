@@ -1,0 +1,173 @@
+// Fast-command decoder reference
+
+class l1c_fc_ref;
+  // Settings as programmed
+  int orbit = 3564;
+  int relearn = 8;
+  bit readout_enable = 0;
+  bit resync_active = 0;
+
+  // Phase tracking
+  bit have_phase;
+  int phase;
+  bit phase_error;
+  int new_phase;
+  int new_count;
+  longint new_last;
+  int back_count;
+  longint back_last;
+
+  // Local timebase
+  bit bc0_seen;
+  int crossing;
+  longint orbit_count;
+
+  // Expected counters
+  int single_errors;
+  int double_errors;
+  int phase_errors;
+  int bc0_errors;
+  int refused;
+  int accepted;
+  int accepted_busy;
+  int relearns;
+  int clears;
+
+  // Events of the last strobe
+  bit got_resync;
+  bit got_counter_reset;
+  bit got_l1a;
+  bit got_bc0;
+
+  function void reset();
+    have_phase = 0;
+    phase = 0;
+    phase_error = 0;
+    new_phase = -1;
+    new_count = 0;
+    new_last = 0;
+    back_count = 0;
+    back_last = 0;
+    bc0_seen = 0;
+    crossing = 0;
+    orbit_count = 0;
+    readout_enable = 0;
+    resync_active = 0;
+    orbit = 3564;
+    relearn = 8;
+    single_errors = 0;
+    double_errors = 0;
+    phase_errors = 0;
+    bc0_errors = 0;
+    refused = 0;
+    accepted = 0;
+    accepted_busy = 0;
+    relearns = 0;
+    clears = 0;
+  endfunction
+
+  function new();
+    reset();
+  endfunction
+
+  function int relearn_strobes();
+    return relearn > 0 ? relearn : 1;
+  endfunction
+
+  // Decode the strobe of edge e and report its effects to the model
+  function void step(longint e, bit valid, bit [7:0] word, bit busy);
+    bit [3:0] cmd;
+    int kind;
+    int ph;
+    bit refuse;
+    longint orbit_at_accept;
+    got_resync = 0;
+    got_counter_reset = 0;
+    got_l1a = 0;
+    got_bc0 = 0;
+    if (!valid) return;
+    ph = int'(e % 10);
+
+    // Check the phase and learn a new one
+    if (!have_phase) begin
+      have_phase = 1;
+      phase = ph;
+    end
+    if (ph != phase) begin
+      if (ph == new_phase && e == new_last + 10) new_count++;
+      else new_count = 1;
+      new_phase  = ph;
+      new_last   = e;
+      back_count = 0;
+      if (new_count < relearn_strobes()) begin
+        phase_error = 1;
+        phase_errors++;
+        return;
+      end
+      phase = ph;
+      phase_error = 0;
+      bc0_seen = 0;
+      relearns++;
+      new_count = 0;
+      new_phase = -1;
+    end else begin
+      new_count = 0;
+      new_phase = -1;
+
+      // Strobes back on the learned phase clear the flag, keeping the BC0 state
+      if (phase_error) begin
+        if (back_count > 0 && e == back_last + 10) back_count++;
+        else back_count = 1;
+        back_last = e;
+        if (back_count >= relearn_strobes()) begin
+          phase_error = 0;
+          back_count  = 0;
+          clears++;
+        end
+      end
+    end
+
+    // Correct the code word
+    l1c_fc_code::decode(word, cmd, kind);
+    if (kind == 1) single_errors++;
+
+    // Step the local crossing counter
+    if (crossing + 1 >= orbit) crossing = 0;
+    else crossing++;
+    if (kind == 2) begin
+      double_errors++;
+      return;
+    end
+    if (cmd[0]) begin
+      if (bc0_seen && crossing != 0) bc0_errors++;
+      crossing = 0;
+      orbit_count++;
+      bc0_seen = 1;
+      got_bc0  = 1;
+    end
+
+    // Take the accept before a resync or counter reset of the same word
+    orbit_at_accept = orbit_count;
+    if (cmd[3]) begin
+      got_counter_reset = 1;
+      l1c_model_counter_reset(e);
+      orbit_count = 0;
+    end
+    if (cmd[1]) begin
+      refuse = !bc0_seen || phase_error || resync_active || !readout_enable;
+      l1c_model_l1a(e, crossing, orbit_at_accept, int'(refuse), int'(busy));
+      if (refuse) begin
+        refused++;
+      end else begin
+        got_l1a = 1;
+        accepted++;
+        if (busy) accepted_busy++;
+      end
+    end
+    if (cmd[2]) begin
+      got_resync = 1;
+      resync_active = 1;
+      l1c_model_resync(e);
+    end
+  endfunction
+endclass

@@ -1,0 +1,98 @@
+// Fast-command source
+
+class l1c_fc_source;
+  l1c_tower_store store;
+  l1c_rng rng;
+
+  longint start_edge = 0;
+  int offset = 0;
+  int phase_shift = 0;
+  longint phase_change_at = -1;
+  int phase_change_by = 0;
+  longint glitch_at = -1;
+  int glitch_length = 0;
+  int glitch_by = 0;
+
+  // Accept model
+  bit l1a_enable = 0;
+  int l1a_mean = 40;
+  int burst = 8;
+  int spacing = 5;
+  int burst_left = 0;
+  longint burst_next = 0;
+
+  // Directed commands by crossing index
+  bit [3:0] extra[longint];
+  int errors[longint];
+
+  // Counts of what was sent
+  int sent_l1a = 0;
+  int sent_bc0 = 0;
+
+  bit valid;
+  bit [7:0] word;
+  bit [3:0] cmd;
+
+  function new(l1c_tower_store store, l1c_rng rng);
+    this.store = store;
+    this.rng   = rng;
+  endfunction
+
+  // Draw the accept of crossing index g
+  function bit draw_l1a(longint g);
+    if (!l1a_enable) begin
+      burst_left = 0;
+      return 0;
+    end
+    if (burst_left > 0) begin
+      if (g < burst_next) return 0;
+      burst_left--;
+      burst_next = g + spacing;
+      return 1;
+    end
+    if (rng.uniform() * real'(burst * l1a_mean) < 1.0) begin
+      burst_left = burst - 1;
+      burst_next = g + spacing;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function void step(longint e);
+    longint t;
+    longint g;
+    int flips;
+    int first;
+    int second;
+    valid = 0;
+    cmd = '0;
+    word = 8'(rng.next());
+    phase_shift = 0;
+    if (phase_change_at >= 0 && e >= start_edge + offset + 10 * phase_change_at)
+      phase_shift = phase_change_by;
+    if (glitch_at >= 0 && e >= start_edge + offset + 10 * glitch_at &&
+        e < start_edge + offset + 10 * (glitch_at + glitch_length))
+      phase_shift += glitch_by;
+    t = e - start_edge - offset - phase_shift;
+    if (t < 0 || t % 10 != 0) return;
+    g = t / 10;
+    valid = 1;
+    cmd[0] = store.crossing_of(g) == 0;
+    cmd[1] = draw_l1a(g);
+    if (extra.exists(g)) cmd |= extra[g];
+    sent_bc0 += int'(cmd[0]);
+    sent_l1a += int'(cmd[1]);
+    word  = l1c_fc_code::encode(cmd);
+
+    // Corrupt one or two bits on request
+    flips = errors.exists(g) ? errors[g] : 0;
+    if (flips > 0) begin
+      first = rng.below(8);
+      word[first] = ~word[first];
+    end
+    if (flips > 1) begin
+      second = (first + 1 + rng.below(7)) % 8;
+      word[second] = ~word[second];
+    end
+  endfunction
+endclass

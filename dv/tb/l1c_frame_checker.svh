@@ -1,0 +1,545 @@
+// Output frame checks
+
+typedef enum int {
+  GroupHeader,
+  GroupHeaderCrc,
+  GroupJets,
+  GroupEgamma,
+  GroupTau,
+  GroupSums,
+  GroupLink,
+  GroupTiming,
+  GroupEventHeader,
+  GroupEventJets,
+  GroupEventEgamma,
+  GroupEventTau,
+  GroupEventSums,
+  GroupEventOther,
+  GroupRegisters,
+  GroupCount
+} l1c_group_e;
+
+class l1c_frame_checker;
+  l1c_tb_cfg cfg;
+  l1c_tower_store store;
+  l1c_lane_phy lanes[24];
+
+  // Field groups
+  string group_name[GroupCount];
+  bit group_unbuilt[GroupCount];
+  int group_checked[GroupCount];
+  int group_errors[GroupCount];
+
+  // Expected frame
+  bit have_expected;
+  longint expected_edge;
+  int expected_crossing;
+  int expected_serial;
+  bit [63:0] expected_words[3][10];
+  bit residual_valid[2][12];
+  real residual_fixed[2][12];
+  real residual_double[2][12];
+  bit late_reported;
+
+  // Frame on the output lanes
+  int capture_word = -1;
+  longint capture_edge;
+  bit [63:0] actual_words[3][10];
+  bit [63:0] previous_words[3][10];
+  bit have_previous;
+  bit previous_unbuilt[3];
+
+  // Frame sequence
+  int frames = 0;
+  int aligned_frames = 0;
+  int alignments = 0;
+  bit last_aligned;
+  longint last_header_edge = -1;
+  int previous_crossing = -1;
+  int gap_errors = 0;
+  int sequence_errors = 0;
+  int unexpected_frames = 0;
+  int missing_frames = 0;
+  int valid_errors = 0;
+  int crc_chain_errors = 0;
+  longint realign_from = -1000000;
+  int boundary_frames = 0;
+
+  // Latency
+  int latency_min = 1 << 30;
+  int latency_max = -(1 << 30);
+  int latency_bad = 0;
+  int latency_count = 0;
+  int aligned_skew = 0;
+  longint lane_mask = 0;
+
+  // Seeds
+  bit seed_check = 0;
+  int seed_threshold = 10;
+  int quadrant = 0;
+  int eta_side = 0;
+  int seed_frames = 0;
+  int seed_errors = 0;
+  int saturated_jets = 0;
+  int seed_exclusion_errors = 0;
+  int sort_errors = 0;
+  int jets_seen = 0;
+
+  // Residuals, jets and e/gamma
+  int residual_total[2];
+  int residual_pass[2];
+  real residual_sum[2];
+  real residual_square[2];
+
+  // Events
+  int events = 0;
+  int events_dropped = 0;
+  int events_lost = 0;
+  int events_unexpected = 0;
+  int events_nodata = 0;
+  int events_crc_flag = 0;
+  int events_late_copy = 0;
+  int events_early_nodata = 0;
+  longint ring_written[int];
+  bit [63:0] sent_frames[int][3][10];
+
+  // Printing limits
+  int printed = 0;
+
+  function new(l1c_tb_cfg cfg, l1c_tower_store store);
+    this.cfg = cfg;
+    this.store = store;
+    group_name[GroupHeader] = "frame header";
+    group_name[GroupHeaderCrc] = "header crc";
+    group_name[GroupRegisters] = "registers";
+    group_name[GroupJets] = "jets";
+    group_name[GroupEgamma] = "egamma";
+    group_name[GroupTau] = "tau";
+    group_name[GroupSums] = "sums";
+    group_name[GroupLink] = "link quality";
+    group_name[GroupTiming] = "frame timing";
+    group_name[GroupEventHeader] = "event header";
+    group_name[GroupEventJets] = "event jets";
+    group_name[GroupEventEgamma] = "event egamma";
+    group_name[GroupEventTau] = "event tau";
+    group_name[GroupEventSums] = "event sums";
+    group_name[GroupEventOther] = "event record";
+    group_unbuilt[GroupEgamma] = cfg.unbuilt_egamma;
+    group_unbuilt[GroupEventEgamma] = cfg.unbuilt_egamma;
+    group_unbuilt[GroupTau] = cfg.unbuilt_tau;
+    group_unbuilt[GroupEventTau] = cfg.unbuilt_tau;
+    group_unbuilt[GroupSums] = cfg.unbuilt_sums;
+    group_unbuilt[GroupEventSums] = cfg.unbuilt_sums;
+    group_unbuilt[GroupHeaderCrc] = cfg.unbuilt_egamma || cfg.unbuilt_tau || cfg.unbuilt_sums;
+    group_unbuilt[GroupRegisters] = cfg.unbuilt_egamma || cfg.unbuilt_tau || cfg.unbuilt_sums;
+    for (int c = 0; c < 2; c++) begin
+      residual_total[c] = 0;
+      residual_pass[c] = 0;
+      residual_sum[c] = 0.0;
+      residual_square[c] = 0.0;
+    end
+  endfunction
+
+  // Reset of the block: the next header carries a zero CRC
+  function void reset();
+    have_previous = 0;
+    previous_unbuilt = '{0, 0, 0};
+    capture_word = -1;
+    have_expected = 0;
+    last_aligned = 0;
+    last_header_edge = -1;
+    previous_crossing = -1;
+  endfunction
+
+  function void note(l1c_group_e group, bit ok, string text);
+    group_checked[group]++;
+    if (ok) return;
+    group_errors[group]++;
+    if (group_errors[group] <= 10 && (cfg.verbose > 1 || !group_unbuilt[group]))
+      $display(
+          "[sb] %s %s: %s",
+          group_unbuilt[group] ? "mismatch (unbuilt)" : "ERROR",
+          group_name[group],
+          text
+      );
+  endfunction
+
+  function l1c_group_e frame_group(int lane, int word);
+    if (word == 0) return GroupHeader;
+    if (word == 9) return GroupLink;
+    if (word >= 7) return GroupSums;
+    if (lane == 0) return GroupJets;
+    if (lane == 1) return GroupEgamma;
+    return GroupTau;
+  endfunction
+
+  function l1c_group_e record_group(int word);
+    if (word < 6) return GroupEventJets;
+    if (word < 12) return GroupEventEgamma;
+    if (word < 18) return GroupEventTau;
+    if (word < 20) return GroupEventSums;
+    return GroupEventOther;
+  endfunction
+
+  // Fetch the next expected frame when the model has it
+  function void fetch();
+    real fixed_et;
+    real double_et;
+    if (have_expected) return;
+    if (l1c_model_next_frame(expected_edge, expected_crossing, expected_serial) == 0) return;
+    have_expected = 1;
+    late_reported = 0;
+    for (int lane = 0; lane < 3; lane++)
+    for (int k = 0; k < 10; k++) expected_words[lane][k] = 64'(l1c_model_frame_word(lane, k));
+    for (int c = 0; c < 2; c++)
+    for (int i = 0; i < 12; i++) begin
+      residual_valid[c][i]  = l1c_model_frame_residual(c, i, fixed_et, double_et) == 1;
+      residual_fixed[c][i]  = fixed_et;
+      residual_double[c][i] = double_et;
+    end
+  endfunction
+
+  // Latest aligned lane: healthy at alignment and not masked
+  function void find_aligned_skew(longint header_edge);
+    aligned_skew = -1;
+    for (int l = 0; l < 24; l++) begin
+      if (lanes[l].crossing_offset != 0 || lane_mask[l]) continue;
+      if (lanes[l].first_edge >= 0 && lanes[l].first_edge > header_edge - 250) continue;
+      if (lanes[l].loss_edge >= 0 && lanes[l].loss_edge < header_edge - 60 &&
+          (lanes[l].return_edge < 0 || lanes[l].return_edge > header_edge - 250))
+        continue;
+      if (lanes[l].skew > aligned_skew) aligned_skew = lanes[l].skew;
+    end
+  endfunction
+
+  // Latency of an aligned frame from the lane timing
+  function int latency_of(longint header_edge, int crossing, output longint g);
+    longint estimate;
+    estimate = (header_edge - lanes[0].start_edge) / 10 - 4;
+    for (int d = 0; d <= 8; d++) begin
+      g = estimate - d;
+      if (g >= 0 && store.crossing_of(g) == crossing) break;
+      g = estimate + d;
+      if (store.crossing_of(g) == crossing) break;
+      g = -1;
+    end
+    if (g < 0) return -1000;
+    return int'(header_edge - (lanes[0].start_edge + aligned_skew + 10 * g + 9));
+  endfunction
+
+  // Check the jets of a frame: order and exclusion
+  function void check_jets(longint e);
+    bit [31:0] obj[12];
+    for (int i = 0; i < 12; i++) obj[i] = actual_words[0][1+i/2][32*(i%2)+:32];
+    for (int i = 0; i < 12; i++) begin
+      if (obj[i] == 0) continue;
+      jets_seen++;
+      if (obj[i][16:12] > 27 || obj[i][21:17] > 17) begin
+        seed_exclusion_errors++;
+        $display("[sb] ERROR edge %0d: jet %0d outside the core (eta %0d phi %0d)", e, i,
+                 obj[i][16:12], obj[i][21:17]);
+      end
+      for (int j = i + 1; j < 12; j++) begin
+        int deta;
+        int dphi;
+        if (obj[j] == 0) continue;
+        deta = int'(obj[i][16:12]) - int'(obj[j][16:12]);
+        dphi = int'(obj[i][21:17]) - int'(obj[j][21:17]);
+        if (deta < 0) deta = -deta;
+        if (dphi < 0) dphi = -dphi;
+        if (deta <= 4 && dphi <= 4) begin
+          seed_exclusion_errors++;
+          if (seed_exclusion_errors < 10)
+            $display(
+                "[sb] ERROR edge %0d: jets %0d and %0d within four towers (%08x %08x)",
+                e,
+                i,
+                j,
+                obj[i],
+                obj[j]
+            );
+        end
+      end
+      if (i > 0 && !sorted_pair(obj[i-1], obj[i])) begin
+        sort_errors++;
+        if (sort_errors < 10)
+          $display("[sb] ERROR edge %0d: jets %0d and %0d out of order", e, i - 1, i);
+      end
+    end
+  endfunction
+
+  // Tower total of the healthy input, identity calibration
+  function int tower_total(longint g, int row, int column);
+    bit [63:0] word;
+    bit [15:0] tower;
+    if (row < 0 || row > 25 || column < 0 || column > 31) return 0;
+    word  = store.lane_word(g, (row % 3) * 8 + column / 4, row / 3 + 1);
+    tower = word[16*(column%4)+:16];
+    return 128 * (int'(tower[7:0]) + int'(tower[15:8]));
+  endfunction
+
+  function int phi_key(int row);
+    return (18 * quadrant + row - 4 + 72) % 72;
+  endfunction
+
+  function int eta_key(int column);
+    return eta_side ? column : 35 - column;
+  endfunction
+
+  // Every reported jet must be a seed under the total order
+  function void check_seeds(longint g);
+    int t[26][32];
+    bit [31:0] obj;
+    int row;
+    int column;
+    int centre;
+    bit upper;
+    bit seed;
+    seed_frames++;
+    for (int r = 0; r < 26; r++) for (int c = 0; c < 32; c++) t[r][c] = tower_total(g, r, c);
+    for (int i = 0; i < 12; i++) begin
+      obj = actual_words[0][1+i/2][32*(i%2)+:32];
+      if (obj == 0) continue;
+      row = int'(obj[21:17]) + 4;
+      column = int'(obj[16:12]) + 4;
+      if (row > 21 || column > 31) continue;
+      centre = t[row][column];
+      seed   = centre >= (seed_threshold > 0 ? seed_threshold : 1) * 128;
+      for (int dr = -4; dr <= 4; dr++)
+      for (int dc = -4; dc <= 4; dc++) begin
+        int value;
+        if (dr == 0 && dc == 0) continue;
+        value = (row + dr >= 0 && row + dr < 26 && column + dc >= 0 && column + dc < 32) ? t[row+dr][column+dc] : 0;
+        upper = phi_key(row + dr) > phi_key(row) ||
+            (phi_key(row + dr) == phi_key(row) && eta_key(column + dc) > eta_key(column));
+        if (upper ? value >= centre : value > centre) seed = 0;
+      end
+      if (!seed) begin
+        seed_errors++;
+        if (seed_errors < 10)
+          $display(
+              "[sb] ERROR crossing index %0d: jet %08x at row %0d column %0d is not a seed (T %0d)",
+              g,
+              obj,
+              row,
+              column,
+              centre
+          );
+      end
+      if (obj[11:0] == 12'hFFF) saturated_jets++;
+    end
+  endfunction
+
+  function bit sorted_pair(bit [31:0] a, bit [31:0] b);
+    if (a == 0) return b == 0;
+    if (a[11:0] != b[11:0]) return a[11:0] > b[11:0];
+    if (a[21:17] != b[21:17]) return a[21:17] < b[21:17];
+    return a[16:12] < b[16:12];
+  endfunction
+
+  // ET residuals of jets and e/gamma against the double-precision values
+  function void residuals();
+    bit [31:0] seen;
+    bit [31:0] expected;
+    real diff;
+    real tolerance;
+    for (int c = 0; c < 2; c++)
+    for (int i = 0; i < 12; i++) begin
+      if (!residual_valid[c][i] || residual_double[c][i] <= 40.0) continue;
+      seen = actual_words[c][1+i/2][32*(i%2)+:32];
+      expected = expected_words[c][1+i/2][32*(i%2)+:32];
+      diff = real'(seen[11:0]) - residual_double[c][i];
+      tolerance = residual_double[c][i] * 0.01;
+      if (tolerance < 1.0) tolerance = 1.0;
+      residual_total[c]++;
+      residual_sum[c] += diff;
+      residual_square[c] += diff * diff;
+      if (seen[21:12] == expected[21:12] && seen != 0 && diff <= tolerance && diff >= -tolerance)
+        residual_pass[c]++;
+    end
+  endfunction
+
+  // Compare a complete frame
+  function void compare_frame(longint e);
+    bit [63:0] crc_header;
+    bit aligned;
+    int latency;
+    longint input_index;
+    bit boundary;
+    string text;
+    frames++;
+
+    // The specification gives no edge at which a resync reaches the read side, so the crossings read in the
+    // first 20 edges after one are not compared
+    boundary = capture_edge >= realign_from + 37 && capture_edge <= realign_from + 57;
+    if (boundary) begin
+      boundary_frames++;
+      $display(
+          "[sb] frame of serial %0d at edge %0d read within 20 edges of a resync, not compared",
+          expected_serial, capture_edge);
+    end
+    for (int lane = 0; lane < 3; lane++) begin
+      bit unbuilt_mismatch;
+      unbuilt_mismatch = 0;
+
+      // Check the CRC chain on what was sent
+      crc_header = actual_words[lane][0];
+      if (crc_header[63:32] != (have_previous ? l1c_crc::frame(previous_words[lane]) : 32'h0)) begin
+        crc_chain_errors++;
+        if (crc_chain_errors < 10)
+          $display(
+              "[sb] ERROR edge %0d lane %0d: header CRC %08x does not cover the previous frame",
+              e,
+              lane,
+              crc_header[63:32]
+          );
+      end
+      for (int k = 0; k < 10; k++) begin
+        l1c_group_e group;
+        group = frame_group(lane, k);
+        if (!have_expected || boundary) continue;
+        $sformat(text, "serial %0d crossing %0d lane %0d word %0d expected %016x seen %016x",
+                 expected_serial, expected_crossing, lane, k, expected_words[lane][k],
+                 actual_words[lane][k]);
+        if (k == 0) begin
+          // The model's CRC covers fields the block does not build yet
+          note(GroupHeader, actual_words[lane][0][31:0] == expected_words[lane][0][31:0], text);
+          note(previous_unbuilt[lane] ? GroupHeaderCrc : GroupHeader,
+               actual_words[lane][0][63:32] == expected_words[lane][0][63:32], text);
+        end else begin
+          note(group, actual_words[lane][k] == expected_words[lane][k], text);
+          if (group_unbuilt[group] && actual_words[lane][k] != expected_words[lane][k])
+            unbuilt_mismatch = 1;
+        end
+      end
+      previous_unbuilt[lane] = unbuilt_mismatch || boundary;
+    end
+    previous_words = actual_words;
+    have_previous  = 1;
+    if (!have_expected) return;
+    sent_frames[expected_serial]  = actual_words;
+    ring_written[expected_serial] = capture_edge + 16;
+    if (ring_written.exists(expected_serial - 2048)) ring_written.delete(expected_serial - 2048);
+    if (sent_frames.exists(expected_serial - 1024)) sent_frames.delete(expected_serial - 1024);
+
+    // Follow the crossing sequence
+    aligned = expected_words[0][9][48];
+    if (aligned) begin
+      if (!last_aligned || capture_edge != last_header_edge + 10) begin
+        alignments++;
+        find_aligned_skew(capture_edge);
+        $display(
+            "[sb] alignment seen: first aligned frame at edge %0d crossing %0d, latest aligned lane skew %0d",
+            capture_edge, expected_crossing, aligned_skew);
+      end else if (actual_words[0][0][27:16] != 12'((previous_crossing + 1) % store.orbit)) begin
+        sequence_errors++;
+        if (sequence_errors < 10)
+          $display(
+              "[sb] ERROR edge %0d: crossing %0d follows crossing %0d",
+              capture_edge,
+              actual_words[0][0][27:16],
+              previous_crossing
+          );
+      end
+      aligned_frames++;
+      latency = latency_of(capture_edge, int'(actual_words[0][0][27:16]), input_index);
+      if (seed_check && !boundary && input_index >= 0 && expected_words[0][9][47:0] == 0)
+        check_seeds(input_index);
+      latency_count++;
+      if (latency < latency_min) latency_min = latency;
+      if (latency > latency_max) latency_max = latency;
+      if (latency != 32) begin
+        latency_bad++;
+        if (latency_bad < 10)
+          $display("[sb] ERROR edge %0d: latency %0d, expected 32", capture_edge, latency);
+      end
+      if (cfg.verbose > 0)
+        $display(
+            "[frame] serial %0d crossing %0d header edge %0d latency %0d",
+            expected_serial,
+            actual_words[0][0][27:16],
+            capture_edge,
+            latency
+        );
+      check_jets(capture_edge);
+      if (!boundary) residuals();
+    end else if (last_aligned && capture_edge > realign_from + 200) begin
+      sequence_errors++;
+      $display("[sb] ERROR edge %0d: frame not aligned after alignment", capture_edge);
+    end
+    last_aligned = aligned;
+    last_header_edge = capture_edge;
+    previous_crossing = int'(actual_words[0][0][27:16]);
+    have_expected = 0;
+  endfunction
+
+  // Sample the output lanes at edge e
+  function void step(longint e, bit [2:0] tx_valid, bit [2:0] tx_ctrl, bit [2:0][63:0] tx_data);
+    bit header;
+    fetch();
+    header = tx_valid[0] && tx_ctrl[0];
+    if ((tx_valid != 3'b000 && tx_valid != 3'b111) || tx_ctrl != {3{tx_ctrl[0]}}) begin
+      valid_errors++;
+      if (valid_errors < 10)
+        $display(
+            "[sb] ERROR edge %0d: output lanes disagree (valid %b ctrl %b)", e, tx_valid, tx_ctrl
+        );
+    end
+
+    // Words of the frame being captured
+    if (capture_word >= 0) begin
+      if (header || !tx_valid[0]) begin
+        valid_errors++;
+        if (valid_errors < 10)
+          $display(
+              "[sb] ERROR edge %0d: frame cut at word %0d (valid %b ctrl %b)",
+              e,
+              capture_word,
+              tx_valid,
+              tx_ctrl
+          );
+      end
+      for (int lane = 0; lane < 3; lane++) actual_words[lane][capture_word] = tx_data[lane];
+      capture_word++;
+      if (capture_word == 10) begin
+        capture_word = -1;
+        compare_frame(e);
+      end
+      if (!header) return;
+      capture_word = -1;
+    end
+
+    // Header of a new frame
+    if (header) begin
+      note(GroupTiming, have_expected && expected_edge == e, have_expected ? $sformatf(
+           "header at edge %0d, expected at %0d (serial %0d)", e, expected_edge, expected_serial
+           ) : $sformatf("header at edge %0d, none expected", e));
+      if (!have_expected) unexpected_frames++;
+      else if (expected_edge != e) begin
+        $display("[sb] header at edge %0d, expected serial %0d at edge %0d: compared anyway", e,
+                 expected_serial, expected_edge);
+      end
+      capture_edge = e;
+      for (int lane = 0; lane < 3; lane++) actual_words[lane][0] = tx_data[lane];
+      capture_word = 1;
+      return;
+    end
+    if (tx_valid[0]) begin
+      valid_errors++;
+      if (valid_errors < 10) $display("[sb] ERROR edge %0d: output valid outside a frame", e);
+    end
+
+    // An expected header that did not come
+    if (have_expected && e > expected_edge + 12) begin
+      missing_frames++;
+      note(GroupTiming, 0, $sformatf(
+           "no header for serial %0d crossing %0d due at edge %0d",
+           expected_serial,
+           expected_crossing,
+           expected_edge
+           ));
+      have_expected = 0;
+    end
+  endfunction
+
+endclass

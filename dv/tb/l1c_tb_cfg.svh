@@ -1,0 +1,115 @@
+// Run options
+
+`ifndef L1C_UNBUILT
+`define L1C_UNBUILT "egamma,tau,sums"
+`endif
+
+class l1c_tb_cfg;
+  string scene = "pileup";
+  string test_name = "";
+  string config_file = "cfg/default.cfg";
+  int unsigned crossings = 0;
+  int unsigned seed = 1;
+  int eta = 12;
+  int phi = 5;
+  int et = 240;
+  int skew = 8;
+  int drop_lane = -1;
+  int crc_errors = 0;
+  int l1a_mean = 40;
+  int burst = 8;
+  int window = 5;
+  int sink_ready = 50;
+  int orbit = 3564;
+  bit orbit_set = 0;
+  int quadrant = 0;
+  int eta_side = 0;
+  int verbose = 1;
+  bit harsh = 0;
+  longint unsigned watchdog = 0;
+  string unbuilt = `L1C_UNBUILT;
+  bit unbuilt_egamma;
+  bit unbuilt_tau;
+  bit unbuilt_sums;
+
+  function void load();
+    void'($value$plusargs("SCENE=%s", scene));
+    void'($value$plusargs("TEST=%s", test_name));
+    void'($value$plusargs("CONFIG=%s", config_file));
+    void'($value$plusargs("N=%d", crossings));
+    void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("ETA=%d", eta));
+    void'($value$plusargs("PHI=%d", phi));
+    void'($value$plusargs("ET=%d", et));
+    void'($value$plusargs("SKEW=%d", skew));
+    void'($value$plusargs("DROP_LANE=%d", drop_lane));
+    void'($value$plusargs("CRC_ERR=%d", crc_errors));
+    void'($value$plusargs("L1A_MEAN=%d", l1a_mean));
+    void'($value$plusargs("BURST=%d", burst));
+    void'($value$plusargs("WINDOW=%d", window));
+    void'($value$plusargs("SINK_READY=%d", sink_ready));
+    void'($value$plusargs("ORBIT=%d", orbit));
+    void'($value$plusargs("QUADRANT=%d", quadrant));
+    void'($value$plusargs("SIDE=%d", eta_side));
+    void'($value$plusargs("VERBOSE=%d", verbose));
+    harsh = $test$plusargs("HARSH=1");
+    void'($value$plusargs("WATCHDOG=%d", watchdog));
+    void'($value$plusargs("UNBUILT=%s", unbuilt));
+    if (test_name == "") test_name = scene;
+    if (skew < 0) skew = 0;
+    if (skew > 16) skew = 16;
+    if (window < 1) window = 1;
+    if (window > 5) window = 5;
+    if (burst < 1) burst = 1;
+    if (l1a_mean < 1) l1a_mean = 1;
+    if (sink_ready < 1) sink_ready = 1;
+    if (sink_ready > 100) sink_ready = 100;
+    parse_unbuilt();
+
+    // Pick the scene's own orbit length, configuration and length of run
+    orbit_set = $test$plusargs("ORBIT=");
+    if (!$test$plusargs("CONFIG=") && scene == "saturated") config_file = "cfg/saturated.cfg";
+    if (crossings == 0) begin
+      case (scene)
+        "jet", "egamma", "tau", "plateau": crossings = 300;
+        "saturated": crossings = 200;
+        "links": crossings = 1500;
+        "reset": crossings = 1200;
+        "readout": crossings = 20000;
+        "reconfig": crossings = 3 * orbit + 300;
+        "commands": crossings = 2 * orbit + 800;
+        default: crossings = 2000;
+      endcase
+    end
+    if (watchdog == 0) watchdog = 10 * longint'(crossings) + 10 * longint'(orbit) + 200000;
+  endfunction
+
+  function void parse_unbuilt();
+    string item;
+    item = "";
+    unbuilt_egamma = 0;
+    unbuilt_tau = 0;
+    unbuilt_sums = 0;
+    for (int i = 0; i <= unbuilt.len(); i++) begin
+      if (i == unbuilt.len() || unbuilt[i] == ",") begin
+        if (item == "egamma") unbuilt_egamma = 1;
+        else if (item == "tau") unbuilt_tau = 1;
+        else if (item == "sums") unbuilt_sums = 1;
+        else if (item != "" && item != "none")
+          $display("[tb] unknown unbuilt field '%s' ignored", item);
+        item = "";
+      end else begin
+        item = {item, unbuilt.substr(i, i)};
+      end
+    end
+  endfunction
+
+  function void show();
+    $display("[tb] test %s scene %s crossings %0d seed %0d orbit %0d", test_name, scene, crossings,
+             seed, orbit);
+    $display("[tb] object eta %0d phi %0d et %0d, skew %0d drop_lane %0d crc_errors %0d", eta, phi,
+             et, skew, drop_lane, crc_errors);
+    $display("[tb] l1a_mean %0d burst %0d window %0d sink_ready %0d%%, unbuilt fields: %s",
+             l1a_mean, burst, window, sink_ready, unbuilt);
+  endfunction
+endclass

@@ -1,0 +1,76 @@
+// Cassis-L1CT top-level testbench
+
+module tb_l1c_top;
+  import l1c_tb_pkg::*;
+
+  l1c_tb_if tb_if ();
+
+  // Clock, 400 MHz
+  initial tb_if.clk_i = 1'b0;
+  always #1.25 tb_if.clk_i = ~tb_if.clk_i;
+
+  l1c_top dut (
+      .clk_i          (tb_if.clk_i),
+      .rst_ni         (tb_if.rst_ni),
+      .rx_valid_i     (tb_if.rx_valid_i),
+      .rx_ctrl_i      (tb_if.rx_ctrl_i),
+      .rx_data_i      (tb_if.rx_data_i),
+      .tx_valid_o     (tb_if.tx_valid_o),
+      .tx_ctrl_o      (tb_if.tx_ctrl_o),
+      .tx_data_o      (tb_if.tx_data_o),
+      .fc_valid_i     (tb_if.fc_valid_i),
+      .fc_word_i      (tb_if.fc_word_i),
+      .busy_o         (tb_if.busy_o),
+      .m_axis_tvalid_o(tb_if.m_axis_tvalid_o),
+      .m_axis_tready_i(tb_if.m_axis_tready_i),
+      .m_axis_tdata_o (tb_if.m_axis_tdata_o),
+      .m_axis_tlast_o (tb_if.m_axis_tlast_o),
+      .psel_i         (tb_if.psel_i),
+      .penable_i      (tb_if.penable_i),
+      .pwrite_i       (tb_if.pwrite_i),
+      .paddr_i        (tb_if.paddr_i),
+      .pwdata_i       (tb_if.pwdata_i),
+      .pstrb_i        (tb_if.pstrb_i),
+      .prdata_o       (tb_if.prdata_o),
+      .pready_o       (tb_if.pready_o),
+      .pslverr_o      (tb_if.pslverr_o)
+  );
+
+  initial begin
+    l1c_tb_cfg cfg;
+    l1c_env env;
+    bit passed;
+    bit [31:0] check;
+
+    // Check the testbench codes before using them
+    check = l1c_crc::text("123456789");
+    if (check != 32'hFC89_1918) begin
+      $display("[tb] FAIL: testbench CRC-32 gives %08x for the check string", check);
+      $fatal(1);
+    end
+    for (int c = 0; c < 16; c++) begin
+      bit [3:0] cmd;
+      int kind;
+      int model_cmd;
+      l1c_fc_code::decode(l1c_fc_code::encode(4'(c)) ^ 8'h20, cmd, kind);
+      if (l1c_fc_code::encode(
+              4'(c)
+          ) != 8'(l1c_model_fc_encode(
+              c
+          )) || cmd != 4'(c) || kind != 1 || l1c_model_fc_decode(
+              int'(l1c_fc_code::encode(4'(c))), model_cmd
+          ) != 0 || model_cmd != c) begin
+        $display("[tb] FAIL: fast-command code of %0d disagrees with the model", c);
+        $fatal(1);
+      end
+    end
+
+    cfg = new();
+    cfg.load();
+    env = new(tb_if, cfg);
+    env.run();
+    passed = env.report();
+    if (!passed) $fatal(1);
+    $finish;
+  end
+endmodule
