@@ -24,7 +24,9 @@ names in ``make test``.
      - Per-crossing results consumed later than ten cycles sit in small stores indexed by the
        crossing serial and are read with the consumer's own tag. Every store has a serial-match
        assertion.
-     - TBD
+     - The serial-match assertions of the jet finder's ρ store and the framer's stores, on in every
+       top-level test, with ρ different on every crossing in ``pileup_short``. Isolation and sums
+       are not yet covered, because their units are not built.
    * - 2
      - With every tower saturated, each core site has an equal tower in its strict half, so no
        chip reports any object. Three equal towers at (10,12), (9,13) and (10,14) gave two
@@ -32,36 +34,41 @@ names in ``make test``.
      - missed requirement
      - The comparison uses global φ 0 to 71 without wrap and global η, which makes the order
        total. A plateau is a set of equal towers pairwise within the comparison radius.
-     - TBD
+     - ``saturated`` and ``saturated_q3s1`` (one jet of 0xFFF on the quadrant 3, η side 1 chip and
+       none elsewhere), ``plateau``, the model self-test over all eight chips, and the window unit
+       test with plateaus at the core and halo boundary, the quadrant seam and across η = 0.
    * - 3
      - Empty slots keyed (0, 0, 0) sort ahead of a jet whose subtracted ET rounds to zero.
      - model mismatch
      - The valid bit is the top of every sort key and an object with ET 0 is not sent.
-     - TBD
+     - ``pileup_short`` and the jet sorter unit test (empty slots and valid slots with ET 0).
    * - 4
      - The ρ reciprocal multiply was 22 by 26 bits in the cycle after the last accumulate.
      - timing risk
      - The pileup threshold is 8 bits and ρ keeps nine fraction bits, so the multiply is 20 by
        23 bits. The first synthesis reports this path.
-     - TBD
+     - ``make synth DESIGN=l1c_pileup``: the ρ multiply stage has +711 ps of slack at the slow
+       corner.
    * - 5
      - The merge sorter had a latency of 9 in one table and 10 in another, which would misplace
        e/γ and τ words in the frame.
      - minor
      - One latency table in the specification. The framer reads every result from a store by
        serial at its own fixed slot.
-     - TBD
+     - The latency check on every crossing of every top-level test (32 cycles).
    * - 6
      - A lane lost after payload word 5 of a crossing passed that frame as good.
      - data corruption
      - A crossing is flagged as a CRC error (unverified) when header ``n + 1`` is missing or
        bad, or a payload word was not received.
-     - TBD
+     - ``links`` (lane 7 cut inside a frame) and the link receiver unit test (lane lost after
+       payload word 4, link quality and counters).
    * - 7
      - Resync flushed events already accepted.
      - missed requirement
      - Resync raises busy, refuses further accepts and drains every accepted event.
-     - TBD
+     - The readout unit test (resync in mid-burst) and ``commands`` (resync under traffic at the
+       top).
    * - 8
      - The latest lane at 16 cycles of skew locks just after the lock timeout and stays late
        with no counter moving, or alignment waits forever for a lane whose crossing numbers
@@ -69,20 +76,24 @@ names in ``make test``.
      - missed requirement, hang
      - Alignment uses a 16-cycle window from the first crossing-zero header, flags and counts
        lanes outside it, counts late crossings per lane and sets realign-needed.
-     - TBD
+     - The link receiver unit test (lane locking after the window, lane with wrong crossing
+       numbers) and ``links`` at 16 cycles of skew.
    * - 9
      - After a restart of the fast-command source on a new phase, every command was ignored
        until a chip reset.
      - hang
      - The phase is learned again after a programmed number of strobes on one new phase, with
        a status flag and busy meanwhile. Resync can also be requested through APB.
-     - TBD
+     - The control unit test (phase change under traffic and relearn) and ``commands``.
    * - 10
      - Writing the orbit length while running made the read timebase run past the new length.
      - missed requirement
      - The orbit length is written only while readout is disabled, takes effect at the next
        alignment, and every wrap test is greater-or-equal.
-     - TBD
+     - The control unit test (``ORBIT_LENGTH`` write while readout is enabled returns PSLVERR,
+       and the local orbit changes length only when an alignment completes) and
+       ``reconfig_orbit200`` (length 200 written after reset, in effect from the first
+       alignment).
    * - 11
      - A resync at a fixed orbit position starts the search between early and late
        crossing-zero headers that are within 16 cycles of each other. The window opens on a
@@ -91,14 +102,17 @@ names in ``make test``.
      - data loss
      - The window opens only on a crossing-zero header that follows at least 16 cycles of
        searching without one. Otherwise the search waits for the next orbit.
-     - TBD
+     - The link receiver unit test (crossing-zero headers at cycles 0 and 16 with the search
+       starting at cycle 8, all 24 lanes aligned one orbit later, and exactly 15 and 16 quiet
+       cycles).
    * - 12
      - After reset or a relearned fast-command phase, the local crossing counter is wrong until
        the next BC0, so an accept reads another crossing whose integrity bits still match.
      - data corruption
      - Until the first BC0 after reset or a relearn, busy stays raised and accepts are refused
        and counted.
-     - TBD
+     - The control unit test (accepts refused before the first BC0 and after a relearn) and
+       ``commands``.
    * - 13
      - Three bursts of eight accepts starting within 39 crossings of each other raise busy at
        a derandomizer watermark of 12, under the specification's own accept model, in about
@@ -108,11 +122,12 @@ names in ``make test``.
        ring. Busy counts every pending event with levels 32 and 24, and also rises when the
        oldest uncopied window nears the end of its ring lifetime. Drops happen only on a full
        queue.
-     - TBD
+     - The readout unit test (three bursts starting at crossings 0, 13 and 26 reach 14 pending
+       events with busy low, and the accept model over 20,000 crossings) and ``readout``.
    * - 14
      - A lane that drops valid after payload word 4 leaves buffer slots holding towers of an
        older crossing, which enter the pipeline six rows from their position.
      - data corruption
      - The elastic buffer keeps a valid bit per word and is written every cycle, so a payload
        word that was not received reads as zero towers.
-     - TBD
+     - The link receiver unit test (lane lost after payload word 4, its words read as zero towers).
