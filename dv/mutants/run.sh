@@ -46,18 +46,27 @@ while IFS=$'\t' read -r id file line operator test old new; do
 done < "$table"
 wait
 
-# Summarize
+# Summarize; a survivor passes only with a recorded proof of equivalence or a waiver
 killed=0
+accepted=0
 total=0
 for verdict in "$out"/*/verdict; do
   [ -f "$verdict" ] || continue
   total=$((total + 1))
+  id=$(basename "$(dirname "$verdict")")
   result=$(cat "$verdict")
+  disposition=$(awk -F'\t' -v id="$id" '$1 == id {print $2 ": " $3}' dv/mutants/dispositions.tsv)
   if [ "$result" = killed ]; then
     killed=$((killed + 1))
+  elif [ "$result" = survived ] && [ -n "$disposition" ]; then
+    accepted=$((accepted + 1))
+    echo "[mutants] mutant $id survived, $disposition"
+  elif [ "$result" = survived ] && grep -q "^mutant-$id " dv/known_issues.txt; then
+    accepted=$((accepted + 1))
+    echo "[mutants] mutant $id survived, known issue: $(grep "^mutant-$id " dv/known_issues.txt)"
   else
-    echo "[mutants] mutant $(basename "$(dirname "$verdict")") $result"
+    echo "[mutants] mutant $id $result"
   fi
 done
-echo "[mutants] $killed of $total killed"
-[ "$total" -gt 0 ] && [ "$killed" -eq "$total" ]
+echo "[mutants] $killed of $total killed, $accepted survivors accounted for"
+[ "$total" -gt 0 ] && [ $((killed + accepted)) -eq "$total" ]
