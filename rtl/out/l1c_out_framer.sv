@@ -56,7 +56,10 @@ module l1c_out_framer
   typedef logic [ObjectWords-1:0][LaneWordWidth-1:0] object_words_t;
 
   tag_t [TagDelay-1:0] tag_q;
+  // The first-of-orbit flag is not needed to form a frame
+  /* verilator lint_off UNUSEDSIGNAL */
   tag_t word_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   beat_t tx_beat_q;
 
   object_words_t [OutputLanes-1:0] lane_objects;
