@@ -1,12 +1,21 @@
 #!/usr/bin/env python3
-"""Apply one mutant to a copy of a source file; exit 1 when its line is gone."""
+"""Apply one mutant to a copy of a source file; exit 1 when its line is gone.
+
+The line is looked up at its recorded number first. Edits above it move it, so a single line
+elsewhere in the file with the same text is taken instead.
+"""
 import sys
 
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
-current = lines[number - 1]
-if current.strip() != old:
-    sys.exit(1)
+if number <= len(lines) and lines[number - 1].strip() == old:
+    index = number - 1
+else:
+    matches = [i for i, text in enumerate(lines) if text.strip() == old]
+    if len(matches) != 1:
+        sys.exit(1)
+    index = matches[0]
+current = lines[index]
 indent = current[:len(current) - len(current.lstrip())]
-lines[number - 1] = indent + new
+lines[index] = indent + new
 open(path, "w").write("\n".join(lines))
