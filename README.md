@@ -70,7 +70,7 @@ Every figure below was measured on this repository with the command in its row.
 | e/γ ET residual | same | not measured, the e/γ unit is not built | |
 | Readout | nothing lost, busy never raised at one accept per 40 crossings | 400 events, nothing lost, busy never rose | `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50` |
 | Readout, three bursts within 39 crossings | busy never raised | 14 events pending, busy low | `make unit` (`l1c_readout`) |
-| Mutants | every one killed or proved equivalent, at most two waived | see the known issues | `make mutants` |
+| Mutants | every one killed or proved equivalent, at most two waived | 26 of 30 killed, 2 waived as equivalent (11, 29), 2 surviving (19, 21) | `make mutants` |
 
 Synthesis of each unit with the stock OpenROAD flow on ASAP7 at 2,500 ps, slow corner
 (`make synth DESIGN=<unit>`). No path fails. The whole top was not synthesized, because the
@@ -101,7 +101,8 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
 | Spy buffer and rate counters are not built | Their address range answers with PSLVERR. |
 | Design review finding 1 is covered only for ρ in the jet finder | Isolation and sums, which also read per-crossing stores, are not built. |
 | Units far past the 40,000-cell layout size | The window (734k cells), the link receiver (334k) and the tower calibration (271k) hold most of their state and datapath in flops. Only `l1c_ctrl` was laid out. `make synth` of the whole top and the release checks of `make pnr` were not run. |
-| CI takes longer than the ten-minute aim | `make test` builds the top testbench in about five minutes and `make mutants` builds a unit testbench for each of the 30 mutants. |
+| CI takes longer than the ten-minute aim | `.ci/run` took 16 minutes on an 8-core machine, because `make test` builds the top testbench in about five minutes and `make mutants` builds a unit testbench for each of the 30 mutants. |
+| Mutants 19 and 21 survive their unit tests | Both look equivalent (a masked saturation bit of the sorter's padding entries, two leaves of one maximum tree in swapped order). `eqy` stalled in its partition step and `dv/mutants/prove.sh` did not finish within 30 minutes, so neither is proved. They are listed in `dv/known_issues.txt`. |
 | Coverage and formal targets are not run | They join CI once every unit runs at the top level. The checkers' properties run as concurrent SVA in simulation only. |
 | The testbench does not compare frames read within 20 cycles of a resync | The specification does not fix the edge at which a resync starts on the read side. |
 | Events of an overloaded readout may be sent with data or as no-data | The specification leaves the copy time of a record open. The testbench accepts either outcome only when every record sent equals the frame that was sent. |
