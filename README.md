@@ -101,7 +101,7 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
 | Spy buffer and rate counters are not built | Their address range answers with PSLVERR. |
 | Design review finding 1 is covered only for ρ in the jet finder | Isolation and sums, which also read per-crossing stores, are not built. |
 | Units far past the 40,000-cell layout size | The window (734k cells), the link receiver (334k) and the tower calibration (271k) hold most of their state and datapath in flops. Only `l1c_ctrl` was laid out. `make synth` of the whole top and the release checks of `make pnr` were not run. |
-| CI takes longer than the ten-minute aim | `.ci/run` took 16 minutes on an 8-core machine, because `make test` builds the top testbench in about five minutes and `make mutants` builds a unit testbench for each of the 30 mutants. |
+| CI takes longer than the ten-minute aim | `.ci/run` took 12 to 16 minutes on an 8-core machine, because `make test` builds the top testbench in about five minutes and `make mutants` builds a unit testbench for each of the 30 mutants. |
 | Mutants 19 and 21 survive their unit tests | Both look equivalent (a masked saturation bit of the sorter's padding entries, two leaves of one maximum tree in swapped order). `eqy` stalled in its partition step and `dv/mutants/prove.sh` did not finish within 30 minutes, so neither is proved. They are listed in `dv/known_issues.txt`. |
 | Coverage and formal targets are not run | They join CI once every unit runs at the top level. The checkers' properties run as concurrent SVA in simulation only. |
 | The testbench does not compare frames read within 20 cycles of a resync | The specification does not fix the edge at which a resync starts on the read side. |
