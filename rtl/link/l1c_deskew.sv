@@ -286,7 +286,6 @@ module l1c_deskew
     end
   end
 
-
   // Hold realign_needed until the next alignment
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
