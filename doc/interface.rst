@@ -1082,9 +1082,163 @@ Register map
      - breakpoints ``b1`` in 7:0, ``b2`` in 15:8, ``b3`` in 23:16
      - 0x00C08040
 
-The identity calibration gives ``v = 128 x``. Addresses 0x0800 to 0x0FFF are reserved for the
-spy buffer and rate counters and answer with PSLVERR in this release. The C register header
+The identity calibration gives ``v = 128 x``. Addresses 0x0800 to 0x0FFF that the spy buffer
+and rate counter tables below do not list answer with PSLVERR. The C register header
 ``sw/l1c_regs.h`` gives every address and field.
+
+Spy buffer
+~~~~~~~~~~
+
+The spy buffer keeps the input lane words of 64 consecutive crossings of the read timebase, as
+the receiver reads them: for each crossing the header beat and the nine payload beats of all 24
+lanes. A lane that reads as missing in a crossing is stored as ten zero words. A lane with a CRC
+error is stored as read, with payload words that were not received as zero.
+
+A write of 1 to ``SPY_CONTROL.arm`` arms the buffer. With ``SPY_CONTROL.at_crossing`` clear the
+capture starts at the next crossing whose header beat the receiver reads. With it set the capture
+starts at the next crossing read whose number equals ``SPY_START``. After 64 crossings the buffer
+freezes and keeps its contents until it is armed again. ``SPY_STATUS.first_crossing`` gives the
+number of the first captured crossing.
+
+Stored words are read through ``SPY_DATA``, 32 bits at a time, at the position held in
+``SPY_ADDR``. Each read of ``SPY_DATA`` advances ``SPY_ADDR`` to the next half word, then the next
+lane, then the next beat, then the next crossing, and from crossing 63 back to crossing 0.
+
+.. list-table:: Spy registers
+   :header-rows: 1
+   :widths: 10 20 8 10 52
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0800
+     - ``SPY_CONTROL``
+     - RW
+     - 0
+     - 0 arm (write 1, reads 0), 1 at_crossing
+   * - 0x0804
+     - ``SPY_START``
+     - RW
+     - 0
+     - 11:0 crossing number that starts the capture
+   * - 0x0808
+     - ``SPY_STATUS``
+     - RO
+     - 0
+     - 0 armed (waiting for the start), 1 capturing, 2 frozen, 27:16 first captured crossing
+   * - 0x080C
+     - ``SPY_ADDR``
+     - RW
+     - 0
+     - 0 upper half, 5:1 lane (0 to 23), 9:6 beat (0 is the header), 15:10 crossing index
+       (0 to 63)
+   * - 0x0810
+     - ``SPY_DATA``
+     - RO
+     - 0
+     - the addressed 32 bits, bits 31:0 of the lane word when bit 0 of ``SPY_ADDR`` is clear
+
+.. list-table:: Spy requests that meet
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - read of ``SPY_DATA`` while armed or capturing
+     - PSLVERR, ``SPY_ADDR`` unchanged
+   * - write of ``SPY_ADDR`` with a lane above 23 or a beat above 9
+     - PSLVERR, no effect
+   * - arm while armed or capturing
+     - the capture restarts and waits for its start again, the words already captured are lost
+   * - bank switch or ``LANE_MASK`` change during a capture
+     - no effect on the capture, the words are stored as read
+   * - resync or realignment during a capture
+     - the capture goes on with the crossings the read timebase reads
+   * - reset during a capture
+     - the buffer returns to idle, neither armed nor frozen, and its contents are undefined
+
+Rate counters
+~~~~~~~~~~~~~
+
+The rate counters count over an interval of ``RATE_INTERVAL`` orbits. An orbit ends at every
+decoded BC0 strobe, and the first interval starts when reset ends. At the edge at which the BC0
+strobe that ends an interval is sampled, the counts of that interval are copied into the result
+registers, ``RATE_STATUS.intervals`` increments and the counts restart from zero. A read of the
+result registers therefore always returns one whole interval. Before the first interval ends they
+read as zero.
+
+Each count is taken at an edge seen at the ports, and a count at the closing edge belongs to the
+closing interval.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Counts
+     - Edge
+   * - ``RATE_JET``, ``RATE_EGAMMA``, ``RATE_TAU``
+     - crossings whose highest object of the class has an ET of at least the class threshold
+       (a threshold of 0 acts as 1)
+     - word 9 of the crossing's output frame is sent
+   * - ``RATE_L1A``
+     - accepts that are not refused, dropped ones included
+     - the fast-command strobe is sampled
+   * - ``RATE_EVENTS``
+     - events sent
+     - the last beat of the event is taken (``m_axis_tvalid_o``, ``m_axis_tready_i`` and
+       ``m_axis_tlast_o`` set)
+   * - ``RATE_DROPPED``
+     - accepts dropped on a full descriptor queue
+     - the fast-command strobe is sampled
+   * - ``RATE_BUSY``
+     - cycles with ``busy_o`` set
+     - every edge at which ``busy_o`` is set
+
+.. list-table:: Rate registers
+   :header-rows: 1
+   :widths: 10 20 8 10 52
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0900
+     - ``RATE_INTERVAL``
+     - RW
+     - 1
+     - 15:0 orbits per interval, 0 acts as 1
+   * - 0x0904
+     - ``RATE_JET_THR``
+     - RW
+     - 0
+     - 11:0 ET threshold of the leading jet
+   * - 0x0908
+     - ``RATE_EG_THR``
+     - RW
+     - 0
+     - 11:0 ET threshold of the leading e/γ candidate
+   * - 0x090C
+     - ``RATE_TAU_THR``
+     - RW
+     - 0
+     - 11:0 ET threshold of the leading τ candidate
+   * - 0x0910
+     - ``RATE_STATUS``
+     - RO
+     - 0
+     - 15:0 intervals completed since reset, wrapping
+   * - 0x0920 to 0x0938
+     - ``RATE_JET``, ``RATE_EGAMMA``, ``RATE_TAU``, ``RATE_L1A``, ``RATE_EVENTS``,
+       ``RATE_DROPPED``, ``RATE_BUSY``
+     - RO
+     - 0
+     - 31:0 result of the last whole interval, saturating at 0xFFFFFFFF
+
+A write of ``RATE_INTERVAL`` or of a threshold takes effect when the open interval ends, so every
+interval is counted with one length and one set of thresholds. Writes to the result registers
+answer with PSLVERR. Counter reset does not affect the rate counters.
 
 
 Reset and resync

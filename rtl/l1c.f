@@ -10,6 +10,8 @@ if/l1c_link_status_if.sv
 if/l1c_record_if.sv
 if/l1c_cfg_if.sv
 if/l1c_fc_if.sv
+if/l1c_cluster_if.sv
+if/l1c_spy_if.sv
 -F mem/mem.f
 -F link/link.f
 -F calo/calo.f

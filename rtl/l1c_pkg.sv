@@ -71,6 +71,8 @@ package l1c_pkg;
   localparam int unsigned QualitySaturated = 0;
   localparam int unsigned QualityShape = 1;
   localparam int unsigned QualityIsolated = 2;
+  localparam int unsigned IsoRawWidth = Sum5Width;
+  localparam int unsigned IsoThrWidth = 8;
 
   // Crossing record and readout
   localparam int unsigned RecordWords = 24;
@@ -84,6 +86,10 @@ package l1c_pkg;
   localparam int unsigned BeatsPerRecord = RecordWidth / AxisWidth;
   localparam int unsigned EventNumberWidth = 24;
 
+  // Spy buffer
+  localparam int unsigned SpyCrossings = 64;
+  localparam int unsigned SpyRows = SpyCrossings * BeatsPerCrossing;
+
   // Fixed latency
   localparam int unsigned AlignMargin = 4;
   localparam int unsigned FixedLatency = 32;
@@ -93,7 +99,7 @@ package l1c_pkg;
   // Configuration bus and the units that answer it
   localparam int unsigned CfgAddrWidth = 16;
   localparam int unsigned CfgDataWidth = 32;
-  localparam int unsigned CfgUnits = 7;
+  localparam int unsigned CfgUnits = 8;
   localparam int unsigned CfgLinkRx = 0;
   localparam int unsigned CfgTowerCal = 1;
   localparam int unsigned CfgPileup = 2;
@@ -101,6 +107,7 @@ package l1c_pkg;
   localparam int unsigned CfgCluster = 4;
   localparam int unsigned CfgSums = 5;
   localparam int unsigned CfgReadout = 6;
+  localparam int unsigned CfgSpy = 7;
 
   typedef logic [CrossingWidth-1:0] crossing_t;
   typedef logic [SerialWidth-1:0] serial_t;
@@ -155,6 +162,17 @@ package l1c_pkg;
     logic [4:0]         eta;
     logic               sat;
   } jet_cand_t;
+
+  // e/γ or τ candidate of one slot, before isolation
+  typedef struct packed {
+    logic                   valid;
+    logic [EtWidth-1:0]     et;
+    logic [4:0]             phi;
+    logic [4:0]             eta;
+    logic                   sat;
+    logic                   shape;
+    logic [IsoRawWidth-1:0] iso_raw;
+  } cluster_cand_t;
 
   // Link status of one lane for one crossing
   typedef struct packed {
@@ -219,6 +237,23 @@ package l1c_pkg;
   localparam logic [15:0] RegCntBc0       = 16'h007C;
   localparam logic [15:0] RegCntAlignment = 16'h0080;
   localparam logic [15:0] RegLaneCounters = 16'h0100;
+  localparam logic [15:0] RegSpyControl   = 16'h0800;
+  localparam logic [15:0] RegSpyStart     = 16'h0804;
+  localparam logic [15:0] RegSpyStatus    = 16'h0808;
+  localparam logic [15:0] RegSpyAddr      = 16'h080C;
+  localparam logic [15:0] RegSpyData      = 16'h0810;
+  localparam logic [15:0] RegRateInterval = 16'h0900;
+  localparam logic [15:0] RegRateJetThr   = 16'h0904;
+  localparam logic [15:0] RegRateEgThr    = 16'h0908;
+  localparam logic [15:0] RegRateTauThr   = 16'h090C;
+  localparam logic [15:0] RegRateStatus   = 16'h0910;
+  localparam logic [15:0] RegRateJet      = 16'h0920;
+  localparam logic [15:0] RegRateEgamma   = 16'h0924;
+  localparam logic [15:0] RegRateTau      = 16'h0928;
+  localparam logic [15:0] RegRateL1a      = 16'h092C;
+  localparam logic [15:0] RegRateEvents   = 16'h0930;
+  localparam logic [15:0] RegRateDropped  = 16'h0934;
+  localparam logic [15:0] RegRateBusy     = 16'h0938;
   localparam logic [15:0] RegBankedBase   = 16'h1000;
   localparam logic [15:0] RegJetSeedThr   = 16'h1000;
   localparam logic [15:0] RegPileupThr    = 16'h1004;

@@ -22,6 +22,12 @@ UNITS = [
     ("rtl/out/", "l1c_out_framer", "control"),
     ("rtl/readout/", "l1c_readout", "control"),
     ("rtl/ctrl/", "l1c_ctrl", "control"),
+    ("rtl/cluster/l1c_merge_sort", "l1c_merge_sort", "datapath"),
+    ("rtl/cluster/l1c_presort", "l1c_merge_sort", "datapath"),
+    ("rtl/cluster/l1c_iso", "l1c_merge_sort", "datapath"),
+    ("rtl/cluster/", "l1c_cluster", "datapath"),
+    ("rtl/sums/", "l1c_energy_sums", "datapath"),
+    ("rtl/spy/", "l1c_spy", "control"),
 ]
 
 # Fixed operator list, tried in this order; the first one that applies is used
@@ -54,10 +60,12 @@ def unit_of(path):
     return None, None
 
 
-def candidates(pool):
+def candidates(pool, only):
     rows = []
     for path in sorted(Path("rtl").rglob("*.sv")):
         name = str(path)
+        if only and not any(name.startswith(prefix) for prefix in only):
+            continue
         unit, file_pool = unit_of(name)
         if unit is None or file_pool != pool or "pkg" in path.name or "table" in path.name:
             continue
@@ -82,6 +90,8 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="cassis")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--only", nargs="*", default=[],
+                        help="draw only from files whose path starts with one of these")
     args = parser.parse_args()
 
     table = Path(args.table)
@@ -97,7 +107,7 @@ def main():
 
     added = []
     for pool in ("control", "datapath"):
-        lines = [entry for entry in candidates(pool) if entry not in taken]
+        lines = [entry for entry in candidates(pool, args.only) if entry not in taken]
         drawn = subprocess.run(
             f"shuf -n {args.count // 2} --random-source=<(yes {args.seed}-{pool})",
             input="\n".join(lines), capture_output=True, text=True, check=True,

@@ -11,6 +11,8 @@ interface l1c_fc_if;
   logic      readout_enable;
   logic      busy;
   logic      drained;
+  logic      dropped;
+  logic      event_sent;
 
   modport ctrl(
       output l1a,
@@ -20,7 +22,9 @@ interface l1c_fc_if;
       output counter_reset,
       output readout_enable,
       input busy,
-      input drained
+      input drained,
+      input dropped,
+      input event_sent
   );
   modport readout(
       input l1a,
@@ -30,6 +34,8 @@ interface l1c_fc_if;
       input counter_reset,
       input readout_enable,
       output busy,
-      output drained
+      output drained,
+      output dropped,
+      output event_sent
   );
 endinterface

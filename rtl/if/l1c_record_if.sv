@@ -10,4 +10,5 @@ interface l1c_record_if;
 
   modport source(output valid, output serial, output crossing, output word);
   modport sink(input valid, input serial, input crossing, input word);
+  modport monitor(input valid, input serial, input crossing, input word);
 endinterface
