@@ -1,0 +1,1 @@
+tb_l1c_merge_sort.sv
