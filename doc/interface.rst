@@ -1092,7 +1092,8 @@ Spy buffer
 The spy buffer keeps the input lane words of 64 consecutive crossings of the read timebase, as
 the receiver reads them: for each crossing the header beat and the nine payload beats of all 24
 lanes. A lane that reads as missing in a crossing is stored as ten zero words. A lane with a CRC
-error is stored as read, with payload words that were not received as zero.
+error is stored as read, with payload words that were not received as zero. Word 9 of lanes 16
+to 23, which would carry row 26, is stored as zero.
 
 A write of 1 to ``SPY_CONTROL.arm`` arms the buffer. With ``SPY_CONTROL.at_crossing`` clear the
 capture starts at the next crossing whose header beat the receiver reads. With it set the capture

@@ -7,3 +7,7 @@ check/l1c_link_rx_checker.sv
 check/l1c_tower_cal_checker.sv
 check/l1c_pileup_checker.sv
 check/l1c_window_checker.sv
+check/l1c_energy_sums_checker.sv
+check/l1c_cluster_checker.sv
+check/l1c_spy_checker.sv
+check/l1c_merge_sort_checker.sv

@@ -16,7 +16,11 @@ if/l1c_spy_if.sv
 -F link/link.f
 -F calo/calo.f
 -F jet/jet.f
+-F cluster/merge.f
+-F cluster/cluster.f
+-F sums/sums.f
 -F out/out.f
 -F readout/readout.f
+-F spy/spy.f
 -F ctrl/ctrl.f
 l1c_top.sv

@@ -49,11 +49,15 @@ module l1c_top
   l1c_obj_if jets ();
   l1c_obj_if egamma ();
   l1c_obj_if tau ();
+  l1c_cluster_if egamma_cand ();
+  l1c_cluster_if tau_cand ();
   l1c_sums_if sums ();
   l1c_link_status_if link_status ();
   l1c_record_if record ();
+  l1c_spy_if spy_bus ();
 
   logic [CfgUnits-1:0][CfgDataWidth-1:0] unit_rdata;
+  logic spy_busy;
 
   // Control and configuration
   l1c_ctrl u_ctrl (
@@ -74,7 +78,9 @@ module l1c_top
       .cfg         (cfg.ctrl),
       .unit_rdata_i(unit_rdata),
       .fc          (fc.ctrl),
-      .link        (link_status.ctrl)
+      .link        (link_status.ctrl),
+      .record      (record.monitor),
+      .spy_busy_i  (spy_busy)
   );
 
   // Lane receivers and deskew
@@ -87,7 +93,8 @@ module l1c_top
       .cfg        (cfg.unit),
       .cfg_rdata_o(unit_rdata[CfgLinkRx]),
       .raw        (raw.source),
-      .status     (link_status.source)
+      .status     (link_status.source),
+      .spy        (spy_bus.source)
   );
 
   // Tower calibration
@@ -138,18 +145,43 @@ module l1c_top
       .jets  (jets.source)
   );
 
-  // Units not built yet send nothing, so the framer fills their words with zero
-  assign egamma.valid = 1'b0;
-  assign egamma.serial = '0;
-  assign egamma.obj = '0;
-  assign tau.valid = 1'b0;
-  assign tau.serial = '0;
-  assign tau.obj = '0;
-  assign sums.valid = 1'b0;
-  assign sums.serial = '0;
-  assign sums.word = '0;
-  assign unit_rdata[CfgCluster] = '0;
-  assign unit_rdata[CfgSums] = '0;
+  // e/γ and τ candidates
+  l1c_cluster u_cluster (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cfg        (cfg.unit),
+      .cfg_rdata_o(unit_rdata[CfgCluster]),
+      .site       (site.cluster),
+      .egamma     (egamma_cand.source),
+      .tau        (tau_cand.source)
+  );
+
+  l1c_merge_sort u_egamma_sort (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .cand   (egamma_cand.sort),
+      .rho    (rho_bus.sink),
+      .objects(egamma.source)
+  );
+
+  l1c_merge_sort u_tau_sort (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .cand   (tau_cand.sort),
+      .rho    (rho_bus.sink),
+      .objects(tau.source)
+  );
+
+  // Energy sums
+  l1c_energy_sums u_energy_sums (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cfg        (cfg.unit),
+      .cfg_rdata_o(unit_rdata[CfgSums]),
+      .tower      (towers.sums),
+      .jet_cand   (jet_cand.sums),
+      .sums       (sums.source)
+  );
 
   // Output lanes
   l1c_out_framer u_out_framer (
@@ -179,6 +211,16 @@ module l1c_top
       .m_axis_tready_i(m_axis_tready_i),
       .m_axis_tdata_o (m_axis_tdata_o),
       .m_axis_tlast_o (m_axis_tlast_o)
+  );
+
+  // Input spy buffer
+  l1c_spy u_spy (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cfg        (cfg.unit),
+      .cfg_rdata_o(unit_rdata[CfgSpy]),
+      .spy        (spy_bus.spy),
+      .busy_o     (spy_busy)
   );
 
 endmodule

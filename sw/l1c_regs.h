@@ -131,9 +131,55 @@
 #define L1C_LANE_LOCK_LOSS(lane)    (0x0108u + 16u * (uint32_t)(lane))
 #define L1C_LANE_LATE(lane)         (0x010Cu + 16u * (uint32_t)(lane))
 
-/* Reserved for the spy buffer and rate counters, PSLVERR in this release */
-#define L1C_RESERVED_BASE           0x0800u
-#define L1C_RESERVED_END            0x1000u
+/* Spy buffer: 64 crossings of ten beats of every input lane */
+#define L1C_SPY_CROSSINGS           64u
+#define L1C_SPY_BEATS               10u
+#define L1C_SPY_CONTROL             0x0800u
+#define L1C_SPY_CONTROL_ARM         (1u << 0)
+#define L1C_SPY_CONTROL_AT_CROSSING (1u << 1)
+#define L1C_SPY_START               0x0804u
+#define L1C_SPY_START_LSB           0
+#define L1C_SPY_START_WIDTH         12
+#define L1C_SPY_STATUS              0x0808u
+#define L1C_SPY_STATUS_ARMED        (1u << 0)
+#define L1C_SPY_STATUS_CAPTURING    (1u << 1)
+#define L1C_SPY_STATUS_FROZEN       (1u << 2)
+#define L1C_SPY_STATUS_FIRST_LSB    16
+#define L1C_SPY_STATUS_FIRST_WIDTH  12
+#define L1C_SPY_ADDR                0x080Cu
+#define L1C_SPY_ADDR_UPPER          (1u << 0)
+#define L1C_SPY_ADDR_LANE_LSB       1
+#define L1C_SPY_ADDR_LANE_WIDTH     5
+#define L1C_SPY_ADDR_BEAT_LSB       6
+#define L1C_SPY_ADDR_BEAT_WIDTH     4
+#define L1C_SPY_ADDR_CROSSING_LSB   10
+#define L1C_SPY_ADDR_CROSSING_WIDTH 6
+#define L1C_SPY_ADDR_OF(crossing, beat, lane, upper) \
+  (L1C_FIELD_SET(crossing, L1C_SPY_ADDR_CROSSING_LSB, L1C_SPY_ADDR_CROSSING_WIDTH) | \
+   L1C_FIELD_SET(beat, L1C_SPY_ADDR_BEAT_LSB, L1C_SPY_ADDR_BEAT_WIDTH) | \
+   L1C_FIELD_SET(lane, L1C_SPY_ADDR_LANE_LSB, L1C_SPY_ADDR_LANE_WIDTH) | ((upper) ? L1C_SPY_ADDR_UPPER : 0u))
+#define L1C_SPY_DATA                0x0810u
+
+/* Rate counters: results of the last whole interval, saturating at 0xFFFFFFFF */
+#define L1C_RATE_INTERVAL           0x0900u
+#define L1C_RATE_INTERVAL_RESET     1u
+#define L1C_RATE_INTERVAL_LSB       0
+#define L1C_RATE_INTERVAL_WIDTH     16
+#define L1C_RATE_JET_THR            0x0904u
+#define L1C_RATE_EG_THR             0x0908u
+#define L1C_RATE_TAU_THR            0x090Cu
+#define L1C_RATE_THR_LSB            0
+#define L1C_RATE_THR_WIDTH          12
+#define L1C_RATE_STATUS             0x0910u
+#define L1C_RATE_STATUS_INTERVALS_LSB 0
+#define L1C_RATE_STATUS_INTERVALS_WIDTH 16
+#define L1C_RATE_JET                0x0920u
+#define L1C_RATE_EGAMMA             0x0924u
+#define L1C_RATE_TAU                0x0928u
+#define L1C_RATE_L1A                0x092Cu
+#define L1C_RATE_EVENTS             0x0930u
+#define L1C_RATE_DROPPED            0x0934u
+#define L1C_RATE_BUSY               0x0938u
 
 /* Banked registers: the shadow bank at these addresses, the active bank at the mirror */
 #define L1C_BANKED_BASE             0x1000u

@@ -30,7 +30,8 @@ module l1c_apb_slave
     output logic          [ApbDataWidth-1:0] local_wdata_o,
     input  logic                             readout_enable_i,
     input  logic                             switch_pending_i,
-    input  logic                             active_bank_i
+    input  logic                             active_bank_i,
+    input  logic                             spy_busy_i
 );
 
   // Map a byte address onto its register class
@@ -124,6 +125,38 @@ module l1c_apb_slave
           result.local_reg = 1'b0;
           result.read_only = 1'b1;
         end
+        RegSpyControl, RegSpyStart: result.local_reg = 1'b0;
+        RegSpyStatus: begin
+          result.local_reg = 1'b0;
+          result.read_only = 1'b1;
+        end
+        RegSpyAddr: begin
+          result.local_reg = 1'b0;
+          result.spy_addr  = 1'b1;
+        end
+        RegSpyData: begin
+          result.local_reg = 1'b0;
+          result.read_only = 1'b1;
+          result.spy_data  = 1'b1;
+        end
+        RegRateInterval:            result.select = LocalRateInterval;
+        RegRateJetThr:              result.select = LocalRateJetThr;
+        RegRateEgThr:               result.select = LocalRateEgThr;
+        RegRateTauThr:              result.select = LocalRateTauThr;
+        RegRateStatus, RegRateJet, RegRateEgamma, RegRateTau, RegRateL1a, RegRateEvents,
+        RegRateDropped, RegRateBusy: begin
+          result.read_only = 1'b1;
+          case (word)
+            RegRateStatus:  result.select = LocalRateStatus;
+            RegRateJet:     result.select = LocalRateJet;
+            RegRateEgamma:  result.select = LocalRateEgamma;
+            RegRateTau:     result.select = LocalRateTau;
+            RegRateL1a:     result.select = LocalRateL1a;
+            RegRateEvents:  result.select = LocalRateEvents;
+            RegRateDropped: result.select = LocalRateDropped;
+            default:        result.select = LocalRateBusy;
+          endcase
+        end
         RegCntL1a, RegCntDropped, RegCntNoData, RegCntAlignment: begin
           result.local_reg = 1'b0;
           result.counter   = 1'b1;
@@ -139,7 +172,7 @@ module l1c_apb_slave
 
   apb_state_e                         state_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The mirror and counter flags are needed only in the setup phase
+  // The mirror, counter and spy data flags are needed only in the setup phase
   reg_decode_t                        decode_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                               write_q;
@@ -171,6 +204,9 @@ module l1c_apb_slave
   logic        [  BusyFieldWidth-1:0] busy_high;
   logic        [  BusyFieldWidth-1:0] busy_low;
   logic                               busy_bad;
+  logic                               spy_refused;
+  logic                               spy_refused_q;
+  logic                               spy_addr_bad;
   logic                               error;
 
   // Decode the address in the setup phase
@@ -180,8 +216,12 @@ module l1c_apb_slave
   // then answered instead of waiting forever.
   assign setup = (state_q == ApbIdle) && psel_i;
 
+  // Refuse a spy data read while the spy buffer captures. The read never reaches the bus, so the
+  // spy does not step its position.
+  assign spy_refused = decode.spy_data && !pwrite_i && spy_busy_i;
+
   // Fetch the old value of a unit register for reads and partial writes
-  assign fetch = decode.mapped && !decode.local_reg &&
+  assign fetch = decode.mapped && !decode.local_reg && !spy_refused &&
       (!pwrite_i || (pstrb_i != '1 && !decode.counter && !decode.read_only));
 
   // Merge the written bytes into the old value
@@ -205,11 +245,15 @@ module l1c_apb_slave
   assign busy_low = merged[BusyLowLsb+:BusyFieldWidth];
   assign busy_bad = (busy_high > BusyFieldWidth'(BusyHighMax)) || (busy_low >= busy_high);
 
+  // Keep the spy read position inside the buffer
+  assign spy_addr_bad = (merged[SpyLaneLsb+:SpyLaneWidth] > SpyLaneWidth'(InputLanes - 1)) ||
+      (merged[SpyBeatLsb+:SpyBeatWidth] > SpyBeatWidth'(BeatsPerCrossing - 1));
+
   // Decide the error response
-  assign error = !decode_q.mapped || (write_q && (decode_q.read_only ||
+  assign error = !decode_q.mapped || spy_refused_q || (write_q && (decode_q.read_only ||
       (decode_q.banked && switch_pending_i) || (decode_q.run_locked && readout_enable_i) ||
       (decode_q.window && window_bad) || (decode_q.orbit_length && orbit_short) ||
-      (decode_q.busy_levels && busy_bad)));
+      (decode_q.busy_levels && busy_bad) || (decode_q.spy_addr && spy_addr_bad)));
 
   // Step through the two wait states
   always_ff @(posedge clk_i) begin
@@ -228,17 +272,19 @@ module l1c_apb_slave
   // Capture the transfer
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      decode_q <= '0;
-      write_q  <= 1'b0;
-      wdata_q  <= '0;
-      strb_q   <= '0;
-      bank_q   <= 1'b0;
+      decode_q      <= '0;
+      write_q       <= 1'b0;
+      wdata_q       <= '0;
+      strb_q        <= '0;
+      bank_q        <= 1'b0;
+      spy_refused_q <= 1'b0;
     end else if (setup) begin
-      decode_q <= decode;
-      write_q  <= pwrite_i;
-      wdata_q  <= pwdata_i;
-      strb_q   <= pstrb_i;
-      bank_q   <= decode.mirror ? active_bank_i : !active_bank_i;
+      decode_q      <= decode;
+      write_q       <= pwrite_i;
+      wdata_q       <= pwdata_i;
+      strb_q        <= pstrb_i;
+      bank_q        <= decode.mirror ? active_bank_i : !active_bank_i;
+      spy_refused_q <= spy_refused;
     end
   end
 

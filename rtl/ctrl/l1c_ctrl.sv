@@ -24,7 +24,9 @@ module l1c_ctrl
            l1c_cfg_if.ctrl                                              cfg,
     input  logic                   [    CfgUnits-1:0][CfgDataWidth-1:0] unit_rdata_i,
            l1c_fc_if.ctrl                                               fc,
-           l1c_link_status_if.ctrl                                      link
+           l1c_link_status_if.ctrl                                      link,
+           l1c_record_if.monitor                                        record,
+    input  logic                                                        spy_busy_i
 );
 
   logic                             cfg_valid;
@@ -36,6 +38,8 @@ module l1c_ctrl
   local_reg_e                       local_select;
   ctrl_counter_e                    local_counter;
   logic          [ApbDataWidth-1:0] local_rdata;
+  logic          [ApbDataWidth-1:0] regs_rdata;
+  logic          [ApbDataWidth-1:0] rate_rdata;
   logic                             local_write;
   logic          [ApbDataWidth-1:0] local_wdata;
 
@@ -100,7 +104,8 @@ module l1c_ctrl
       .local_wdata_o   (local_wdata),
       .readout_enable_i(readout_enable),
       .switch_pending_i(switch_pending),
-      .active_bank_i   (active_bank)
+      .active_bank_i   (active_bank),
+      .spy_busy_i      (spy_busy_i)
   );
 
   assign bank_flip = link.bank_flip;
@@ -122,7 +127,7 @@ module l1c_ctrl
       .counter_i              (local_counter),
       .write_i                (local_write),
       .wdata_i                (local_wdata),
-      .rdata_o                (local_rdata),
+      .rdata_o                (regs_rdata),
       .aligned_i              (link.aligned),
       .realign_needed_i       (link.realign_needed),
       .phase_error_i          (phase_error),
@@ -178,6 +183,31 @@ module l1c_ctrl
       .refused_o              (refused),
       .bc0_wrong_o            (bc0_wrong)
   );
+
+  // Only the leading ET of each class is taken from the record
+  logic unused_record;
+  assign unused_record = ^{record.serial, record.crossing, record.word};
+
+  // Count rates over whole intervals of orbits
+  l1c_rate_counters u_rate_counters (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .select_i      (local_select),
+      .write_i       (local_write),
+      .wdata_i       (local_wdata),
+      .rdata_o       (rate_rdata),
+      .bc0_i         (fc_event.strobe && fc_event.cmd.bc0),
+      .l1a_i         (l1a),
+      .dropped_i     (fc.dropped),
+      .event_sent_i  (fc.event_sent),
+      .busy_i        (busy_q),
+      .record_valid_i(record.valid),
+      .jet_et_i      (record.word[RecordJetWord][EtWidth-1:0]),
+      .egamma_et_i   (record.word[RecordEgammaWord][EtWidth-1:0]),
+      .tau_et_i      (record.word[RecordTauWord][EtWidth-1:0])
+  );
+
+  assign local_rdata = regs_rdata | rate_rdata;
 
   // Raise busy in reset and whenever accepts cannot be served
   always_ff @(posedge clk_i) begin

@@ -60,6 +60,30 @@ package l1c_ctrl_pkg;
   localparam logic [15:0] RegMirrorBase = RegBankedBase + RegMirrorOffset;
   localparam logic [15:0] RegMirrorEnd = RegBankedEnd + RegMirrorOffset;
 
+  // Read position of the spy buffer, checked on writes
+  localparam int unsigned SpyLaneLsb = 1;
+  localparam int unsigned SpyLaneWidth = 5;
+  localparam int unsigned SpyBeatLsb = 6;
+  localparam int unsigned SpyBeatWidth = 4;
+
+  // Rate counters
+  localparam int unsigned RateIntervalWidth = 16;
+  localparam int unsigned RateCountWidth = 32;
+  localparam int unsigned RateStatusWidth = 16;
+  localparam logic [RateIntervalWidth-1:0] RateIntervalReset = 16'd1;
+  localparam int unsigned RateJet = 0;
+  localparam int unsigned RateEgamma = 1;
+  localparam int unsigned RateTau = 2;
+  localparam int unsigned RateL1a = 3;
+  localparam int unsigned RateEvents = 4;
+  localparam int unsigned RateDropped = 5;
+  localparam int unsigned RateBusy = 6;
+  localparam int unsigned RateResults = 7;
+  localparam int unsigned RateClasses = 3;
+  localparam int unsigned RecordJetWord = 0;
+  localparam int unsigned RecordEgammaWord = 6;
+  localparam int unsigned RecordTauWord = 12;
+
   // Global counters held by the control unit
   localparam int unsigned CounterWidth = 32;
   localparam int unsigned ErrorCounterWidth = 16;
@@ -73,19 +97,31 @@ package l1c_ctrl_pkg;
   localparam int unsigned CtrlCounters = 5;
 
   // Registers held by the control unit
-  typedef enum logic [3:0] {
-    LocalNone        = 4'd0,
-    LocalId          = 4'd1,
-    LocalVersion     = 4'd2,
-    LocalControl     = 4'd3,
-    LocalStatus      = 4'd4,
-    LocalRegion      = 4'd5,
-    LocalOrbitLength = 4'd6,
-    LocalBankSwitch  = 4'd7,
-    LocalFcConfig    = 4'd8,
-    LocalOrbitCount  = 4'd9,
-    LocalCrossing    = 4'd10,
-    LocalCounter     = 4'd11
+  typedef enum logic [4:0] {
+    LocalNone         = 5'd0,
+    LocalId           = 5'd1,
+    LocalVersion      = 5'd2,
+    LocalControl      = 5'd3,
+    LocalStatus       = 5'd4,
+    LocalRegion       = 5'd5,
+    LocalOrbitLength  = 5'd6,
+    LocalBankSwitch   = 5'd7,
+    LocalFcConfig     = 5'd8,
+    LocalOrbitCount   = 5'd9,
+    LocalCrossing     = 5'd10,
+    LocalCounter      = 5'd11,
+    LocalRateInterval = 5'd12,
+    LocalRateJetThr   = 5'd13,
+    LocalRateEgThr    = 5'd14,
+    LocalRateTauThr   = 5'd15,
+    LocalRateStatus   = 5'd16,
+    LocalRateJet      = 5'd17,
+    LocalRateEgamma   = 5'd18,
+    LocalRateTau      = 5'd19,
+    LocalRateL1a      = 5'd20,
+    LocalRateEvents   = 5'd21,
+    LocalRateDropped  = 5'd22,
+    LocalRateBusy     = 5'd23
   } local_reg_e;
 
   // Address decode of one APB access
@@ -102,6 +138,8 @@ package l1c_ctrl_pkg;
     logic                    busy_levels;
     logic                    orbit_length;
     logic                    counter;
+    logic                    spy_data;
+    logic                    spy_addr;
     logic [CfgAddrWidth-1:0] bus_addr;
   } reg_decode_t;
 

@@ -36,6 +36,7 @@ module l1c_lane_rx
     input  logic                             read_i,
     input  beat_t                            read_beat_i,
     output logic         [LaneWordWidth-1:0] word_o,
+    output logic         [LaneWordWidth-1:0] header_word_o,
     input  logic                             close_i,
     input  logic                             align_done_i,
     output lane_status_t                     status_o,
@@ -54,7 +55,10 @@ module l1c_lane_rx
   localparam int unsigned PhaseWidth = $clog2(BeatsPerCrossing);
   localparam bit LastRowAbsent = (LaneId / LanesPerRow) == RowsPerGroup - 1;
 
+  localparam int unsigned HeaderHighLsb = HdrCrossingLsb + CrossingWidth;
+
   typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [LaneWordWidth-1:HeaderHighLsb] header_high_t;
 
   // Decode the header fields
   logic                     good_header;
@@ -232,13 +236,14 @@ module l1c_lane_rx
   end
 
   // Keep the last four recorded headers
-  logic      [HeaderEntries-1:0] entry_valid_q;
-  logic      [HeaderEntries-1:0] entry_verified_q;
-  crossing_t [HeaderEntries-1:0] entry_crossing_q;
-  stamp_t    [HeaderEntries-1:0] entry_stamp_q;
-  index_t                        write_index_q;
-  index_t                        frame_index_q;
-  stamp_t                        stamp_wrap;
+  logic         [HeaderEntries-1:0] entry_valid_q;
+  logic         [HeaderEntries-1:0] entry_verified_q;
+  crossing_t    [HeaderEntries-1:0] entry_crossing_q;
+  header_high_t [HeaderEntries-1:0] entry_high_q;
+  stamp_t       [HeaderEntries-1:0] entry_stamp_q;
+  index_t                           write_index_q;
+  index_t                           frame_index_q;
+  stamp_t                           stamp_wrap;
 
   assign stamp_wrap = stamp_i + 1'b1;
 
@@ -270,6 +275,7 @@ module l1c_lane_rx
   always_ff @(posedge clk_i) begin
     if (record) begin
       entry_crossing_q[write_index_q] <= header_crossing;
+      entry_high_q[write_index_q]     <= word_data_i[LaneWordWidth-1:HeaderHighLsb];
       entry_stamp_q[write_index_q]    <= stamp_i;
     end
   end
@@ -379,6 +385,18 @@ module l1c_lane_rx
       word_o <= buffer_data;
     end else begin
       word_o <= '0;
+    end
+  end
+
+  // Rebuild the selected header for the spy port. A recorded header always carries the marker
+  // and this lane's id, so only the bits above the crossing number are kept.
+  always_comb begin
+    header_word_o = '0;
+    if (select_hit_q) begin
+      header_word_o[HdrMarkerLsb+:MarkerWidth] = FrameMarker;
+      header_word_o[HdrLaneLsb+:MarkerWidth] = MarkerWidth'(LaneId);
+      header_word_o[HdrCrossingLsb+:CrossingWidth] = entry_crossing_q[select_index_q];
+      header_word_o[LaneWordWidth-1:HeaderHighLsb] = entry_high_q[select_index_q];
     end
   end
 

@@ -14,7 +14,8 @@ module l1c_link_rx
            l1c_cfg_if.unit                              cfg,
     output logic                     [CfgDataWidth-1:0] cfg_rdata_o,
            l1c_raw_if.source                            raw,
-           l1c_link_status_if.source                    status
+           l1c_link_status_if.source                    status,
+           l1c_spy_if.source                            spy
 );
 
   // Register the lane ports
@@ -51,6 +52,7 @@ module l1c_link_rx
   logic         [InputLanes-1:0]                    header_error;
   logic         [InputLanes-1:0]                    lock_loss;
   logic         [InputLanes-1:0][LaneWordWidth-1:0] lane_word;
+  logic         [InputLanes-1:0][LaneWordWidth-1:0] header_word;
   lane_status_t [InputLanes-1:0]                    lane_status;
   logic         [InputLanes-1:0]                    late;
   logic         [InputLanes-1:0]                    crc_error;
@@ -97,6 +99,7 @@ module l1c_link_rx
         .read_i           (read),
         .read_beat_i      (read_beat),
         .word_o           (lane_word[lane]),
+        .header_word_o    (header_word[lane]),
         .close_i          (close),
         .align_done_i     (align_done),
         .status_o         (lane_status[lane]),
@@ -223,6 +226,19 @@ module l1c_link_rx
         status.bank           <= closed_tag.bank;
       end
     end
+  end
+
+  // Show the spy buffer every word read, the header word on the header beat
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      spy.tag <= '0;
+    end else begin
+      spy.tag <= read_tag;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    spy.word <= header_beat ? header_word : lane_word;
   end
 
 endmodule

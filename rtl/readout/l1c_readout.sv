@@ -228,4 +228,15 @@ module l1c_readout
       .drained_o            (fc.drained)
   );
 
+  // Tell the rate counters of drops and of events sent
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fc.dropped    <= 1'b0;
+      fc.event_sent <= 1'b0;
+    end else begin
+      fc.dropped    <= drop;
+      fc.event_sent <= event_sent;
+    end
+  end
+
 endmodule

@@ -3,7 +3,7 @@
 package tb_ctrl_pkg;
 
   // Registers answered by the stub units
-  localparam int StubEntries = 11;
+  localparam int StubEntries = 16;
   localparam logic [15:0] StubAddr[StubEntries] = '{
       16'h001C,
       16'h0020,
@@ -15,7 +15,12 @@ package tb_ctrl_pkg;
       16'h0060,
       16'h1000,
       16'h116C,
-      16'h15FC
+      16'h15FC,
+      16'h0800,
+      16'h0804,
+      16'h0808,
+      16'h080C,
+      16'h0810
   };
   localparam logic [31:0] StubReset[StubEntries] = '{
       32'h0,
@@ -28,13 +33,19 @@ package tb_ctrl_pkg;
       32'h77,
       32'd10,
       32'd256,
-      32'h00C0_8040
+      32'h00C0_8040,
+      32'h0,
+      32'h0,
+      32'h0021_0004,
+      32'h0,
+      32'h5EED_DA7A
   };
-  localparam bit StubCounter[StubEntries] = '{0, 0, 1, 0, 0, 0, 0, 1, 0, 0, 0};
-  localparam bit StubBanked[StubEntries] = '{0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1};
-  localparam logic [StubEntries-1:0] OwnLink = 11'b000_0000_0111;
-  localparam logic [StubEntries-1:0] OwnReadout = 11'b000_1111_1000;
-  localparam logic [StubEntries-1:0] OwnJet = 11'b111_0000_0000;
+  localparam bit StubCounter[StubEntries] = '{0, 0, 1, 0, 0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0, 0};
+  localparam bit StubBanked[StubEntries] = '{0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 0, 0, 0, 0, 0};
+  localparam logic [StubEntries-1:0] OwnLink = 16'b0000_0000_0000_0111;
+  localparam logic [StubEntries-1:0] OwnReadout = 16'b0000_0000_1111_1000;
+  localparam logic [StubEntries-1:0] OwnJet = 16'b0000_0111_0000_0000;
+  localparam logic [StubEntries-1:0] OwnSpy = 16'b1111_1000_0000_0000;
 
   // Access classes of the register map
   typedef enum int {
@@ -52,6 +63,8 @@ package tb_ctrl_pkg;
     bit          run_locked;
     bit          window;
     bit          orbit;
+    bit          spy_addr;
+    bit          spy_data;
     logic [15:0] target;
   } addr_info_t;
 
@@ -70,6 +83,8 @@ package tb_ctrl_pkg;
     info.run_locked = 0;
     info.window = 0;
     info.orbit = 0;
+    info.spy_addr = 0;
+    info.spy_data = 0;
     info.target = 16'(a);
     case (a)
       'h00, 'h04, 'h0C, 'h40, 'h48: begin
@@ -96,6 +111,22 @@ package tb_ctrl_pkg;
       'h60, 'h64, 'h68, 'h80: info.cls = ClsCounter;
       'h6C, 'h70, 'h74, 'h78, 'h7C: begin
         info.cls = ClsCounter;
+        info.ctrl_owned = 1;
+      end
+      'h800, 'h804, 'h80C: begin
+        info.cls = ClsRw;
+        info.spy_addr = a == 'h80C;
+      end
+      'h808, 'h810: begin
+        info.cls = ClsRo;
+        info.spy_data = a == 'h810;
+      end
+      'h900, 'h904, 'h908, 'h90C: begin
+        info.cls = ClsRw;
+        info.ctrl_owned = 1;
+      end
+      'h910, 'h920, 'h924, 'h928, 'h92C, 'h930, 'h934, 'h938: begin
+        info.cls = ClsRo;
         info.ctrl_owned = 1;
       end
       default: ;

@@ -41,6 +41,8 @@ module tb_l1c_ctrl;
   l1c_cfg_if cfg ();
   l1c_fc_if fc ();
   l1c_link_status_if link ();
+  l1c_record_if record ();
+  logic spy_busy = 1'b0;
 
   // Clock, cycle count and watchdog
   always #1 clk = ~clk;
@@ -81,13 +83,16 @@ module tb_l1c_ctrl;
       .cfg         (cfg),
       .unit_rdata_i(unit_rdata),
       .fc          (fc),
-      .link        (link)
+      .link        (link),
+      .record      (record),
+      .spy_busy_i  (spy_busy)
   );
 
   // Stub units on the configuration bus
   logic [CfgDataWidth-1:0] rdata_link;
   logic [CfgDataWidth-1:0] rdata_readout;
   logic [CfgDataWidth-1:0] rdata_jet;
+  logic [CfgDataWidth-1:0] rdata_spy;
 
   tb_ctrl_stub_unit #(
       .Own(OwnLink)
@@ -128,11 +133,25 @@ module tb_l1c_ctrl;
       .rdata_o(rdata_jet)
   );
 
+  tb_ctrl_stub_unit #(
+      .Own(OwnSpy)
+  ) u_stub_spy (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .valid_i(cfg.valid),
+      .write_i(cfg.write),
+      .addr_i (cfg.addr),
+      .wdata_i(cfg.wdata),
+      .bank_i (cfg.bank),
+      .rdata_o(rdata_spy)
+  );
+
   always_comb begin
     unit_rdata = '0;
     unit_rdata[CfgLinkRx] = rdata_link;
     unit_rdata[CfgReadout] = rdata_readout;
     unit_rdata[CfgJetFinder] = rdata_jet;
+    unit_rdata[CfgSpy] = rdata_spy;
   end
 
   // Stub receiver and readout state
@@ -152,6 +171,19 @@ module tb_l1c_ctrl;
   assign link.bank_flip = link_bank_flip;
   assign fc.busy = readout_busy;
   assign fc.drained = readout_drained;
+
+  // Stub framer and readout for the rate counters
+  logic                                      record_valid = 1'b0;
+  logic [RecordWords-1:0][LaneWordWidth-1:0] record_word = '0;
+  logic                                      readout_dropped = 1'b0;
+  logic                                      readout_event_sent = 1'b0;
+
+  assign record.valid = record_valid;
+  assign record.serial = '0;
+  assign record.crossing = '0;
+  assign record.word = record_word;
+  assign fc.dropped = readout_dropped;
+  assign fc.event_sent = readout_event_sent;
 
   // Reference model state
   bit m_learned, m_error;
@@ -180,6 +212,117 @@ module tb_l1c_ctrl;
     logic        bank;
   } request_t;
   request_t requests[$];
+
+  // Rate counter model. Each edge is counted four edges later, when every source of it is known.
+  localparam int RateLag = 4;
+  localparam int RateResults = 7;
+  localparam int RateJetWord = 0;
+  localparam int RateEgammaWord = 6;
+  localparam int RateTauWord = 12;
+
+  typedef struct {
+    int t;
+    int et[3];
+  } rate_record_t;
+
+  typedef struct {
+    int t;
+    int select;
+    int value;
+  } rate_write_t;
+
+  int rm_l1a[$];
+  int rm_accepts[$];
+  int rm_bc0[$];
+  int rm_drop[$];
+  int rm_event[$];
+  int rm_busy[$];
+  int drop_labels[$];
+  rate_record_t rm_records[$];
+  rate_write_t rm_writes[$];
+  bit rm_running;
+  int rm_r0;
+  int rm_pending[4];
+  int rm_register[4];
+  int rm_length;
+  int rm_threshold[3];
+  int rm_orbits;
+  int unsigned rm_count[RateResults];
+  int unsigned rm_result[RateResults];
+  int rm_intervals;
+
+  function automatic void rate_model_reset();
+    rm_l1a.delete();
+    rm_accepts.delete();
+    rm_bc0.delete();
+    rm_drop.delete();
+    rm_event.delete();
+    rm_busy.delete();
+    drop_labels.delete();
+    rm_records.delete();
+    rm_writes.delete();
+    rm_running = 0;
+    rm_r0 = 0;
+    rm_pending = '{1, 0, 0, 0};
+    rm_register = '{1, 0, 0, 0};
+    rm_length = 1;
+    rm_threshold = '{0, 0, 0};
+    rm_orbits = 0;
+    rm_count = '{default: 0};
+    rm_result = '{default: 0};
+    rm_intervals = 0;
+  endfunction
+
+  // Pop the entries up to an edge and count those of that edge
+  function automatic int take(ref int queue[$], input int label);
+    int found;
+    found = 0;
+    while (queue.size() > 0 && queue[0] <= label) begin
+      if (queue[0] == label) found++;
+      void'(queue.pop_front());
+    end
+    return found;
+  endfunction
+
+  function automatic void rate_count(int index, int amount);
+    for (int step = 0; step < amount; step++) begin
+      if (rm_count[index] != 32'hFFFF_FFFF) rm_count[index]++;
+    end
+  endfunction
+
+  function automatic void rate_process(int label);
+    while (rm_writes.size() > 0 && rm_writes[0].t <= label) begin
+      rm_pending[rm_writes[0].select] = rm_writes[0].value;
+      void'(rm_writes.pop_front());
+    end
+    rate_count(3, take(rm_l1a, label));
+    rate_count(4, take(rm_event, label));
+    rate_count(5, take(rm_drop, label));
+    rate_count(6, take(rm_busy, label));
+    while (rm_records.size() > 0 && rm_records[0].t <= label) begin
+      if (rm_records[0].t == label) begin
+        for (int class_index = 0; class_index < 3; class_index++) begin
+          int threshold;
+          threshold = rm_threshold[class_index] == 0 ? 1 : rm_threshold[class_index];
+          if (rm_records[0].et[class_index] >= threshold) rate_count(class_index, 1);
+        end
+      end
+      void'(rm_records.pop_front());
+    end
+    if (take(rm_bc0, label) > 0) begin
+      rm_orbits++;
+      if (rm_orbits >= (rm_length == 0 ? 1 : rm_length)) begin
+        rm_result = rm_count;
+        rm_count  = '{default: 0};
+        rm_intervals++;
+        rm_orbits = 0;
+        rm_length = rm_pending[0];
+        for (int class_index = 0; class_index < 3; class_index++) begin
+          rm_threshold[class_index] = rm_pending[class_index+1];
+        end
+      end
+    end
+  endfunction
 
   task automatic model_reset();
     m_learned = 0;
@@ -261,6 +404,7 @@ module tb_l1c_ctrl;
     if (relearn) m_bc0_seen = 0;
 
     // Timebase
+    if (command[0]) rm_bc0.push_back(t);
     if (command[0]) begin
       if (m_bc0_seen && m_crossing != m_length - 1) m_count[MBc0]++;
       m_crossing = 0;
@@ -273,8 +417,13 @@ module tb_l1c_ctrl;
     // Accept, then resync, then counter reset
     if (command[1]) begin
       allowed = m_bc0_seen && !m_error && !m_resync && m_enable;
-      if (allowed) l1a_expected.push_back('{t, m_crossing, m_orbit});
-      else m_count[MRefused]++;
+      if (allowed) begin
+        l1a_expected.push_back('{t, m_crossing, m_orbit});
+        rm_l1a.push_back(t);
+        rm_accepts.push_back(t);
+      end else begin
+        m_count[MRefused]++;
+      end
     end
     if (command[2]) begin
       m_resync = 1;
@@ -427,8 +576,83 @@ module tb_l1c_ctrl;
     end
   end
 
+  // Collect the rate sources at the edges where the ports see them
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rate_model_reset();
+    end else begin
+      if (!rm_running) begin
+        rm_running = 1;
+        rm_r0 = cycle;
+      end
+      if (busy) rm_busy.push_back(cycle);
+      if (record_valid) begin
+        rm_records.push_back('{cycle,
+                             '{
+                                 int'(record_word[RateJetWord][11:0]),
+                                 int'(record_word[RateEgammaWord][11:0]),
+                                 int'(record_word[RateTauWord][11:0])
+                             }
+                             });
+      end
+      if (readout_event_sent) rm_event.push_back(cycle - 1);
+      if (readout_dropped) begin
+        if (drop_labels.size() == 0) fail("drop without an accept");
+        else rm_drop.push_back(drop_labels.pop_front());
+      end
+      if (cycle - RateLag >= rm_r0) rate_process(cycle - RateLag);
+    end
+  end
+
+  // Stub framer and readout: records every ten cycles, sent events, drops and busy
+  bit rate_sources = 0;
+  bit drop_next = 0;
+  int record_phase = 7;
+
+  always @(negedge clk) begin
+    record_valid = 1'b0;
+    readout_event_sent = 1'b0;
+    readout_dropped = 1'b0;
+    if (!rst_n) begin
+      drop_next = 0;
+    end else begin
+      if (drop_next) begin
+        readout_dropped = 1'b1;
+        drop_next = 0;
+      end
+      if (fc.l1a) begin
+        if (rm_accepts.size() == 0) begin
+          fail("accept pulse without a model accept");
+        end else begin
+          int t;
+          t = rm_accepts.pop_front();
+          if (cycle - 3 != t) fail($sformatf("accept of cycle %0d pulsed at %0d", t, cycle));
+          if (rate_sources && $urandom_range(2) == 0) begin
+            drop_next = 1;
+            drop_labels.push_back(t);
+          end
+        end
+      end
+      if (rate_sources) begin
+        if (cycle % StrobeSpacing == record_phase) begin
+          int offsets[4] = '{-1, 0, 1, 4};
+          record_phase = (fc_phase + offsets[$urandom_range(3)] + StrobeSpacing) % StrobeSpacing;
+          record_valid = 1'b1;
+          for (int w = 0; w < RecordWords; w++) record_word[w] = {$urandom(), $urandom()};
+          record_word[RateJetWord][11:0] = 12'($urandom_range(120));
+          record_word[RateEgammaWord][11:0] = $urandom_range(3) == 0 ? 12'h0 :
+              12'($urandom_range(40));
+          record_word[RateTauWord][11:0] = 12'($urandom_range(300));
+        end
+        readout_event_sent = $urandom_range(8) == 0;
+        if ($urandom_range(40) == 0) readout_busy = !readout_busy;
+      end
+    end
+  end
+
   // APB driver
   bit apb_abort = 0;
+  int apb_ready_cycle = 0;
 
   task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
                      input logic [3:0] strb, output logic [31:0] rdata, output bit error,
@@ -454,6 +678,7 @@ module tb_l1c_ctrl;
       if (apb_abort) return;
     end
     if (waits != 2) fail($sformatf("%0d wait states at %h", waits, addr));
+    apb_ready_cycle = cycle;
     rdata = prdata;
     error = pslverr;
     @(negedge clk);
@@ -501,6 +726,13 @@ module tb_l1c_ctrl;
         16'h0074: value = m_count[MDouble];
         16'h0078: value = m_count[MPhase];
         16'h007C: value = m_count[MBc0];
+        16'h0900: value = 32'(rm_register[0]);
+        16'h0904: value = 32'(rm_register[1]);
+        16'h0908: value = 32'(rm_register[2]);
+        16'h090C: value = 32'(rm_register[3]);
+        16'h0910: value = 32'(rm_intervals % 65536);
+        16'h0920, 16'h0924, 16'h0928, 16'h092C, 16'h0930, 16'h0934, 16'h0938:
+        value = rm_result[(info.target-16'h0920)/4];
         default: value = 'x;
       endcase
     end else begin
@@ -512,12 +744,13 @@ module tb_l1c_ctrl;
 
   function automatic bit expected_error(addr_info_t info, bit write, logic [31:0] merged);
     if (info.cls == ClsUnmapped) return 1;
-    if (!write) return 0;
+    if (!write) return info.spy_data && spy_busy;
     if (info.cls == ClsRo || info.cls == ClsMirror) return 1;
     if (info.cls == ClsBanked && m_pending) return 1;
     if (info.run_locked && m_enable) return 1;
     if (info.window && (merged[2:0] < 1 || merged[2:0] > 5 || merged[6:4] >= merged[2:0])) return 1;
     if (info.orbit && merged[11:0] < 16) return 1;
+    if (info.spy_addr && (merged[5:1] > 23 || merged[9:6] > 9)) return 1;
     if (info.target == 16'h0030 && (merged[5:0] > 32 || merged[13:8] >= merged[5:0])) return 1;
     return 0;
   endfunction
@@ -528,6 +761,12 @@ module tb_l1c_ctrl;
       result[8*lane+:8] = strb[lane] ? data[8*lane+:8] : old[8*lane+:8];
     end
     return result;
+  endfunction
+
+  // Settings read back at once and apply in edge order
+  function automatic void rate_write(int select, int value);
+    rm_register[select] = value;
+    rm_writes.push_back('{apb_ready_cycle, select, value});
   endfunction
 
   // Write a register and check the response, the bus requests and the effect
@@ -599,6 +838,10 @@ module tb_l1c_ctrl;
         16'h0074: m_count[MDouble] = 0;
         16'h0078: m_count[MPhase] = 0;
         16'h007C: m_count[MBc0] = 0;
+        16'h0900: rate_write(0, int'(merged[15:0]));
+        16'h0904: rate_write(1, int'(merged[11:0]));
+        16'h0908: rate_write(2, int'(merged[11:0]));
+        16'h090C: rate_write(3, int'(merged[11:0]));
         default:  ;
       endcase
     end else begin
@@ -695,6 +938,10 @@ module tb_l1c_ctrl;
     reg_read(16'h35FC);
     reg_read(16'h1100);
     reg_read(16'h0003);
+    for (int addr = 'h800; addr <= 'h810; addr += 4) reg_read(16'(addr));
+    for (int addr = 'h900; addr <= 'h938; addr += 4) begin
+      if (classify(16'(addr)).cls != ClsUnmapped) reg_read(16'(addr));
+    end
     if (cfg.orbit_length != 12'd3564) fail("orbit length output");
   endtask
 
@@ -709,7 +956,12 @@ module tb_l1c_ctrl;
         16'h00FC,
         16'h0280,
         16'h07FC,
-        16'h0800,
+        16'h0814,
+        16'h08FC,
+        16'h0914,
+        16'h091C,
+        16'h093C,
+        16'h0940,
         16'h0ABC,
         16'h0FFC,
         16'h1030,
@@ -734,7 +986,17 @@ module tb_l1c_ctrl;
         16'h0044,
         16'h0048,
         16'h004C,
-        16'h0050
+        16'h0050,
+        16'h0808,
+        16'h0810,
+        16'h0910,
+        16'h0920,
+        16'h0924,
+        16'h0928,
+        16'h092C,
+        16'h0930,
+        16'h0934,
+        16'h0938
     };
     logic [31:0] windows[] = '{32'h00, 32'h06, 32'h07, 32'h11, 32'h33, 32'h45, 32'h05, 32'h13};
     $display("[%0d] access errors", cycle);
@@ -875,6 +1137,166 @@ module tb_l1c_ctrl;
     reg_read(16'h000C);
     reg_read(16'h3000);
     reg_read(16'h1000);
+  endtask
+
+  // Spy buffer registers on the bus, with the checks made in the control unit
+  task automatic test_spy_decode();
+    logic [31:0] rdata;
+    bit          error;
+    $display("[%0d] spy decode", cycle);
+    spy_busy = 1'b0;
+    reg_read(16'h0810);
+    reg_read(16'h0808);
+    reg_write(16'h0800, 32'h3);
+    reg_write(16'h0804, 32'hFFFF_F5A5);
+    reg_read(16'h0804);
+
+    // Read positions inside and outside the buffer, with byte strobes
+    reg_write(16'h080C, 32'h0000_FE6F);
+    reg_read(16'h080C);
+    reg_write(16'h080C, 32'h0000_FE71);
+    reg_write(16'h080C, 32'h0000_0030);
+    reg_write(16'h080C, 32'h0000_0280);
+    reg_write(16'h080C, 32'h0000_03C0);
+    reg_write(16'h080C, 32'h0000_0040, 4'b0001);
+    reg_write(16'h080C, 32'h0000_0002, 4'b0010);
+    reg_write(16'h080C, 32'h0000_0032, 4'b0001);
+    reg_read(16'h080C);
+    reg_write(16'h080C, 32'h0000_0100, 4'b0010);
+    reg_write(16'h080C, 32'hFFFF_0000, 4'b1100);
+    reg_read(16'h080C);
+
+    // Data reads are refused while the spy buffer is busy, and never reach it
+    spy_busy = 1'b1;
+    reg_read(16'h0810);
+    reg_read(16'h0808);
+    reg_write(16'h080C, 32'h0000_0002);
+    reg_write(16'h0810, 32'h0);
+    reg_read(16'h0810);
+
+    // Busy is taken in the setup phase
+    fork
+      apb(0, 16'h0810, '0, '0, rdata, error);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        spy_busy = 1'b0;
+      end
+    join
+    if (!error || rdata != '0 || requests.size() != 0) fail("data read that started while busy");
+    spy_busy = 1'b1;
+    fork
+      apb(0, 16'h0810, '0, '0, rdata, error);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        spy_busy = 1'b1;
+      end
+    join
+    spy_busy = 1'b0;
+    reg_read(16'h0810);
+    reg_read(16'h080C);
+  endtask
+
+  // Rate counters over several intervals, with settings written in mid-interval
+  task automatic check_rates(string label);
+    fc_wait();
+    fc_run = 0;
+    repeat (12) @(negedge clk);
+    for (int addr = 'h900; addr <= 'h938; addr += 4) begin
+      if (classify(16'(addr)).cls != ClsUnmapped) reg_read(16'(addr));
+    end
+    $display(
+        "[%0d] %s: %0d intervals, jet %0d egamma %0d tau %0d l1a %0d events %0d dropped %0d busy %0d",
+        cycle, label, rm_intervals, rm_result[0], rm_result[1], rm_result[2], rm_result[3],
+        rm_result[4], rm_result[5], rm_result[6]);
+    fc_run = 1;
+  endtask
+
+  task automatic rate_orbits(int orbits, int crossings);
+    for (int orbit = 0; orbit < orbits; orbit++) begin
+      for (int i = 0; i < crossings - 1; i++) begin
+        fc_send(fc_encode($urandom_range(2) == 0 ? CmdL1a : CmdIdle));
+      end
+      fc_send(fc_encode($urandom_range(4) == 0 ? (CmdBc0 | CmdL1a) : CmdBc0));
+    end
+  endtask
+
+  // Finish a write delta edges from the port edge of a BC0
+  task automatic write_at_bc0(logic [15:0] addr, logic [31:0] data, int delta);
+    int bc0_cycle;
+    fc_wait();
+    while (cycle % StrobeSpacing != (fc_phase + 5) % StrobeSpacing) @(negedge clk);
+    bc0_cycle = cycle + 5;
+    fc_send(fc_encode(CmdBc0));
+    repeat (1 + delta) @(negedge clk);
+    reg_write(addr, data);
+    if (apb_ready_cycle != bc0_cycle + delta) begin
+      fail($sformatf("write done at %0d, BC0 at %0d", apb_ready_cycle, bc0_cycle));
+    end
+  endtask
+
+  task automatic test_rates();
+    int intervals;
+    $display("[%0d] rate counters", cycle);
+    check_rates("before the rate test");
+    intervals = rm_intervals;
+    rate_sources = 1;
+    reg_write(16'h0008, 32'h1);
+    reg_write(16'h0900, 32'h2);
+    reg_write(16'h0904, 32'd50);
+    reg_write(16'h090C, 32'd200);
+    rate_orbits(3, 20);
+    check_rates("interval of one orbit, then two");
+    rate_orbits(4, 20);
+    check_rates("two orbits");
+
+    // Settings written in mid-interval wait for its end
+    rate_orbits(1, 20);
+    rate_orbits(1, 9);
+    fc_wait();
+    reg_write(16'h0900, 32'h3);
+    reg_write(16'h0908, 32'd10);
+    reg_write(16'h0904, 32'h0000_0700, 4'b0010);
+    reg_write(16'h090C, 32'd0);
+    reg_read(16'h0900);
+    reg_read(16'h0904);
+    rate_orbits(1, 20);
+    check_rates("settings written");
+    rate_orbits(6, 20);
+    check_rates("three orbits");
+    reg_write(16'h0900, 32'h0);
+    reg_write(16'h0904, 32'd60);
+    rate_orbits(3, 25);
+    check_rates("zero acting as one");
+    rate_orbits(2, 20);
+    check_rates("one orbit");
+
+    // Settings written at the edges around a closing BC0
+    reg_write(16'h0900, 32'h1);
+    rate_orbits(1, 20);
+    for (int delta = -1; delta <= 1; delta++) begin
+      write_at_bc0(16'h0904, 32'(20 + 30 * (delta + 1)), delta);
+      rate_orbits(1, 20);
+      check_rates($sformatf("jet threshold written %0d edges from a BC0", delta));
+      write_at_bc0(16'h0900, 32'h2, delta);
+      rate_orbits(1, 20);
+      check_rates($sformatf("interval written %0d edges from a BC0", delta));
+      reg_write(16'h0900, 32'h1);
+      rate_orbits(2, 20);
+    end
+
+    // Counter reset does not touch the rates, and results are read-only
+    reg_write(16'h0008, 32'h5);
+    reg_write(16'h0920, 32'h0);
+    reg_write(16'h0910, 32'h0);
+    rate_orbits(2, 20);
+    fc_wait();
+    rate_sources = 0;
+    readout_busy = 1'b0;
+    check_rates("after counter reset");
+    if (rm_intervals - intervals < 20)
+      fail($sformatf("only %0d intervals", rm_intervals - intervals));
   endtask
 
   // Send every command with no, one and two bit errors
@@ -1109,7 +1531,10 @@ module tb_l1c_ctrl;
     test_resync();
     test_hamming();
     test_phase();
+    test_spy_decode();
+    test_rates();
     test_reset_in_transfer();
+    check_rates("after resets");
     repeat (20) @(negedge clk);
     $display("[%0d] strobes sent %0d", cycle, fc_sent);
     if (errors == 0) begin

@@ -48,6 +48,7 @@ module tb_l1c_link_rx;
   l1c_cfg_if cfg ();
   l1c_raw_if raw ();
   l1c_link_status_if status ();
+  l1c_spy_if spy ();
 
   l1c_link_rx dut (
       .clk_i      (clk),
@@ -58,7 +59,8 @@ module tb_l1c_link_rx;
       .cfg        (cfg.unit),
       .cfg_rdata_o(cfg_rdata),
       .raw        (raw.source),
-      .status     (status.source)
+      .status     (status.source),
+      .spy        (spy.source)
   );
 
   // Scenario drives for the next edge
@@ -627,6 +629,9 @@ module tb_l1c_link_rx;
     if (raw.tag.valid !== exp_tag.valid || (exp_tag.valid && raw.tag !== exp_tag)) begin
       fail($sformatf("tag %p, expected %p", raw.tag, exp_tag));
     end
+    if (spy.tag.valid !== exp_tag.valid || (exp_tag.valid && spy.tag !== exp_tag)) begin
+      fail($sformatf("spy tag %p, expected %p", spy.tag, exp_tag));
+    end
     if (exp_tag.valid) begin
       for (int lane = 0; lane < Lanes; lane++) begin
         logic [63:0] expected;
@@ -648,6 +653,19 @@ module tb_l1c_link_rx;
                beat,
                lane,
                seen,
+               expected
+               ));
+        end
+
+        // The spy port carries the same words and the header word on the header beat
+        if (beat == 0 && sel_p[lane] >= 0) expected = hist_data[lane][sel_p[lane]%History];
+        if (spy.word[lane] !== expected) begin
+          fail($sformatf(
+               "spy serial %0d beat %0d lane %0d word %016h, expected %016h",
+               cur_serial,
+               beat,
+               lane,
+               spy.word[lane],
                expected
                ));
         end

@@ -148,6 +148,8 @@ module tb_l1c_readout;
   int events_sent = 0;
   int no_data_sent = 0;
   int dropped_seen = 0;
+  int dropped_pulses = 0;
+  bit last_beat_taken = 1'b0;
   int accepts = 0;
   int accepts_while_busy = 0;
 
@@ -405,7 +407,13 @@ module tb_l1c_readout;
       shadow_high = 32;
       shadow_low = 24;
       level_model = 1'b0;
+      last_beat_taken = 1'b0;
     end else begin
+      // Sent events and drops reach the rate counters one edge later
+      if (fc.event_sent !== last_beat_taken)
+        fail($sformatf("event_sent %0b, expected %0b", fc.event_sent, last_beat_taken));
+      last_beat_taken = m_axis_tvalid && m_axis_tready && m_axis_tlast;
+      if (fc.dropped) dropped_pulses++;
       if (m_axis_tvalid && m_axis_tready) check_beat();
       if (fc.l1a) expect_accept();
       if (fc.counter_reset) event_number = 0;
@@ -600,6 +608,8 @@ module tb_l1c_readout;
   task automatic check_counters(int expected_accepts, int expected_dropped, int expected_empty);
     cfg_read_check(RegCntL1a, unsigned'(expected_accepts), "CNT_L1A");
     cfg_read_check(RegCntDropped, unsigned'(expected_dropped), "CNT_DROPPED");
+    if (dropped_pulses != expected_dropped)
+      fail($sformatf("%0d drop pulses, expected %0d", dropped_pulses, expected_dropped));
     cfg_read_check(RegCntNoData, unsigned'(expected_empty), "CNT_NODATA");
     cfg_read_check(RegEventCount, unsigned'(event_number), "EVENT_COUNT");
   endtask
@@ -613,6 +623,7 @@ module tb_l1c_readout;
     cfg_read_check(RegCntNoData, '0, "CNT_NODATA after clear");
     accepts = 0;
     dropped_seen = 0;
+    dropped_pulses = 0;
     no_data_sent = 0;
   endtask
 
@@ -628,6 +639,7 @@ module tb_l1c_readout;
     cfg.orbit_length <= 12'(3564);
     accepts = 0;
     dropped_seen = 0;
+    dropped_pulses = 0;
     no_data_sent = 0;
     // Access the registers in the first cycle after reset
     rst_ni <= 1'b1;

@@ -1,0 +1,1 @@
+tb_l1c_spy.sv
