@@ -13,13 +13,19 @@ module l1c_elastic_buffer
     output logic [LaneWordWidth-1:0] read_data_o
 );
 
-  logic [BufferDepth-1:0][LaneWordWidth-1:0] word_q;
-
-  // Write one word every cycle
-  always_ff @(posedge clk_i) begin
-    word_q[write_addr_i] <= write_data_i;
-  end
-
-  assign read_data_o = word_q[read_addr_i];
+  // Write one word every cycle and read in the same cycle
+  l1c_ram_dp #(
+      .Depth      (BufferDepth),
+      .Width      (LaneWordWidth),
+      .ReadLatency(0)
+  ) u_ram (
+      .clk_i       (clk_i),
+      .write_i     (1'b1),
+      .write_addr_i(write_addr_i),
+      .write_data_i(write_data_i),
+      .read_i      (1'b1),
+      .read_addr_i (read_addr_i),
+      .read_data_o (read_data_o)
+  );
 
 endmodule

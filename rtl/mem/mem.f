@@ -1,1 +1,2 @@
 l1c_ram_sp.sv
+l1c_ram_dp.sv

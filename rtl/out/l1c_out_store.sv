@@ -19,16 +19,22 @@ module l1c_out_store
 
   localparam int unsigned Depth = 1 << IndexBits;
 
+  typedef struct packed {
+    serial_t          serial;
+    logic [Width-1:0] data;
+  } entry_t;
+
   logic [Depth-1:0] entry_valid_q;
-  serial_t [Depth-1:0] entry_serial_q;
-  logic [Depth-1:0][Width-1:0] entry_data_q;
   logic [IndexBits-1:0] write_index;
   logic [IndexBits-1:0] read_index;
+  entry_t write_entry;
+  entry_t read_entry;
   logic stored_hit;
   logic bypass_hit;
 
   assign write_index = write_serial_i[IndexBits-1:0];
   assign read_index  = read_serial_i[IndexBits-1:0];
+  assign write_entry = '{serial: write_serial_i, data: write_data_i};
 
   // Write the entry of the serial
   always_ff @(posedge clk_i) begin
@@ -39,15 +45,23 @@ module l1c_out_store
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (write_i) begin
-      entry_serial_q[write_index] <= write_serial_i;
-      entry_data_q[write_index]   <= write_data_i;
-    end
-  end
+  // Keep the serial beside its data
+  l1c_ram_dp #(
+      .Depth      (Depth),
+      .Width      ($bits(entry_t)),
+      .ReadLatency(0)
+  ) u_ram (
+      .clk_i       (clk_i),
+      .write_i     (write_i),
+      .write_addr_i(write_index),
+      .write_data_i(write_entry),
+      .read_i      (1'b1),
+      .read_addr_i (read_index),
+      .read_data_o (read_entry)
+  );
 
   // Read the entry, or the write of this cycle when bypassed
-  assign stored_hit = entry_valid_q[read_index] && entry_serial_q[read_index] == read_serial_i;
+  assign stored_hit = entry_valid_q[read_index] && read_entry.serial == read_serial_i;
   assign bypass_hit = Bypass && write_i && write_serial_i == read_serial_i;
   assign read_hit_o = stored_hit || bypass_hit;
 
@@ -55,7 +69,7 @@ module l1c_out_store
     if (bypass_hit) begin
       read_data_o = write_data_i;
     end else if (stored_hit) begin
-      read_data_o = entry_data_q[read_index];
+      read_data_o = read_entry.data;
     end else begin
       read_data_o = '0;
     end

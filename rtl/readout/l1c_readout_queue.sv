@@ -17,7 +17,6 @@ module l1c_readout_queue
     output descriptor_t head_o
 );
 
-  descriptor_t entries_q[DescriptorDepth];
   logic [QueueIndexWidth-1:0] write_index_q;
   logic [QueueIndexWidth-1:0] read_index_q;
   logic [QueueCountWidth-1:0] reserved_q;
@@ -38,13 +37,22 @@ module l1c_readout_queue
     end
   end
 
-  // Store entries
-  always_ff @(posedge clk_i) begin
-    if (push_i) entries_q[write_index_q] <= push_descriptor_i;
-  end
+  // Store entries, the head is read in the same cycle
+  l1c_ram_dp #(
+      .Depth      (DescriptorDepth),
+      .Width      ($bits(descriptor_t)),
+      .ReadLatency(0)
+  ) u_ram (
+      .clk_i       (clk_i),
+      .write_i     (push_i),
+      .write_addr_i(write_index_q),
+      .write_data_i(push_descriptor_i),
+      .read_i      (1'b1),
+      .read_addr_i (read_index_q),
+      .read_data_o (head_o)
+  );
 
   assign full_o  = reserved_q == QueueCountWidth'(DescriptorDepth);
   assign empty_o = count_q == '0;
-  assign head_o  = entries_q[read_index_q];
 
 endmodule

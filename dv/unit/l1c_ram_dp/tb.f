@@ -1,0 +1,2 @@
+tb_ram_dp_case.sv
+tb_l1c_ram_dp.sv
