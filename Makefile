@@ -6,6 +6,7 @@ SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= 2
 VJOBS ?= 2
+SIM_VJOBS ?= $(VJOBS)
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
@@ -43,9 +44,17 @@ KNOWN_ISSUES := dv/known_issues.txt
 UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f))))
 TOP_TESTS := $(shell awk '!/^\#/ && NF {print $$1}' $(TOP_TESTS_LIST) 2>/dev/null)
 
+# Share compiled objects between builds, mutant copies included, when ccache is there
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+endif
+
 # Simulation build: random initial state, assertions on
 VFLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique --threads 1 \
-	--build-jobs $(VJOBS) -Wno-fatal -Wno-lint -Wno-style
+	--build-jobs $(VJOBS) -Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR -Werror-USERFATAL
 RUNTIME_FLAGS := +verilator+rand+reset+2
 UNIT_VEXTRA ?=
 SIM_DIR := $(BUILD)/sim
@@ -63,7 +72,7 @@ RUN_ARGS := +SCENE=$(SCENE) +SEED=$(SEED) \
 .PHONY: help run sim model lint elab unit test test-model test-unit test-top mutants clean FORCE
 
 help:
-	@echo "make run SCENE=<pileup|jet|egamma|tau|plateau|saturated|links|readout|reconfig|reset|commands> [N= SEED= ...]"
+	@echo "make run SCENE=<pileup|jet|egamma|tau|plateau|saturated|links|readout|reconfig|reset|commands|sums|spy|rates> [N= SEED= ...]"
 	@echo "make model | lint | elab | unit | test | mutants | synth | pnr | clean"
 
 # Reference model, alone
@@ -80,7 +89,7 @@ $(SIM): $(RTL_SRC) $(TB_SRC) $(MODEL_SRC) $(MODEL_HDR) Makefile
 	@test -f $(CHECK_F) || { echo "ERROR: $(CHECK_F) is missing, the bound checkers cannot run"; exit 1; }
 	@mkdir -p $(SIM_DIR)
 	@echo "[build] verilating tb_l1c_top"
-	$(VERILATOR) $(VFLAGS) --timescale 1ns/1ps -F $(RTL_F) -F $(CHECK_F) -F dv/tb/tb.f --top-module tb_l1c_top \
+	$(VERILATOR) $(VFLAGS) --build-jobs $(SIM_VJOBS) --timescale 1ns/1ps -F $(RTL_F) -F $(CHECK_F) -F dv/tb/tb.f --top-module tb_l1c_top \
 		-CFLAGS "-I$(CURDIR)/dv/model -O2 -std=gnu99" $(addprefix $(CURDIR)/,$(MODEL_DPI_SRC)) \
 		-Mdir $(SIM_DIR)/obj -o ../tb_l1c_top > $(SIM_DIR)/build.log 2>&1 \
 		|| { tail -40 $(SIM_DIR)/build.log; exit 1; }
@@ -167,7 +176,8 @@ test-unit-results: $(addprefix $(BUILD)/unit/,$(addsuffix /result,$(UNITS)))
 test-top-results: $(addprefix $(BUILD)/test/,$(addsuffix /result,$(TOP_TESTS)))
 
 # Mutants of the units whose own tests pass, each on a copy of the RTL
-MUTANT_UNITS ?= l1c_link_rx l1c_calo l1c_window l1c_jet_finder l1c_jet_sort l1c_out_framer l1c_readout l1c_ctrl
+MUTANT_UNITS ?= l1c_link_rx l1c_calo l1c_window l1c_jet_finder l1c_jet_sort l1c_out_framer l1c_readout l1c_ctrl \
+	l1c_cluster l1c_merge_sort l1c_energy_sums l1c_spy
 MUTANT_JOBS ?= 4
 
 mutants:

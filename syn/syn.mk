@@ -6,7 +6,8 @@ SYN_SCRIPT := $(dir $(lastword $(MAKEFILE_LIST)))synth.sh
 DESIGN ?= l1c_top
 PNR_TARGET ?= route
 SYN_UNITS := l1c_link_rx l1c_tower_cal l1c_pileup l1c_window l1c_jet_finder \
-  l1c_jet_sort l1c_out_framer l1c_readout l1c_ctrl
+  l1c_jet_sort l1c_cluster l1c_merge_sort l1c_energy_sums l1c_out_framer l1c_readout \
+  l1c_spy l1c_ctrl
 
 .PHONY: synth synth-units pnr pnr-units
 

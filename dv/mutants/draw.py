@@ -22,7 +22,7 @@ UNITS = [
     ("rtl/out/", "l1c_out_framer", "control"),
     ("rtl/readout/", "l1c_readout", "control"),
     ("rtl/ctrl/", "l1c_ctrl", "control"),
-    ("rtl/cluster/l1c_merge_sort", "l1c_merge_sort", "datapath"),
+    ("rtl/cluster/l1c_merge_sort", "l1c_merge_sort", "control"),
     ("rtl/cluster/l1c_presort", "l1c_merge_sort", "datapath"),
     ("rtl/cluster/l1c_iso", "l1c_merge_sort", "datapath"),
     ("rtl/cluster/", "l1c_cluster", "datapath"),
