@@ -26,7 +26,6 @@ L1A_MEAN ?=
 BURST ?=
 WINDOW ?=
 SINK_READY ?=
-UNBUILT ?=
 VERBOSE ?=
 ARGS ?=
 
@@ -66,7 +65,7 @@ RUN_ARGS := +SCENE=$(SCENE) +SEED=$(SEED) \
 	$(if $(SKEW),+SKEW=$(SKEW)) $(if $(DROP_LANE),+DROP_LANE=$(DROP_LANE)) \
 	$(if $(CRC_ERR),+CRC_ERR=$(CRC_ERR)) $(if $(L1A_MEAN),+L1A_MEAN=$(L1A_MEAN)) \
 	$(if $(BURST),+BURST=$(BURST)) $(if $(WINDOW),+WINDOW=$(WINDOW)) \
-	$(if $(SINK_READY),+SINK_READY=$(SINK_READY)) $(if $(UNBUILT),+UNBUILT=$(UNBUILT)) \
+	$(if $(SINK_READY),+SINK_READY=$(SINK_READY)) \
 	$(if $(VERBOSE),+VERBOSE=$(VERBOSE)) $(ARGS)
 
 .PHONY: help run sim model lint elab unit test test-model test-unit test-top mutants clean FORCE

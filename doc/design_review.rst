@@ -25,8 +25,10 @@ names in ``make test``.
        crossing serial and are read with the consumer's own tag. Every store has a serial-match
        assertion.
      - The serial-match assertions of the jet finder's ρ store and the framer's stores, on in every
-       top-level test, with ρ different on every crossing in ``pileup_short``. Isolation and sums
-       are not yet covered, because their units are not built.
+       top-level test, with ρ different on every crossing in ``pileup_short``. ``pileup_iso``
+       compares every e/γ and τ isolation flag with the model and with the testbench's own
+       evaluation, and fails unless some flags would flip with the ρ of the previous or next
+       crossing. Sums are not yet covered, because their unit is not built.
    * - 2
      - With every tower saturated, each core site has an equal tower in its strict half, so no
        chip reports any object. Three equal towers at (10,12), (9,13) and (10,14) gave two
@@ -42,6 +44,9 @@ names in ``make test``.
      - model mismatch
      - The valid bit is the top of every sort key and an object with ET 0 is not sent.
      - ``pileup_short`` and the jet sorter unit test (empty slots and valid slots with ET 0).
+       For e/γ and τ, ``dense`` (five e/γ candidates behind five higher seeds vetoed by H/E, ten
+       τ candidates), ``egamma_single``, ``tau_single`` and ``plateau``, with zero words after
+       the last object checked in every frame.
    * - 4
      - The ρ reciprocal multiply was 22 by 26 bits in the cycle after the last accumulate.
      - timing risk
@@ -55,7 +60,10 @@ names in ``make test``.
      - minor
      - One latency table in the specification. The framer reads every result from a store by
        serial at its own fixed slot.
-     - The latency check on every crossing of every top-level test (32 cycles).
+     - The latency check on every crossing of every top-level test (32 cycles). For e/γ and τ,
+       ``dense`` and ``pileup_iso`` compare the objects of every crossing with the model and with
+       the testbench's evaluation of that crossing's towers, which names the crossing a
+       misplaced list belongs to.
    * - 6
      - A lane lost after payload word 5 of a crossing passed that frame as good.
      - data corruption

@@ -98,6 +98,10 @@ in 0.5 GeV units and each byte is clamped at 255, which saturates it.
      - Equal-tower plateaus without pileup, variant ``seq mod 8``, see below
    * - ``saturated``
      - Every tower of the calorimeter at 0xFFFF
+   * - ``dense``
+     - Seed lattices that fill whole row groups with e/γ and τ seeds, see below
+   * - ``sums``
+     - Fixed deposits for the energy sums without pileup, variant ``seq mod 12``, see below
    * - ``links``, ``readout``, ``reconfig``
      - Same as ``pileup``
 
@@ -144,6 +148,80 @@ Plateau towers hold 60 ECAL and 6 HCAL units, so every class sees them.
 A plateau whose highest member lies in the halo gives no seed on this chip, because the
 neighbouring chip reports it. Variant 0 therefore shows nothing except on quadrant 3, where the
 φ key wraps above row 21, and variant 1 shows nothing on quadrant 0 only.
+
+A dense row group ``g`` (rows ``3g`` to ``3g + 2``) holds two seeds in every bin of two core
+columns, one on row ``3g`` and one on row ``3g + 2``. Along each row the seeds are at least two
+columns apart, so every seed is a local maximum for e/γ and τ and a full core group gives 28 of
+each. A seed holds 100 to 107 ECAL units. A third of the seeds also put 30 % of their ECAL in
+one η neighbour, which fails the shower shape. A vetoed seed holds 150 to 199 units in both
+ECAL and HCAL, so it seeds τ and fails H/E for e/γ. Crossing ``seq`` takes variant 3 when
+``seq mod 16`` is 15 and variant ``(seq mod 16) mod 3`` otherwise, so runs of 15 crossings
+have more than twelve candidates of each class. A full row group is drawn from groups 2 to 6.
+
+.. list-table:: Dense variants
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Variant
+     - Seeds
+   * - 0
+     - One full row group on pileup, 28 lattice seeds per class
+   * - 1
+     - Row groups 1, 3, 5 and 7 on pileup, 84 lattice seeds per class in the core
+   * - 2
+     - Row groups 2, 4 and 6 on pileup with the row ``3g`` seeds vetoed, 84 lattice seeds, of which
+       42 pass H/E for e/γ
+   * - 3
+     - The first five bins of one full row group without pileup, with the row
+       ``3g`` seeds vetoed, 10 τ and 5 e/γ candidates
+
+The ``sums`` scene is meant to run with ``dv/tests/cases/sums.cfg``, which sets ``SUM_THR`` to 4,
+``HT_THR`` to 25, leaves core columns 5 and 20 out of ``ET_MASK`` and core column 14 out of
+``HT_MASK``, and adds half an LSB of ECAL offset to chip column 31 so that ET rounds on a half.
+Its towers are given below as (ECAL, HCAL) in 0.5 GeV units at (row, column) of the chip view, so
+the signs of MEx and MEy follow from the quadrant. A lone tower of ``x`` units away from other
+deposits is a jet of ET ``x``.
+
+.. list-table:: Sums variants
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Variant
+     - Towers
+   * - 0
+     - None
+   * - 1
+     - (40, 10) at column 10, on row ``4 + (seq div 12) mod 18``, so every core row is visited
+   * - 2
+     - (3, 0) at row 8, columns 5 to 14, under ``SUM_THR``, and (2, 2) at columns 16 to 25, exactly
+       at it
+   * - 3
+     - (100, 0) at (12, 9) outside ``ET_MASK``, and (60, 20) at (15, 22)
+   * - 4
+     - (255, 30) at (13, 16), a saturated tower inside both masks, and (30, 30) at (5, 26)
+   * - 5
+     - (20, 255) at (6, 24), a saturated tower outside ``ET_MASK`` whose jet is inside ``HT_MASK``,
+       and (50, 0) at (17, 12)
+   * - 6
+     - (255, 0) at (19, 18), a saturated tower inside ``ET_MASK`` whose jet is outside ``HT_MASK``,
+       and (35, 15) at (7, 8)
+   * - 7
+     - Jets of ET 24 at (6, 8) and 25 at (16, 26) around ``HT_THR``, and (40, 0) at (11, 17)
+   * - 8
+     - ECAL ``a`` at (5, 12) and ``b`` at (17, 20), the first pair from 12 to 200 with
+       ``a C[φ_5] + b C[φ_17] ≡ 512 (mod 1024)``, which puts MEx exactly on a half
+   * - 9
+     - The same for MEy with ``S``
+   * - 10
+     - (200, 54) on every core tower, the largest sums without saturation
+   * - 11
+     - (255, 255) on every core tower
+
+No sum can overflow its 24 bits on this geometry, so the clamp of a value that does not fit is
+never reached. A tower is at most 2 × 0xFFFF = 131,070, and the 504 core towers give at most
+66,059,280 before the shift of 7, that is an ET of 516,088. MEx and MEy are at most
+1023 × 66,059,280 / 2^17, or 515,584, in magnitude, and HT is at most 24 × 4095 = 98,280, all far
+below 2^23.
 
 Configuration files
 -------------------

@@ -116,6 +116,18 @@ static int calibrate(const uint32_t *table, int raw, int *saturated) {
   return value;
 }
 
+/* Same segments in double precision, in LSB, so e/gamma ET has a reference free of integer steps */
+static double calibrate_double(const uint32_t *table, int raw) {
+  int breakpoint[4] = {0, (int)(table[3] & 0xFF), (int)((table[3] >> 8) & 0xFF),
+                       (int)((table[3] >> 16) & 0xFF)};
+  double offset[4] = {(table[1] & 0xFFFF) / 128.0, (table[1] >> 16) / 128.0,
+                      (table[2] & 0xFFFF) / 128.0, (table[2] >> 16) / 128.0};
+  int segment = raw < breakpoint[1] ? 0 : raw < breakpoint[2] ? 1 : raw < breakpoint[3] ? 2 : 3;
+  double slope = ((table[0] >> (8 * segment)) & 0xFF) / 128.0;
+  double value = offset[segment] + slope * (raw - breakpoint[segment]);
+  return value > 0xFFFF / 128.0 ? 0xFFFF / 128.0 : value;
+}
+
 /* Per-crossing working state */
 typedef struct {
   int e[L1C_ROWS][L1C_WIDE_COLS];
@@ -123,6 +135,7 @@ typedef struct {
   int t[L1C_ROWS][L1C_WIDE_COLS];
   uint8_t sat_e[L1C_ROWS][L1C_WIDE_COLS];
   uint8_t sat_t[L1C_ROWS][L1C_WIDE_COLS];
+  double e_double[L1C_ROWS][L1C_WIDE_COLS];
   int64_t rho[L1C_WIDE_COLS];
   double rho_double[L1C_WIDE_COLS];
   int quadrant, side;
@@ -155,6 +168,7 @@ static int seeds_at(const work_state *w, int values[L1C_ROWS][L1C_WIDE_COLS], in
 
 typedef struct {
   int64_t t3, t5, t9, e3, h3, estrip;
+  double e3_double;
   int sat9, sat3, esat3;
 } window_sums;
 
@@ -171,6 +185,7 @@ static void sum_window(const work_state *w, int row, int col, window_sums *s) {
       if (adr <= 1 && adc <= 1) {
         s->t3 += w->t[r][c];
         s->e3 += w->e[r][c];
+        s->e3_double += w->e_double[r][c];
         s->h3 += w->h[r][c];
         s->sat3 |= w->sat_t[r][c];
         s->esat3 |= w->sat_e[r][c];
@@ -248,6 +263,7 @@ void l1c_evaluate(const l1c_params *params, int quadrant, int side,
       w.t[r][c] = w.e[r][c] + w.h[r][c];
       w.sat_e[r][c] = (uint8_t)sat_e;
       w.sat_t[r][c] = (uint8_t)(sat_e | sat_h);
+      w.e_double[r][c] = calibrate_double(params->cal[0][c], raw[r][c] & 0xFF);
     }
 
   /* Estimate pileup per column */
@@ -330,7 +346,7 @@ void l1c_evaluate(const l1c_params *params, int quadrant, int side,
         if (!(s.h3 * 128 > (int64_t)params->eg_hoe * s.e3)) {
           int64_t et = (s.e3 + 64) >> 7;
           if (et > 0xFFF) et = 0xFFF;
-          double et_double = (double)s.e3 / 128.0;
+          double et_double = s.e3_double;
           if (et_double > 4095.0) et_double = 4095.0;
           if (s.esat3) {
             et = 0xFFF;

@@ -5,7 +5,8 @@
 #include "l1c_model_int.h"
 
 static const char *const scene_names[L1C_SCENE_COUNT] = {
-    "pileup", "jet", "egamma", "tau", "plateau", "saturated", "links", "readout", "reconfig"};
+    "pileup", "jet", "egamma", "tau", "plateau", "saturated", "links", "readout", "reconfig",
+    "dense", "sums"};
 
 int l1c_scene_by_name(const char *name) {
   for (int i = 0; i < L1C_SCENE_COUNT; i++)
@@ -186,6 +187,135 @@ static void add_plateau(l1c_global_grid grid, const l1c_scene *scene, int varian
   }
 }
 
+/* Seed lattice of one row group: two seeds per 3 x 2 bin, on the group's first and last rows */
+static void add_dense_group(l1c_global_grid grid, const l1c_scene *scene, uint64_t *state,
+                            int group, int bins, int vetoed) {
+  int top_switch = (int)(l1c_splitmix64(state) % 15);
+  int bottom_switch = (int)(l1c_splitmix64(state) % 15);
+  for (int bin = 0; bin < bins; bin++)
+    for (int member = 0; member < 2; member++) {
+      /* Move a row's seeds to the right bin column only from one bin on, to keep them two apart */
+      int row = 3 * group + 2 * member;
+      int col = L1C_CORE_COL0 + 2 * bin + (bin >= (member ? bottom_switch : top_switch));
+      double ecal = 100 + (double)(l1c_splitmix64(state) % 8), hcal = 0;
+      if (vetoed && member == 0) {
+        ecal = 150 + (double)(l1c_splitmix64(state) % 50);
+        hcal = ecal;
+      }
+      deposit(grid, scene, row, col, ecal, hcal);
+
+      /* Spread a third of the seeds in eta, which fails the shower shape */
+      if (l1c_splitmix64(state) % 3 == 0) {
+        int side = l1c_splitmix64(state) % 2 ? 1 : -1;
+        deposit(grid, scene, row, col + side, 0.3 * ecal, 0.0);
+      }
+    }
+}
+
+static void add_dense(l1c_global_grid grid, const l1c_scene *scene, uint64_t *state,
+                      uint64_t seq) {
+  int variant = seq % 16 == 15 ? 3 : (int)(seq % 16 % 3);
+  int group = 2 + (int)(l1c_splitmix64(state) % 5);
+  if (variant != 3) add_pileup(grid, scene, state);
+  switch (variant) {
+    case 0:
+      add_dense_group(grid, scene, state, group, 14, 0);
+      break;
+    case 1:
+      for (int g = 1; g <= 7; g += 2) add_dense_group(grid, scene, state, g, 14, 0);
+      break;
+    case 2:
+      for (int g = 2; g <= 6; g += 2) add_dense_group(grid, scene, state, g, 14, 1);
+      break;
+    default:
+      add_dense_group(grid, scene, state, group, 5, 1);
+      break;
+  }
+}
+
+/* Energy-sum deposits, variant seq mod SUMS_VARIANTS, at fixed chip positions */
+#define SUMS_VARIANTS 12
+
+/* Find ECAL values a and b for two rows so that a t_a + b t_b = 512 mod 1024, which puts the
+ * missing-energy value exactly half way between two output steps */
+static int half_step_pair(const l1c_scene *scene, int sine, int row_a, int row_b, int *a,
+                          int *b) {
+  int phi_a = l1c_global_phi(scene->quadrant, row_a);
+  int phi_b = l1c_global_phi(scene->quadrant, row_b);
+  int t_a = sine ? l1c_sin_table(phi_a) : l1c_cos_table(phi_a);
+  int t_b = sine ? l1c_sin_table(phi_b) : l1c_cos_table(phi_b);
+  for (*a = 12; *a <= 200; (*a)++)
+    for (*b = 12; *b <= 200; (*b)++)
+      if ((((*a) * t_a + (*b) * t_b) % 1024 + 1024) % 1024 == 512) return 1;
+  return 0;
+}
+
+static void add_sums(l1c_global_grid grid, const l1c_scene *scene, uint64_t seq) {
+  int variant = (int)(seq % SUMS_VARIANTS);
+  int a, b;
+  switch (variant) {
+    case 0:
+      break;
+    case 1:
+      /* One tower, walking over every core row */
+      deposit(grid, scene, L1C_CORE_ROW0 + (int)(seq / SUMS_VARIANTS % L1C_CORE_ROWS), 10, 40, 10);
+      break;
+    case 2:
+      /* Towers just under and exactly at SUM_THR 4 */
+      for (int c = 5; c <= 14; c++) deposit(grid, scene, 8, c, 3, 0);
+      for (int c = 16; c <= 25; c++) deposit(grid, scene, 8, c, 2, 2);
+      break;
+    case 3:
+      /* Jet in a column left out of ET_MASK, one kept */
+      deposit(grid, scene, 12, 9, 100, 0);
+      deposit(grid, scene, 15, 22, 60, 20);
+      break;
+    case 4:
+      deposit(grid, scene, 13, 16, 255, 30);
+      deposit(grid, scene, 5, 26, 30, 30);
+      break;
+    case 5:
+      /* Saturated tower outside ET_MASK, its jet inside HT_MASK */
+      deposit(grid, scene, 6, 24, 20, 255);
+      deposit(grid, scene, 17, 12, 50, 0);
+      break;
+    case 6:
+      /* Saturated tower inside ET_MASK, its jet outside HT_MASK */
+      deposit(grid, scene, 19, 18, 255, 0);
+      deposit(grid, scene, 7, 8, 35, 15);
+      break;
+    case 7:
+      /* Single-tower jets of ET 24 and 25 around HT_THR 25 */
+      deposit(grid, scene, 6, 8, 24, 0);
+      deposit(grid, scene, 16, 26, 20, 5);
+      deposit(grid, scene, 11, 17, 40, 0);
+      break;
+    case 8:
+      if (half_step_pair(scene, 0, 5, 17, &a, &b)) {
+        deposit(grid, scene, 5, 12, a, 0);
+        deposit(grid, scene, 17, 20, b, 0);
+      }
+      break;
+    case 9:
+      if (half_step_pair(scene, 1, 5, 17, &a, &b)) {
+        deposit(grid, scene, 5, 12, a, 0);
+        deposit(grid, scene, 17, 20, b, 0);
+      }
+      break;
+    case 10:
+      /* Largest unsaturated core */
+      for (int r = L1C_CORE_ROW0; r < L1C_CORE_ROW0 + L1C_CORE_ROWS; r++)
+        for (int c = L1C_CORE_COL0; c < L1C_CORE_COL0 + L1C_CORE_COLS; c++)
+          deposit(grid, scene, r, c, 200, 54);
+      break;
+    default:
+      for (int r = L1C_CORE_ROW0; r < L1C_CORE_ROW0 + L1C_CORE_ROWS; r++)
+        for (int c = L1C_CORE_COL0; c < L1C_CORE_COL0 + L1C_CORE_COLS; c++)
+          deposit(grid, scene, r, c, 255, 255);
+      break;
+  }
+}
+
 void l1c_scene_draw(const l1c_scene *scene, uint64_t seq, l1c_global_grid grid) {
   memset(grid, 0, sizeof(l1c_global_grid));
   uint64_t state = scene->seed ^ (seq * 0xD1B54A32D192ED03ull);
@@ -200,6 +330,12 @@ void l1c_scene_draw(const l1c_scene *scene, uint64_t seq, l1c_global_grid grid) 
       return;
     case L1C_SCENE_PLATEAU:
       add_plateau(grid, scene, (int)(seq % PLATEAU_VARIANTS));
+      return;
+    case L1C_SCENE_DENSE:
+      add_dense(grid, scene, &state, seq);
+      return;
+    case L1C_SCENE_SUMS:
+      add_sums(grid, scene, seq);
       return;
     case L1C_SCENE_JET:
       if (hand) {

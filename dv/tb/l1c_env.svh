@@ -51,6 +51,20 @@ class l1c_env extends l1c_env_base;
     sink = new(rng, cfg.sink_ready);
     sb = new(cfg, store);
     sb.lanes = lanes;
+    sums_ref = new(cfg, store);
+    sums_ref.load(list_addr, list_data);
+    sums_ref.enabled = cfg.scene != "reconfig";
+    spy = new(cfg, store, apb);
+    spy.lanes = lanes;
+    spy.active = cfg.scene == "spy";
+    spy.mid_reset = $test$plusargs("MIDRESET=1");
+    rates = new(cfg, apb, sb);
+    rates.active = cfg.scene == "rates";
+    rates.mid_reset = $test$plusargs("MIDRESET=1");
+
+    // The spy test masks one lane that does not set the latency
+    if (spy.active)
+      for (int l = 23; l >= 0; l--) if (lanes[l].skew < cfg.skew) spy.mask_lane = l;
     if ($test$plusargs("QUADRANT=")) region_quadrant = cfg.quadrant;
     if ($test$plusargs("SIDE=")) region_side = cfg.eta_side;
     sb.quadrant = region_quadrant;
@@ -203,6 +217,37 @@ class l1c_env extends l1c_env_base;
     end
   endfunction
 
+  // A reset that the spy or rate test asks for, in mid-capture or mid-interval
+  function void unit_reset_step();
+    if (!(spy.reset_requested || rates.reset_requested)) return;
+    reset_start = e + 1;
+    r0 = e + 1 + 6;
+    if (spy.reset_requested)
+      $display("[tb] reset from edge %0d to %0d for the spy test", reset_start, r0 - 1);
+    else $display("[tb] reset from edge %0d to %0d for the rate test", reset_start, r0 - 1);
+  endfunction
+
+  // Word 9 of a frame was sent at edge e
+  function void frame_done(bit had_expected);
+    bit boundary;
+    bit [63:0] link;
+    longint g;
+    boundary = sb.capture_edge >= sb.realign_from + 37 && sb.capture_edge <= sb.realign_from + 57;
+    if (had_expected) rates.frame(e, sb.expected_words, sb.actual_words, boundary);
+    else rates.frame(e, sb.actual_words, sb.actual_words, boundary);
+    if (!had_expected) return;
+    link = sb.expected_words[0][9];
+    g = -1;
+    if (link[48]) void'(sb.latency_of(sb.capture_edge, sb.expected_crossing, g));
+    spy.frame(sb.capture_edge, sb.expected_crossing, sb.expected_serial, g, link);
+    if (!boundary && link[48] && link[47:0] == 0)
+      sums_ref.check(sb.expected_serial, region_quadrant, g, sb.expected_words);
+  endfunction
+
+  function bit unit_tests_done();
+    return (!spy.active || spy.finished) && (!rates.active || rates.finished);
+  endfunction
+
   function void resync_step(bit busy);
     if (fc_ref.got_resync) start_resync("fast command");
     case (resync_state)
@@ -258,13 +303,14 @@ class l1c_env extends l1c_env_base;
       0: begin
         if (sb.aligned_frames >= cfg.crossings && tx_index(
                 e
-            ) > g_l1a_on + cfg.burst * cfg.window + 20) begin
+            ) > g_l1a_on + cfg.burst * cfg.window + 20 && unit_tests_done()) begin
           stage = 1;
           stage_edge = e;
           fc.l1a_enable = 0;
           $display("[tb] %0d crossings checked at edge %0d, draining readout", sb.aligned_frames,
                    e);
-        end else if (tx_index(e) > g_zero + cfg.crossings + 3 * cfg.orbit + 2000) begin
+        end else if (sb.aligned_frames < cfg.crossings &&
+                     tx_index(e) > g_zero + cfg.crossings + 3 * cfg.orbit + 2000) begin
           run_errors++;
           $display("[tb] ERROR: only %0d aligned frames after %0d input crossings",
                    sb.aligned_frames, tx_index(e));
@@ -284,6 +330,8 @@ class l1c_env extends l1c_env_base;
       2: begin
         if (apb.idle()) begin
           stage = 3;
+          rates.finish();
+          rates.compare();
           check_accounting();
           if (l1c_model_frames_due(e) != 0) begin
             run_errors++;
@@ -340,6 +388,9 @@ class l1c_env extends l1c_env_base;
     bit [7:0] fc_word;
     bit in_reset;
     bit finished;
+    int frames_before;
+    int dropped_before;
+    bit had_expected;
 
     build();
     cfg.show();
@@ -369,6 +420,8 @@ class l1c_env extends l1c_env_base;
         resets++;
         apb.flush();
         sink.reset();
+        rates.before_reset();
+        spy.reset();
         sb.reset();
         fc_ref.reset();
         fc.l1a_enable = 0;
@@ -379,9 +432,12 @@ class l1c_env extends l1c_env_base;
       end else begin
         if (e == r0) begin
           l1c_model_reset(r0);
+          rates.reset(r0);
           sb.reset();
           epoch_accepted = fc_ref.accepted;
           epoch_events   = sb.events + sb.events_dropped;
+          epoch_dropped  = sb.events_dropped;
+          epoch_nodata   = sb.events_nodata;
           $display("[tb] reset released, R0 = edge %0d", r0);
           if (resets > 0) begin
             longint g;
@@ -393,12 +449,18 @@ class l1c_env extends l1c_env_base;
         fc_ref.step(e, fc_valid, fc_word, busy);
         apb_done();
         l1c_model_advance(e);
+        frames_before = sb.frames;
+        had_expected = sb.have_expected;
         sb.step(e, tx_valid, tx_ctrl, tx_data);
+        if (sb.frames != frames_before) frame_done(had_expected);
+        dropped_before = sb.events_dropped;
         sink.step(e, tvalid, tdata, tlast);
         if (sink.event_done) begin
           sb.check_event(e, sink.event_q, sink.event_start);
           last_event_edge = e;
         end
+        rates.step(e, busy, fc_ref.got_bc0, fc_ref.got_l1a, sink.event_done,
+                   sb.events_dropped - dropped_before);
         resync_step(busy);
         if (e > r0 + 100 && stage == 0 && resync_state == 0 && fc_ref.bc0_seen && busy && !busy_last) begin
           busy_rises++;
@@ -407,9 +469,18 @@ class l1c_env extends l1c_env_base;
         if (busy && e > r0 + 10 * (g_l1a_on - g_zero)) busy_edges++;
         busy_last = busy;
         scene_step();
+        spy.step(e, LaneStart + 10 * (g_l1a_on + 20));
+        rates.sequence_step(e);
+        unit_reset_step();
         if (stage_step()) finished = 1;
       end
-      if (e + 1 == r0) push_config();
+      if (e + 1 == r0) begin
+        if (resets > 0) begin
+          spy.first_access();
+          rates.first_access();
+        end
+        push_config();
+      end
       if (!in_reset || e + 1 == r0) apb.step(e, pready, prdata, pslverr);
       else apb.step(e, 0, 0, 0);
       if (sb.aligned_frames > 0 && sb.aligned_frames % 1000 == 0 && tx_valid[0] && tx_ctrl[0])
@@ -444,6 +515,9 @@ class l1c_env extends l1c_env_base;
     $display("[tb] input lane frames %0d, payload bits flipped %0d, BC0 sent %0d", frames_sent,
              flips_sent, fc.sent_bc0);
     sb.summary();
+    sums_ref.summary();
+    spy.summary();
+    rates.summary();
     $display(
         "[tb] accepts sent %0d, accepted %0d (while busy %0d), refused %0d, events %0d, dropped %0d",
         fc.sent_l1a, fc_ref.accepted, fc_ref.accepted_busy, fc_ref.refused, sb.events,
@@ -454,7 +528,6 @@ class l1c_env extends l1c_env_base;
         "[tb] apb transfers %0d, apb errors %0d, protocol %0d/%0d, counters %0d, status %0d, reset %0d, run %0d",
         apb.transfers, apb_errors, apb.protocol_errors, sink.protocol_errors, counter_errors,
         status_errors, reset_errors, run_errors);
-    $display("[tb] unbuilt fields (compared, not in verdict): %s", cfg.unbuilt);
     total = errors();
     if (!sb.residual_ok()) total++;
 
@@ -465,17 +538,10 @@ class l1c_env extends l1c_env_base;
                busy_rises, sb.events_dropped);
     end
 
-    // Every tower saturated: one jet on the chip of quadrant 3 and side 1 only
-    if (cfg.scene == "saturated") begin
-      int expected_jets;
-      expected_jets = (region_quadrant == 3 && region_side == 1) ? sb.seed_frames : 0;
-      if (sb.saturated_jets != expected_jets || sb.jets_seen != sb.saturated_jets) begin
-        total++;
-        $display(
-            "[tb] ERROR: saturated scene gives %0d jets (%0d at 0xFFF) in %0d frames, expected %0d",
-            sb.jets_seen, sb.saturated_jets, sb.seed_frames, expected_jets);
-      end
-    end
+    // Every tower saturated: one object per class on the chip of quadrant 3 and side 1 only
+    if (cfg.scene == "saturated") total += sb.saturated_errors(region_quadrant, region_side);
+    total += sb.require_errors();
+    if (cfg.scene == "sums") total += sums_ref.coverage_errors();
     if (sb.aligned_frames == 0) begin
       total++;
       $display("[tb] ERROR: no aligned frame was checked");

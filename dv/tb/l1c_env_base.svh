@@ -11,6 +11,9 @@ class l1c_env_base;
   l1c_apb_driver apb;
   l1c_axi_sink sink;
   l1c_scoreboard sb;
+  l1c_sums_ref sums_ref;
+  l1c_spy_test spy;
+  l1c_rate_test rates;
 
   // Time and reset
   longint e = 0;
@@ -48,6 +51,8 @@ class l1c_env_base;
   longint stage_edge = 0;
   int epoch_accepted = 0;
   int epoch_events = 0;
+  int epoch_dropped = 0;
+  int epoch_nodata = 0;
 
   // Errors found by the environment
   int reset_errors = 0;
@@ -70,7 +75,9 @@ class l1c_env_base;
 
   // Map a testbench scene to the model's scene
   function string model_scene();
-    if (cfg.scene == "reset" || cfg.scene == "commands") return "pileup";
+    if (cfg.scene == "reset" || cfg.scene == "commands" || cfg.scene == "spy" ||
+        cfg.scene == "rates")
+      return "pileup";
     return cfg.scene;
   endfunction
 
@@ -152,6 +159,13 @@ class l1c_env_base;
     int predicted;
     while (apb.done_q.size() > 0) begin
       txn = apb.done_q.pop_front();
+
+      // Spy and rate registers are predicted by the testbench
+      if ((txn.addr & 'hF800) == 'h0800) begin
+        if (l1c_spy_test::is_spy(txn.addr)) spy.done(txn);
+        else rates.done(txn);
+        continue;
+      end
       if (txn.write) begin
         pslverr = l1c_model_apb_write(txn.done_edge, txn.addr, txn.data, txn.strb);
         if (pslverr != int'(txn.slverr)) begin
@@ -168,11 +182,7 @@ class l1c_env_base;
         end
       end else begin
         predicted = l1c_model_apb_read(txn.done_edge, txn.addr, data, pslverr);
-        if (unbuilt_register(txn.addr)) begin
-          sb.note(GroupRegisters,
-                  pslverr == int'(txn.slverr) && (predicted != 1 || data == txn.rdata), $sformatf(
-                  "read 0x%04x = 0x%08x, expected 0x%08x", txn.addr, txn.rdata, data));
-        end else if (pslverr != int'(txn.slverr) || (predicted == 1 && !txn.slverr && data != txn.rdata) ||
+        if (pslverr != int'(txn.slverr) || (predicted == 1 && !txn.slverr && data != txn.rdata) ||
                      (txn.slverr && txn.rdata != 0)) begin
           apb_errors++;
           $display(
@@ -185,17 +195,6 @@ class l1c_env_base;
         if (txn.addr == 'h000C) check_status(txn);
       end
     end
-  endfunction
-
-  // Registers of units that are not built yet
-  function bit unbuilt_register(int addr);
-    int offset;
-    offset = addr & 'hDFFF;
-    if (offset == 'h1008 || offset == 'h1010 || offset == 'h1014 || offset == 'h1018)
-      return cfg.unbuilt_egamma;
-    if (offset == 'h100C || offset == 'h101C) return cfg.unbuilt_tau;
-    if (offset >= 'h1020 && offset <= 'h102C) return cfg.unbuilt_sums;
-    return 0;
   endfunction
 
   function void check_counter(l1c_apb_txn txn);
@@ -221,7 +220,7 @@ class l1c_env_base;
 
     // No-data decisions that depend on the copy time follow the events that were sent
     if (txn.addr == 'h0068 && sb.events_late_copy + sb.events_early_nodata > 0)
-      expected = sb.events_nodata;
+      expected = sb.events_nodata - epoch_nodata;
     if (txn.rdata > expected + slack || txn.rdata + slack < expected) begin
       counter_errors++;
       $display("[apb] ERROR edge %0d: counter 0x%04x reads %0d, model %0d", txn.done_edge,
@@ -271,6 +270,8 @@ class l1c_env_base;
         apb.push(txn);
       end
     end
+    spy.push_register_reads("final");
+    rates.push_results("final");
     txn = new(0, 'h0000, 0, "id");
     apb.push(txn);
     txn = new(0, 'h0004, 0, "version");
@@ -279,9 +280,9 @@ class l1c_env_base;
     // Accesses that must fail
     txn = new(1, 'h0000, 'h1234, "read-only");
     apb.push(txn);
-    txn = new(0, 'h0800, 0, "spy");
+    txn = new(0, 'h0814, 0, "unmapped");
     apb.push(txn);
-    txn = new(1, 'h0800, 1, "spy");
+    txn = new(1, 'h0920, 1, "read-only");
     apb.push(txn);
     txn = new(1, 'h002C, 'h06, "window");
     apb.push(txn);
@@ -306,26 +307,29 @@ class l1c_env_base;
     int accepted;
     int seen;
     int dropped;
+    int stream_dropped;
     accepted = fc_ref.accepted - epoch_accepted;
     seen = sb.events - epoch_events + sb.events_dropped;
-    dropped = dropped_read > sb.events_dropped ? dropped_read - sb.events_dropped : 0;
+    stream_dropped = sb.events_dropped - epoch_dropped;
+    dropped = dropped_read > stream_dropped ? dropped_read - stream_dropped : 0;
     $display(
         "[tb] accepts %0d since reset: %0d events, %0d dropped in the stream, CNT_DROPPED %0d, %0d while busy",
-        accepted, sb.events - epoch_events, sb.events_dropped, dropped_read, fc_ref.accepted_busy);
+        accepted, sb.events - epoch_events, stream_dropped, dropped_read, fc_ref.accepted_busy);
     if (accepted != seen + dropped) begin
       run_errors++;
       $display("[tb] ERROR: %0d accepted events never came out", accepted - seen - dropped);
     end
-    if (dropped_read > fc_ref.accepted_busy || dropped_read < sb.events_dropped) begin
+    if (dropped_read > fc_ref.accepted_busy || dropped_read < stream_dropped) begin
       run_errors++;
-      $display("[tb] ERROR: CNT_DROPPED %0d outside %0d to %0d", dropped_read, sb.events_dropped,
+      $display("[tb] ERROR: CNT_DROPPED %0d outside %0d to %0d", dropped_read, stream_dropped,
                fc_ref.accepted_busy);
     end
   endfunction
 
   function int errors();
-    return sb.built_errors() + reset_errors + apb_errors + apb.protocol_errors + sink.protocol_errors +
-        counter_errors + status_errors + run_errors + int'(watchdog_fired);
+    return sb.failures() + reset_errors + apb_errors + apb.protocol_errors + sink.protocol_errors +
+        counter_errors + status_errors + run_errors + int'(watchdog_fired) + sums_ref.errors +
+        spy.errors + rates.errors;
   endfunction
 
 endclass

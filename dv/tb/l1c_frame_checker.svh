@@ -15,7 +15,6 @@ typedef enum int {
   GroupEventTau,
   GroupEventSums,
   GroupEventOther,
-  GroupRegisters,
   GroupCount
 } l1c_group_e;
 
@@ -26,7 +25,6 @@ class l1c_frame_checker;
 
   // Field groups
   string group_name[GroupCount];
-  bit group_unbuilt[GroupCount];
   int group_checked[GroupCount];
   int group_errors[GroupCount];
 
@@ -47,7 +45,8 @@ class l1c_frame_checker;
   bit [63:0] actual_words[3][10];
   bit [63:0] previous_words[3][10];
   bit have_previous;
-  bit previous_unbuilt[3];
+  bit previous_uncompared[3];
+  bit [63:0] crc_basis[3][10];
 
   // Frame sequence
   int frames = 0;
@@ -85,6 +84,33 @@ class l1c_frame_checker;
   int sort_errors = 0;
   int jets_seen = 0;
 
+  // e/gamma and tau objects, class 0 on lane 1 and class 1 on lane 2
+  l1c_cluster_ref cluster;
+  string class_name[2] = '{"egamma", "tau"};
+  bit require_class[2];
+  bit require_isolation;
+  bit require_dense;
+  int object_expected[2];
+  int object_seen[2];
+  int field_errors[2][6];
+  int isolated_count[2];
+  int not_isolated_count[2];
+  int object_order_errors[2];
+  int reference_frames = 0;
+  int reference_errors[2];
+  int reference_shifted[2];
+  int reference_model_differ[2];
+  int reference_objects[2];
+  int lone_saturated[2];
+  int hoe_pass_frames = 0;
+  int candidates_most[2];
+  int group_most[2];
+  int crowded_frames[2];
+  int iso_sensitive[2];
+  int rho_changed_frames = 0;
+  int crowded_run = 0;
+  int crowded_run_longest = 0;
+
   // Residuals, jets and e/gamma
   int residual_total[2];
   int residual_pass[2];
@@ -111,7 +137,6 @@ class l1c_frame_checker;
     this.store = store;
     group_name[GroupHeader] = "frame header";
     group_name[GroupHeaderCrc] = "header crc";
-    group_name[GroupRegisters] = "registers";
     group_name[GroupJets] = "jets";
     group_name[GroupEgamma] = "egamma";
     group_name[GroupTau] = "tau";
@@ -124,14 +149,26 @@ class l1c_frame_checker;
     group_name[GroupEventTau] = "event tau";
     group_name[GroupEventSums] = "event sums";
     group_name[GroupEventOther] = "event record";
-    group_unbuilt[GroupEgamma] = cfg.unbuilt_egamma;
-    group_unbuilt[GroupEventEgamma] = cfg.unbuilt_egamma;
-    group_unbuilt[GroupTau] = cfg.unbuilt_tau;
-    group_unbuilt[GroupEventTau] = cfg.unbuilt_tau;
-    group_unbuilt[GroupSums] = cfg.unbuilt_sums;
-    group_unbuilt[GroupEventSums] = cfg.unbuilt_sums;
-    group_unbuilt[GroupHeaderCrc] = cfg.unbuilt_egamma || cfg.unbuilt_tau || cfg.unbuilt_sums;
-    group_unbuilt[GroupRegisters] = cfg.unbuilt_egamma || cfg.unbuilt_tau || cfg.unbuilt_sums;
+    cluster = new(store);
+    cluster.take_config();
+    parse_require();
+    for (int c = 0; c < 2; c++) begin
+      object_expected[c] = 0;
+      object_seen[c] = 0;
+      isolated_count[c] = 0;
+      not_isolated_count[c] = 0;
+      object_order_errors[c] = 0;
+      reference_errors[c] = 0;
+      reference_shifted[c] = 0;
+      reference_model_differ[c] = 0;
+      reference_objects[c] = 0;
+      lone_saturated[c] = 0;
+      candidates_most[c] = 0;
+      group_most[c] = 0;
+      crowded_frames[c] = 0;
+      iso_sensitive[c] = 0;
+      for (int f = 0; f < 6; f++) field_errors[c][f] = 0;
+    end
     for (int c = 0; c < 2; c++) begin
       residual_total[c] = 0;
       residual_pass[c] = 0;
@@ -140,10 +177,28 @@ class l1c_frame_checker;
     end
   endfunction
 
+  // Checks the test asks for, from +REQUIRE=
+  function void parse_require();
+    string item;
+    item = "";
+    for (int i = 0; i <= cfg.require.len(); i++) begin
+      if (i == cfg.require.len() || cfg.require[i] == ",") begin
+        if (item == "egamma") require_class[0] = 1;
+        else if (item == "tau") require_class[1] = 1;
+        else if (item == "isolation") require_isolation = 1;
+        else if (item == "dense") require_dense = 1;
+        else if (item != "") $display("[tb] unknown requirement '%s' ignored", item);
+        item = "";
+      end else begin
+        item = {item, cfg.require.substr(i, i)};
+      end
+    end
+  endfunction
+
   // Reset of the block: the next header carries a zero CRC
   function void reset();
     have_previous = 0;
-    previous_unbuilt = '{0, 0, 0};
+    previous_uncompared = '{0, 0, 0};
     capture_word = -1;
     have_expected = 0;
     last_aligned = 0;
@@ -155,13 +210,13 @@ class l1c_frame_checker;
     group_checked[group]++;
     if (ok) return;
     group_errors[group]++;
-    if (group_errors[group] <= 10 && (cfg.verbose > 1 || !group_unbuilt[group]))
-      $display(
-          "[sb] %s %s: %s",
-          group_unbuilt[group] ? "mismatch (unbuilt)" : "ERROR",
-          group_name[group],
-          text
-      );
+    if (group_errors[group] <= 10) $display("[sb] ERROR %s: %s", group_name[group], text);
+  endfunction
+
+  // Choose between two texts without padding them to one width
+  function string pick(bit condition, string yes, string no);
+    if (condition) return yes;
+    return no;
   endfunction
 
   function l1c_group_e frame_group(int lane, int word);
@@ -337,6 +392,143 @@ class l1c_frame_checker;
     return a[16:12] < b[16:12];
   endfunction
 
+  // Order and range of the e/gamma or tau objects of a frame
+  function void check_order(int cls, longint e);
+    bit [31:0] obj[12];
+    for (int i = 0; i < 12; i++) obj[i] = actual_words[cls+1][1+i/2][32*(i%2)+:32];
+    for (int i = 0; i < 12; i++) begin
+      if (obj[i] != 0 && (obj[i][16:12] > 27 || obj[i][21:17] > 17 || obj[i][31:25] != 0)) begin
+        object_order_errors[cls]++;
+        if (object_order_errors[cls] < 10)
+          $display(
+              "[sb] ERROR edge %0d: %s %0d is %08x, outside the core or with unused quality bits",
+              e,
+              class_name[cls],
+              i,
+              obj[i]
+          );
+      end
+      if (i > 0 && !sorted_pair(obj[i-1], obj[i])) begin
+        object_order_errors[cls]++;
+        if (object_order_errors[cls] < 10)
+          $display(
+              "[sb] ERROR edge %0d: %s %0d (%08x) and %0d (%08x) out of order",
+              e,
+              class_name[cls],
+              i - 1,
+              obj[i-1],
+              i,
+              obj[i]
+          );
+      end
+    end
+  endfunction
+
+  // Compare e/gamma and tau objects with the model field by field
+  function void compare_objects();
+    bit [31:0] want;
+    bit [31:0] seen;
+    for (int cls = 0; cls < 2; cls++)
+    for (int i = 0; i < 12; i++) begin
+      want = expected_words[cls+1][1+i/2][32*(i%2)+:32];
+      seen = actual_words[cls+1][1+i/2][32*(i%2)+:32];
+      if (want != 0) begin
+        object_expected[cls]++;
+        if (want[24]) isolated_count[cls]++;
+        else not_isolated_count[cls]++;
+      end
+      if (seen != 0) object_seen[cls]++;
+      if (want[11:0] != seen[11:0]) field_errors[cls][0]++;
+      if (want[21:12] != seen[21:12]) field_errors[cls][1]++;
+      if (want[22] != seen[22]) field_errors[cls][2]++;
+      if (want[23] != seen[23]) field_errors[cls][3]++;
+      if (want[24] != seen[24]) field_errors[cls][4]++;
+      if (want[31:25] != seen[31:25]) field_errors[cls][5]++;
+    end
+  endfunction
+
+  function bit same_list(bit [31:0] a[2][12], bit [31:0] b[2][12], int cls);
+    for (int i = 0; i < 12; i++) if (a[cls][i] != b[cls][i]) return 0;
+    return 1;
+  endfunction
+
+  // Check e/gamma and tau against the testbench's own evaluation of the input towers
+  function void check_clusters(longint g);
+    bit [31:0] seen[2][12];
+    bit crowded;
+    reference_frames++;
+    cluster.quadrant = quadrant;
+    cluster.eta_side = eta_side;
+    cluster.use_bank(int'(expected_words[0][9][50]));
+    if (cluster.eg_hoe >= 128) hoe_pass_frames++;
+    cluster.evaluate(g);
+    if (cluster.rho_changed) rho_changed_frames++;
+    crowded = 1;
+    for (int cls = 0; cls < 2; cls++) begin
+      for (int i = 0; i < 12; i++) seen[cls][i] = actual_words[cls+1][1+i/2][32*(i%2)+:32];
+      if (cluster.candidates[cls] > candidates_most[cls])
+        candidates_most[cls] = cluster.candidates[cls];
+      if (cluster.group_most[cls] > group_most[cls]) group_most[cls] = cluster.group_most[cls];
+      if (cluster.candidates[cls] > 12) crowded_frames[cls]++;
+      else crowded = 0;
+      iso_sensitive[cls] += cluster.iso_sensitive[cls];
+      for (int i = 0; i < 12; i++) if (seen[cls][i] != 0) reference_objects[cls]++;
+      if (seen[cls][0][11:0] == 12'hFFF && seen[cls][0][21:12] == {5'd17, 5'd27} && seen[cls][0][22] &&
+          seen[cls][1] == 0)
+        lone_saturated[cls]++;
+    end
+    crowded_run = crowded ? crowded_run + 1 : 0;
+    if (crowded_run > crowded_run_longest) crowded_run_longest = crowded_run;
+
+    // Hold the model and the testbench's evaluation to the same lists
+    for (int cls = 0; cls < 2; cls++)
+    for (int i = 0; i < 12; i++)
+    if (expected_words[cls+1][1+i/2][32*(i%2)+:32] != cluster.objects[cls][i]) begin
+      reference_model_differ[cls]++;
+      if (reference_model_differ[cls] < 10)
+        $display(
+            "[sb] ERROR crossing index %0d: %s %0d from the model %08x, testbench reference %08x",
+            g,
+            class_name[cls],
+            i,
+            expected_words[cls+1][1+i/2][32*(i%2)+:32],
+            cluster.objects[cls][i]
+        );
+      break;
+    end
+
+    // Name the crossing a wrong list belongs to, which shows a latency slip
+    for (int cls = 0; cls < 2; cls++) begin
+      if (same_list(seen, cluster.objects, cls)) continue;
+      reference_errors[cls]++;
+      if (reference_errors[cls] < 10)
+        for (int i = 0; i < 12; i++)
+        if (seen[cls][i] != cluster.objects[cls][i]) begin
+          $display(
+              "[sb] ERROR crossing index %0d: %s %0d seen %08x, testbench reference %08x (%0d candidates)",
+              g, class_name[cls], i, seen[cls][i], cluster.objects[cls][i],
+              cluster.candidates[cls]);
+          break;
+        end
+    end
+    for (int cls = 0; cls < 2; cls++) begin
+      if (same_list(seen, cluster.objects, cls)) continue;
+      for (int d = -1; d <= 1; d += 2) begin
+        cluster.evaluate(g + d);
+        if (same_list(seen, cluster.objects, cls) && seen[cls][0] != 0) begin
+          reference_shifted[cls]++;
+          if (reference_shifted[cls] < 10)
+            $display(
+                "[sb] ERROR crossing index %0d: %s objects are those of crossing index %0d",
+                g,
+                class_name[cls],
+                g + d
+            );
+        end
+      end
+    end
+  endfunction
+
   // ET residuals of jets and e/gamma against the double-precision values
   function void residuals();
     bit [31:0] seen;
@@ -379,8 +571,6 @@ class l1c_frame_checker;
           expected_serial, capture_edge);
     end
     for (int lane = 0; lane < 3; lane++) begin
-      bit unbuilt_mismatch;
-      unbuilt_mismatch = 0;
 
       // Check the CRC chain on what was sent
       crc_header = actual_words[lane][0];
@@ -402,17 +592,22 @@ class l1c_frame_checker;
                  expected_serial, expected_crossing, lane, k, expected_words[lane][k],
                  actual_words[lane][k]);
         if (k == 0) begin
-          // The model's CRC covers fields the block does not build yet
           note(GroupHeader, actual_words[lane][0][31:0] == expected_words[lane][0][31:0], text);
-          note(previous_unbuilt[lane] ? GroupHeaderCrc : GroupHeader,
-               actual_words[lane][0][63:32] == expected_words[lane][0][63:32], text);
+
+          // The previous frame was not compared, so its CRC is taken over the words as sent
+          if (previous_uncompared[lane])
+            note(GroupHeaderCrc, actual_words[lane][0][63:32] == l1c_crc::frame(crc_basis[lane]),
+                 text);
+          else
+            note(GroupHeader, actual_words[lane][0][63:32] == expected_words[lane][0][63:32], text);
         end else begin
           note(group, actual_words[lane][k] == expected_words[lane][k], text);
-          if (group_unbuilt[group] && actual_words[lane][k] != expected_words[lane][k])
-            unbuilt_mismatch = 1;
         end
       end
-      previous_unbuilt[lane] = unbuilt_mismatch || boundary;
+      previous_uncompared[lane] = boundary;
+      for (int k = 1; k < 10; k++)
+      crc_basis[lane][k] = (boundary || !have_expected) ?
+          actual_words[lane][k] : expected_words[lane][k];
     end
     previous_words = actual_words;
     have_previous  = 1;
@@ -443,8 +638,10 @@ class l1c_frame_checker;
       end
       aligned_frames++;
       latency = latency_of(capture_edge, int'(actual_words[0][0][27:16]), input_index);
-      if (seed_check && !boundary && input_index >= 0 && expected_words[0][9][47:0] == 0)
+      if (seed_check && !boundary && input_index >= 0 && expected_words[0][9][47:0] == 0) begin
         check_seeds(input_index);
+        check_clusters(input_index);
+      end
       latency_count++;
       if (latency < latency_min) latency_min = latency;
       if (latency > latency_max) latency_max = latency;
@@ -462,7 +659,11 @@ class l1c_frame_checker;
             latency
         );
       check_jets(capture_edge);
-      if (!boundary) residuals();
+      for (int c = 0; c < 2; c++) check_order(c, capture_edge);
+      if (!boundary) begin
+        residuals();
+        compare_objects();
+      end
     end else if (last_aligned && capture_edge > realign_from + 200) begin
       sequence_errors++;
       $display("[sb] ERROR edge %0d: frame not aligned after alignment", capture_edge);

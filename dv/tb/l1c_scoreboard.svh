@@ -66,8 +66,12 @@ class l1c_scoreboard extends l1c_frame_checker;
           beats_q.size(),
           beats_q[0][55:44],
           beats_q[0][58:56],
-          beats_q[0][59] ? " no-data" : "",
-          beats_q[0][60] ? " crc" : "",
+          pick(
+              beats_q[0][59], " no-data", ""
+          ),
+          pick(
+              beats_q[0][60], " crc", ""
+          ),
           e
       );
   endfunction
@@ -203,11 +207,15 @@ class l1c_scoreboard extends l1c_frame_checker;
       );
   endfunction
 
-  // Count built and unbuilt failures
-  function int built_errors();
+  // Count every failure
+  function int failures();
     int total;
     total = 0;
-    for (int g = 0; g < GroupCount; g++) if (!group_unbuilt[g]) total += group_errors[g];
+    for (int g = 0; g < GroupCount; g++) total += group_errors[g];
+    for (int c = 0; c < 2; c++) begin
+      total += reference_model_differ[c];
+      total += reference_errors[c] + object_order_errors[c];
+    end
     return total + crc_chain_errors + valid_errors + sequence_errors + unexpected_frames + missing_frames +
         latency_bad + seed_exclusion_errors + seed_errors + sort_errors + events_lost + events_unexpected;
   endfunction
@@ -218,13 +226,8 @@ class l1c_scoreboard extends l1c_frame_checker;
     $display("[sb] latency min %0d max %0d over %0d crossings, %0d not 32", latency_min,
              latency_max, latency_count, latency_bad);
     for (int g = 0; g < GroupCount; g++)
-    $display(
-        "[sb]   %-14s checked %8d mismatches %6d%s",
-        group_name[g],
-        group_checked[g],
-        group_errors[g],
-        group_unbuilt[g] ? "  (unbuilt, not in verdict)" : ""
-    );
+    $display("[sb]   %-14s checked %8d mismatches %6d", group_name[g], group_checked[g],
+             group_errors[g]);
     $display(
         "[sb] crc chain %0d, lane valid %0d, sequence %0d, unexpected %0d, missing %0d, not compared at a resync %0d",
         crc_chain_errors, valid_errors, sequence_errors, unexpected_frames, missing_frames,
@@ -234,13 +237,31 @@ class l1c_scoreboard extends l1c_frame_checker;
     $display("[sb] seed check on %0d frames: %0d jets that are not seeds, %0d saturated jets",
              seed_frames, seed_errors, saturated_jets);
     for (int c = 0; c < 2; c++) begin
+      $display(
+          "[sb] %-6s objects expected %0d, seen %0d, field mismatches ET %0d position %0d saturation %0d shape %0d isolation %0d other %0d",
+          class_name[c], object_expected[c], object_seen[c], field_errors[c][0],
+          field_errors[c][1], field_errors[c][2], field_errors[c][3], field_errors[c][4],
+          field_errors[c][5]);
+      $display("[sb] %-6s isolated %0d, not isolated %0d (expected objects)", class_name[c],
+               isolated_count[c], not_isolated_count[c]);
+      $display(
+          "[sb] %-6s testbench reference on %0d frames: %0d lists differ from the model, %0d seen lists differ, %0d from a neighbouring crossing, %0d order or range errors",
+          class_name[c], reference_frames, reference_model_differ[c], reference_errors[c],
+          reference_shifted[c], object_order_errors[c]);
+      $display(
+          "[sb] %-6s candidates at most %0d in a crossing and %0d in a row group, more than twelve in %0d crossings, %0d isolation flags that rho of a neighbouring crossing flips",
+          class_name[c], candidates_most[c], group_most[c], crowded_frames[c], iso_sensitive[c]);
+    end
+    $display(
+        "[sb] rho changed from the previous crossing in %0d of %0d frames, longest run of crossings with more than twelve candidates of both classes %0d",
+        rho_changed_frames, reference_frames, crowded_run_longest);
+    for (int c = 0; c < 2; c++) begin
       share = residual_total[c] > 0 ? 100.0 * real'(residual_pass[c]) / real'(residual_total[c]) : 100.0;
       $display(
-          "[sb] %s ET residual: %0d of %0d above 20 GeV within max(1 LSB, 1%%) = %.2f%% (target 99.5%%), mean %.3f rms %.3f LSB%s",
-          c == 0 ? "jet" : "e/gamma", residual_pass[c], residual_total[c], share,
+          "[sb] %s ET residual: %0d of %0d above 20 GeV within max(1 LSB, 1%%) = %.2f%% (target 99.5%%), mean %.3f rms %.3f LSB",
+          pick(c == 0, "jet", "e/gamma"), residual_pass[c], residual_total[c], share,
           residual_total[c] > 0 ? residual_sum[c] / residual_total[c] : 0.0,
-          residual_total[c] > 0 ? $sqrt(residual_square[c] / residual_total[c]) : 0.0,
-          (c == 1 && cfg.unbuilt_egamma) ? "  (unbuilt, not in verdict)" : "");
+          residual_total[c] > 0 ? $sqrt(residual_square[c] / residual_total[c]) : 0.0);
     end
     $display("[sb] events %0d, dropped %0d, lost %0d, unexpected %0d, no-data %0d, crc flag %0d",
              events, events_dropped, events_lost, events_unexpected, events_nodata,
@@ -252,9 +273,76 @@ class l1c_scoreboard extends l1c_frame_checker;
              events_early_nodata);
   endfunction
 
+  // Stimulus the test asked for with +REQUIRE=
+  function int require_errors();
+    int total;
+    total = 0;
+    for (int c = 0; c < 2; c++) begin
+      if (require_class[c] && (object_expected[c] == 0 || (seed_check && reference_frames == 0))) begin
+        total++;
+        $display("[tb] ERROR: no %s object was expected, so the test checks none", class_name[c]);
+      end
+      if (require_isolation && (isolated_count[c] == 0 || not_isolated_count[c] == 0)) begin
+        total++;
+        $display("[tb] ERROR: %s objects isolated %0d and not isolated %0d, both must occur",
+                 class_name[c], isolated_count[c], not_isolated_count[c]);
+      end
+      if (require_isolation && (iso_sensitive[c] == 0 || rho_changed_frames == 0)) begin
+        total++;
+        $display("[tb] ERROR: no %s isolation flag depends on which crossing's rho is used",
+                 class_name[c]);
+      end
+      if (require_dense && (group_most[c] < 28 || crowded_frames[c] == 0)) begin
+        total++;
+        $display(
+            "[tb] ERROR: %s row group holds at most %0d candidates, %0d crossings above twelve",
+            class_name[c], group_most[c], crowded_frames[c]);
+      end
+    end
+    if (require_dense && crowded_run_longest < 10) begin
+      total++;
+      $display("[tb] ERROR: at most %0d consecutive crossings with more than twelve candidates",
+               crowded_run_longest);
+    end
+    return total;
+  endfunction
+
+  // Every tower saturated: one object per class, on the quadrant 3 and side 1 chip only
+  function int saturated_errors(int quadrant, int side);
+    int total;
+    int expected_jets;
+    int expected[2];
+    total = 0;
+    expected_jets = (quadrant == 3 && side == 1) ? seed_frames : 0;
+    if (saturated_jets != expected_jets || jets_seen != saturated_jets) begin
+      total++;
+      $display(
+          "[tb] ERROR: saturated scene gives %0d jets (%0d at 0xFFF) in %0d frames, expected %0d",
+          jets_seen, saturated_jets, seed_frames, expected_jets);
+    end
+
+    // The e/gamma object passes H/E only in crossings whose bank has EG_HOE of 1.0 or more
+    expected[0] = (quadrant == 3 && side == 1) ? hoe_pass_frames : 0;
+    expected[1] = (quadrant == 3 && side == 1) ? reference_frames : 0;
+    for (int c = 0; c < 2; c++) begin
+      bit ok;
+      ok = reference_frames > 0 && lone_saturated[c] == expected[c] &&
+          reference_objects[c] == lone_saturated[c];
+      $display(
+          "[tb] saturated scene: %0d %s objects in %0d frames, %0d alone at row 21 column 31 with ET 0xFFF, expected %0d",
+          reference_objects[c], class_name[c], reference_frames, lone_saturated[c], expected[c]);
+      if (!ok) begin
+        total++;
+        $display("[tb] ERROR: saturated scene %s objects differ from one seed on quadrant 3 side 1",
+                 class_name[c]);
+      end
+    end
+    return total;
+  endfunction
+
   function bit residual_ok();
     if (residual_total[0] > 0 && 1000 * residual_pass[0] < 995 * residual_total[0]) return 0;
-    if (!cfg.unbuilt_egamma && residual_total[1] > 0 && 1000 * residual_pass[1] < 995 * residual_total[1])
+    if (residual_total[1] > 0 && 1000 * residual_pass[1] < 995 * residual_total[1])
       return 0;
     return 1;
   endfunction

@@ -1,9 +1,5 @@
 // Run options
 
-`ifndef L1C_UNBUILT
-`define L1C_UNBUILT "egamma,tau,sums"
-`endif
-
 class l1c_tb_cfg;
   string scene = "pileup";
   string test_name = "";
@@ -27,10 +23,7 @@ class l1c_tb_cfg;
   int verbose = 1;
   bit harsh = 0;
   longint unsigned watchdog = 0;
-  string unbuilt = `L1C_UNBUILT;
-  bit unbuilt_egamma;
-  bit unbuilt_tau;
-  bit unbuilt_sums;
+  string require = "";
 
   function void load();
     void'($value$plusargs("SCENE=%s", scene));
@@ -54,7 +47,7 @@ class l1c_tb_cfg;
     void'($value$plusargs("VERBOSE=%d", verbose));
     harsh = $test$plusargs("HARSH=1");
     void'($value$plusargs("WATCHDOG=%d", watchdog));
-    void'($value$plusargs("UNBUILT=%s", unbuilt));
+    void'($value$plusargs("REQUIRE=%s", require));
     if (test_name == "") test_name = scene;
     if (skew < 0) skew = 0;
     if (skew > 16) skew = 16;
@@ -64,7 +57,6 @@ class l1c_tb_cfg;
     if (l1a_mean < 1) l1a_mean = 1;
     if (sink_ready < 1) sink_ready = 1;
     if (sink_ready > 100) sink_ready = 100;
-    parse_unbuilt();
 
     // Pick the scene's own orbit length, configuration and length of run
     orbit_set = $test$plusargs("ORBIT=");
@@ -84,32 +76,13 @@ class l1c_tb_cfg;
     if (watchdog == 0) watchdog = 10 * longint'(crossings) + 10 * longint'(orbit) + 200000;
   endfunction
 
-  function void parse_unbuilt();
-    string item;
-    item = "";
-    unbuilt_egamma = 0;
-    unbuilt_tau = 0;
-    unbuilt_sums = 0;
-    for (int i = 0; i <= unbuilt.len(); i++) begin
-      if (i == unbuilt.len() || unbuilt[i] == ",") begin
-        if (item == "egamma") unbuilt_egamma = 1;
-        else if (item == "tau") unbuilt_tau = 1;
-        else if (item == "sums") unbuilt_sums = 1;
-        else if (item != "" && item != "none")
-          $display("[tb] unknown unbuilt field '%s' ignored", item);
-        item = "";
-      end else begin
-        item = {item, unbuilt.substr(i, i)};
-      end
-    end
-  endfunction
-
   function void show();
     $display("[tb] test %s scene %s crossings %0d seed %0d orbit %0d", test_name, scene, crossings,
              seed, orbit);
     $display("[tb] object eta %0d phi %0d et %0d, skew %0d drop_lane %0d crc_errors %0d", eta, phi,
              et, skew, drop_lane, crc_errors);
-    $display("[tb] l1a_mean %0d burst %0d window %0d sink_ready %0d%%, unbuilt fields: %s",
-             l1a_mean, burst, window, sink_ready, unbuilt);
+    $display("[tb] l1a_mean %0d burst %0d window %0d sink_ready %0d%%", l1a_mean, burst, window,
+             sink_ready);
+    if (require != "") $display("[tb] required by the test: %s", require);
   endfunction
 endclass

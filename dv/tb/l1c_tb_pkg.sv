@@ -10,8 +10,12 @@ package l1c_tb_pkg;
   `include "l1c_fc_ref.svh"
   `include "l1c_apb_driver.svh"
   `include "l1c_axi_sink.svh"
+  `include "l1c_cluster_ref.svh"
   `include "l1c_frame_checker.svh"
   `include "l1c_scoreboard.svh"
+  `include "l1c_sums_ref.svh"
+  `include "l1c_spy_test.svh"
+  `include "l1c_rate_test.svh"
   `include "l1c_env_base.svh"
   `include "l1c_env.svh"
 endpackage
