@@ -13,6 +13,7 @@ module l1c_window
 );
 
   localparam int unsigned TagStages = 3;
+  localparam int unsigned NewestRow = BufferRows - RowsPerGroup;
 
   // Region and tag, delayed with the data
   tag_t [TagStages-1:0] tag_q;
@@ -36,13 +37,27 @@ module l1c_window
 
   // Row stages of the arriving group
   row_site_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving;
+  column_t [RowsPerGroup-1:0][Columns-1:0] arriving_column;
 
   for (genvar row = 0; row < RowsPerGroup; row++) begin : g_row
     l1c_window_row u_row (
-        .clk_i  (clk_i),
-        .tower_i(tower.tower[row]),
-        .site_o (arriving[row])
+        .clk_i   (clk_i),
+        .tower_i (tower.tower[row]),
+        .site_o  (arriving[row]),
+        .column_o(arriving_column[row])
     );
+  end
+
+  // Pick the tower at c + 4 of each arriving site, zero past column 31
+  total_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_far;
+
+  always_comb begin
+    arriving_far = '0;
+    for (int row = 0; row < RowsPerGroup; row++) begin
+      for (int column = CoreColumnFirst + JetRadius; column < Columns; column++) begin
+        arriving_far[row][column-CoreColumnFirst-JetRadius] = arriving_column[row][column].total;
+      end
+    end
   end
 
   // Window row masks for the group leaving the row stages
@@ -70,27 +85,46 @@ module l1c_window
     row_upper_q <= row_upper;
   end
 
-  // Line buffer of three completed groups
-  row_done_t [BufferGroups-1:0][RowsPerGroup-1:0][CoreColumns-1:0] buffer_q;
-  row_done_t [BufferRows-1:0][CoreColumns-1:0] window_rows;
+  // Line buffer by window row
+  // A field is held only from the first row that a window reads it. The rows of the 3 x 3
+  // windows are held as towers, because the column stages derive their sums and maxima.
+  row_done_t [BufferRows-1:0][CoreColumns-1:0] wide_q;
+  row5_sum_t [BufferRows-1:Row5First][CoreColumns-1:0] sum5_q;
+  column_t [BufferRows-1:TowerRowFirst][Columns-1:EdgeColumn] tower_q;
+  total_t [BufferRows-1:CentreRowFirst][EdgeColumn-1:0] outer_total_q;
 
   always_ff @(posedge clk_i) begin
+    // Move the held rows up by one group
+    for (int row = 0; row + RowsPerGroup < BufferRows; row++) begin
+      wide_q[row] <= wide_q[row+RowsPerGroup];
+    end
+    for (int row = Row5First; row + RowsPerGroup < BufferRows; row++) begin
+      sum5_q[row] <= sum5_q[row+RowsPerGroup];
+    end
+    for (int row = TowerRowFirst; row + RowsPerGroup < BufferRows; row++) begin
+      tower_q[row] <= tower_q[row+RowsPerGroup];
+    end
+    for (int row = CentreRowFirst; row + RowsPerGroup < BufferRows; row++) begin
+      outer_total_q[row] <= outer_total_q[row+RowsPerGroup];
+    end
+
+    // Load the arriving group as the newest rows
     for (int row = 0; row < RowsPerGroup; row++) begin
       for (int column = 0; column < CoreColumns; column++) begin
-        buffer_q[0][row][column] <= complete_row(arriving[row][column]);
+        wide_q[NewestRow+row][column].max9 <= max_total(
+            arriving[row][column].max8, arriving_far[row][column]
+        );
+        wide_q[NewestRow+row][column].sum9 <= Row9SumWidth'(arriving[row][column].sum8) +
+            Row9SumWidth'(arriving_far[row][column]);
+        wide_q[NewestRow+row][column].sat9 <= arriving[row][column].sat9;
+        sum5_q[NewestRow+row][column] <= arriving[row][column].sum5;
       end
-    end
-    buffer_q[BufferGroups-1:1] <= buffer_q[BufferGroups-2:0];
-  end
-
-  // Order the buffered rows from the oldest
-  always_comb begin
-    for (int row = 0; row < BufferRows; row++) begin
-      int age;
-      int offset;
-      age = (BufferRows + RowsPerGroup - 1 - row) / RowsPerGroup;
-      offset = row + RowsPerGroup * age - int'(BufferRows);
-      window_rows[row] = buffer_q[age-1][offset];
+      for (int column = EdgeColumn; column < Columns; column++) begin
+        tower_q[NewestRow+row][column] <= arriving_column[row][column];
+      end
+      for (int column = 0; column < EdgeColumn; column++) begin
+        outer_total_q[NewestRow+row][column] <= arriving_column[row][column].total;
+      end
     end
   end
 
@@ -101,13 +135,17 @@ module l1c_window
     l1c_window_centre #(
         .CentreIndex(centre)
     ) u_centre (
-        .clk_i      (clk_i),
-        .buffer_i   (window_rows),
-        .arriving_i (arriving),
-        .row_valid_i(row_valid_q),
-        .row_upper_i(row_upper_q[centre]),
-        .eta_side_i (eta_side_q[1]),
-        .site_o     (centre_site[centre])
+        .clk_i         (clk_i),
+        .wide_i        (wide_q),
+        .sum5_i        (sum5_q),
+        .tower_i       (tower_q),
+        .outer_total_i (outer_total_q),
+        .arriving_i    (arriving),
+        .arriving_far_i(arriving_far),
+        .row_valid_i   (row_valid_q),
+        .row_upper_i   (row_upper_q[centre]),
+        .eta_side_i    (eta_side_q[1]),
+        .site_o        (centre_site[centre])
     );
   end
 

@@ -6,68 +6,49 @@ package l1c_window_pkg;
   // Window geometry
   localparam int unsigned JetRadius = 4;
   localparam int unsigned SpanColumns = Columns + JetRadius;
-  localparam int unsigned BufferGroups = 3;
   localparam int unsigned BufferRows = 8;
   localparam int unsigned WindowRows = BufferRows + RowsPerGroup;
   localparam int unsigned PhiKeyWidth = 7;
 
+  // First line buffer row and column of each kind of entry
+  localparam int unsigned Row5First = JetRadius - 2;
+  localparam int unsigned TowerRowFirst = JetRadius - 1;
+  localparam int unsigned CentreRowFirst = JetRadius;
+  localparam int unsigned EdgeColumn = CoreColumnFirst - 1;
+
   // Row sum widths
   localparam int unsigned PairSumWidth = TowerSumWidth + 1;
   localparam int unsigned QuadSumWidth = TowerSumWidth + 2;
-  localparam int unsigned Row3SumWidth = TowerSumWidth + 2;
   localparam int unsigned Row5SumWidth = TowerSumWidth + 3;
   localparam int unsigned Row8SumWidth = TowerSumWidth + 3;
   localparam int unsigned Row9SumWidth = TowerSumWidth + 4;
-  localparam int unsigned EcalRowSumWidth = CalWidth + 2;
 
   typedef logic [TowerSumWidth-1:0] total_t;
   typedef logic [CalWidth-1:0] cal_t;
+  typedef logic [Row5SumWidth-1:0] row5_sum_t;
+
+  // One tower of a row
+  typedef struct packed {
+    total_t total;
+    cal_t   ecal;
+    cal_t   hcal;
+    logic   sat;
+    logic   ecal_sat;
+  } column_t;
 
   // Arriving row after the row stages, one entry per core column c
   typedef struct packed {
-    total_t                     max8;         // T max over c-4..c+3
-    total_t                     max_low;      // T max over c-4..c-1
-    total_t                     max_high;     // T max over c+1..c+4
-    total_t                     max3;         // T max over c-1..c+1
-    total_t                     total_left;
-    total_t                     total;
-    total_t                     total_right;
-    total_t                     total_far;    // T at c+4
-    logic [Row8SumWidth-1:0]    sum8;         // T over c-4..c+3
-    logic [Row5SumWidth-1:0]    sum5;
-    logic [Row3SumWidth-1:0]    sum3;
-    cal_t                       ecal_left;
-    cal_t                       ecal;
-    cal_t                       ecal_right;
-    cal_t                       ecal_max3;
-    logic [EcalRowSumWidth-1:0] ecal_sum3;
-    logic [EcalRowSumWidth-1:0] hcal_sum3;
-    logic                       sat9;
-    logic                       sat3;
-    logic                       ecal_sat3;
+    total_t                  max8;  // T max over c-4..c+3
+    logic [Row8SumWidth-1:0] sum8;  // T over c-4..c+3
+    row5_sum_t               sum5;
+    logic                    sat9;
   } row_site_t;
 
-  // Completed row in the line buffer
+  // Nine-wide partials of a completed row
   typedef struct packed {
-    total_t                     max9;
-    total_t                     max_low;
-    total_t                     max_high;
-    total_t                     max3;
-    total_t                     total_left;
-    total_t                     total;
-    total_t                     total_right;
-    logic [Row9SumWidth-1:0]    sum9;
-    logic [Row5SumWidth-1:0]    sum5;
-    logic [Row3SumWidth-1:0]    sum3;
-    cal_t                       ecal_left;
-    cal_t                       ecal;
-    cal_t                       ecal_right;
-    cal_t                       ecal_max3;
-    logic [EcalRowSumWidth-1:0] ecal_sum3;
-    logic [EcalRowSumWidth-1:0] hcal_sum3;
-    logic                       sat9;
-    logic                       sat3;
-    logic                       ecal_sat3;
+    total_t                  max9;
+    logic [Row9SumWidth-1:0] sum9;
+    logic                    sat9;
   } row_done_t;
 
   // One site of the site bus
@@ -97,31 +78,6 @@ package l1c_window_pkg;
 
   function automatic cal_t max_cal(cal_t a, cal_t b);
     return (a > b) ? a : b;
-  endfunction
-
-  // Complete a row for the line buffer
-  function automatic row_done_t complete_row(row_site_t site);
-    row_done_t done;
-    done.max9        = max_total(site.max8, site.total_far);
-    done.max_low     = site.max_low;
-    done.max_high    = site.max_high;
-    done.max3        = site.max3;
-    done.total_left  = site.total_left;
-    done.total       = site.total;
-    done.total_right = site.total_right;
-    done.sum9        = Row9SumWidth'(site.sum8) + Row9SumWidth'(site.total_far);
-    done.sum5        = site.sum5;
-    done.sum3        = site.sum3;
-    done.ecal_left   = site.ecal_left;
-    done.ecal        = site.ecal;
-    done.ecal_right  = site.ecal_right;
-    done.ecal_max3   = site.ecal_max3;
-    done.ecal_sum3   = site.ecal_sum3;
-    done.hcal_sum3   = site.hcal_sum3;
-    done.sat9        = site.sat9;
-    done.sat3        = site.sat3;
-    done.ecal_sat3   = site.ecal_sat3;
-    return done;
   endfunction
 
   // Global phi key of a chip row

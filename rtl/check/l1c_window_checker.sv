@@ -17,6 +17,8 @@ module l1c_window_checker
     input logic [SitesPerBeat-1:0][   StripWidth-1:0] e_strip_i,
     input logic [SitesPerBeat-1:0][TowerSumWidth-1:0] t9_max_strict_i,
     input logic [SitesPerBeat-1:0][TowerSumWidth-1:0] t9_max_loose_i,
+    input logic [SitesPerBeat-1:0][     CalWidth-1:0] e3_max_strict_i,
+    input logic [SitesPerBeat-1:0][     CalWidth-1:0] e3_max_loose_i,
     input logic [SitesPerBeat-1:0][TowerSumWidth-1:0] t3_max_strict_i,
     input logic [SitesPerBeat-1:0][TowerSumWidth-1:0] t3_max_loose_i,
     input logic [SitesPerBeat-1:0]                    t9_sat_i,
@@ -49,6 +51,7 @@ module l1c_window_checker
   logic [SitesPerBeat-1:0] bad_split;
   logic [SitesPerBeat-1:0] bad_ecal_order;
   logic [SitesPerBeat-1:0] bad_max_order;
+  logic [SitesPerBeat-1:0] bad_ecal_max;
   logic [SitesPerBeat-1:0] bad_flags;
 
   always_comb begin
@@ -68,6 +71,10 @@ module l1c_window_checker
       bad_max_order[site] = core_site[site] && (
           t3_max_strict_i[site] > t9_max_strict_i[site] ||
           t3_max_loose_i[site] > t9_max_loose_i[site]);
+      bad_ecal_max[site] = core_site[site] && (
+          TowerSumWidth'(e_centre_i[site]) > t_centre_i[site] ||
+          TowerSumWidth'(e3_max_strict_i[site]) > t3_max_strict_i[site] ||
+          TowerSumWidth'(e3_max_loose_i[site]) > t3_max_loose_i[site]);
       bad_flags[site] = core_site[site] && (
           (t3_sat_i[site] && !t9_sat_i[site]) || (e3_sat_i[site] && !t3_sat_i[site]));
     end
@@ -84,6 +91,9 @@ module l1c_window_checker
 
   maxima_nested :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bad_max_order == '0);
+
+  ecal_within_total :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bad_ecal_max == '0);
 
   saturation_nested :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bad_flags == '0);
@@ -105,6 +115,8 @@ bind l1c_window l1c_window_checker u_window_checker (
     .e_strip_i      (site.e_strip),
     .t9_max_strict_i(site.t9_max_strict),
     .t9_max_loose_i (site.t9_max_loose),
+    .e3_max_strict_i(site.e3_max_strict),
+    .e3_max_loose_i (site.e3_max_loose),
     .t3_max_strict_i(site.t3_max_strict),
     .t3_max_loose_i (site.t3_max_loose),
     .t9_sat_i       (site.t9_sat),
