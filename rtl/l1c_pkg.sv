@@ -22,6 +22,10 @@ package l1c_pkg;
   localparam int unsigned TowersPerBeat = RowsPerGroup * Columns;
   localparam int unsigned GlobalPhiPositions = 72;
 
+  // Core positions
+  localparam int unsigned CorePositionWidth = $clog2((CoreRows > CoreColumns) ? CoreRows :
+                                                      CoreColumns);
+
   // Lanes
   localparam int unsigned InputLanes = 24;
   localparam int unsigned OutputLanes = 3;
@@ -64,10 +68,13 @@ package l1c_pkg;
   localparam int unsigned JetSlots = 24;
   localparam int unsigned JetBands = 4;
   localparam int unsigned JetBins = 6;
-  localparam int unsigned ClusterSlots = 28;
+  localparam int unsigned ClusterBinColumns = 2;
+  localparam int unsigned ClusterSlotsPerBin = 2;
+  localparam int unsigned ClusterSlots = ClusterSlotsPerBin * (CoreColumns / ClusterBinColumns);
   localparam int unsigned SitesPerBeat = RowsPerGroup * CoreColumns;
   localparam int unsigned ObjectWidth = 32;
   localparam int unsigned QualityWidth = 10;
+  localparam int unsigned ObjectPositionWidth = (ObjectWidth - QualityWidth - EtWidth) / 2;
   localparam int unsigned QualitySaturated = 0;
   localparam int unsigned QualityShape = 1;
   localparam int unsigned QualityIsolated = 2;
@@ -138,40 +145,41 @@ package l1c_pkg;
     logic                hcal_sat;
   } cal_tower_t;
 
-  // Object word
+  // Object word. Its layout is fixed by the output format, so a smaller grid leaves the top
+  // position bits zero.
   typedef struct packed {
-    logic [QualityWidth-1:0] quality;
-    logic [4:0]              phi;
-    logic [4:0]              eta;
-    logic [EtWidth-1:0]      et;
+    logic [QualityWidth-1:0]        quality;
+    logic [ObjectPositionWidth-1:0] phi;
+    logic [ObjectPositionWidth-1:0] eta;
+    logic [EtWidth-1:0]             et;
   } object_t;
 
   // Sort key: valid on top, then ET, then smaller phi and eta first
   typedef struct packed {
-    logic               valid;
-    logic [EtWidth-1:0] et;
-    logic [4:0]         phi_inv;
-    logic [4:0]         eta_inv;
+    logic                         valid;
+    logic [EtWidth-1:0]           et;
+    logic [CorePositionWidth-1:0] phi_inv;
+    logic [CorePositionWidth-1:0] eta_inv;
   } sort_key_t;
 
   // Jet candidate in a fixed slot
   typedef struct packed {
-    logic               valid;
-    logic [EtWidth-1:0] et;
-    logic [4:0]         phi;
-    logic [4:0]         eta;
-    logic               sat;
+    logic                         valid;
+    logic [EtWidth-1:0]           et;
+    logic [CorePositionWidth-1:0] phi;
+    logic [CorePositionWidth-1:0] eta;
+    logic                         sat;
   } jet_cand_t;
 
   // e/γ or τ candidate of one slot, before isolation
   typedef struct packed {
-    logic                   valid;
-    logic [EtWidth-1:0]     et;
-    logic [4:0]             phi;
-    logic [4:0]             eta;
-    logic                   sat;
-    logic                   shape;
-    logic [IsoRawWidth-1:0] iso_raw;
+    logic                         valid;
+    logic [EtWidth-1:0]           et;
+    logic [CorePositionWidth-1:0] phi;
+    logic [CorePositionWidth-1:0] eta;
+    logic                         sat;
+    logic                         shape;
+    logic [IsoRawWidth-1:0]       iso_raw;
   } cluster_cand_t;
 
   // Link status of one lane for one crossing
@@ -191,8 +199,8 @@ package l1c_pkg;
     sort_key_t key;
     key.valid   = obj.et != '0;
     key.et      = obj.et;
-    key.phi_inv = ~obj.phi;
-    key.eta_inv = ~obj.eta;
+    key.phi_inv = ~CorePositionWidth'(obj.phi);
+    key.eta_inv = ~CorePositionWidth'(obj.eta);
     return key;
   endfunction
 
@@ -201,8 +209,8 @@ package l1c_pkg;
     obj = '0;
     if (cand.valid) begin
       obj.et = cand.et;
-      obj.eta = cand.eta;
-      obj.phi = cand.phi;
+      obj.eta = ObjectPositionWidth'(cand.eta);
+      obj.phi = ObjectPositionWidth'(cand.phi);
       obj.quality[QualitySaturated] = cand.sat;
     end
     return obj;

@@ -32,12 +32,12 @@ module l1c_cluster
   localparam logic [CfgAddrWidth-1:ByteBits] FirstWord = RegEgSeedThr[CfgAddrWidth-1:ByteBits];
 
   // Slot geometry
-  localparam int unsigned BinColumns = 2;
+  localparam int unsigned BinColumns = ClusterBinColumns;
   localparam int unsigned Bins = CoreColumns / BinColumns;
   localparam int unsigned BinSites = RowsPerGroup * BinColumns;
-  localparam int unsigned SlotsPerBin = 2;
+  localparam int unsigned SlotsPerBin = ClusterSlotsPerBin;
   localparam int unsigned SiteBeats = 1 << BeatWidth;
-  localparam int unsigned PositionWidth = 5;
+  localparam int unsigned PositionWidth = CorePositionWidth;
 
   // Arithmetic
   localparam int unsigned HoeFraction = 7;
@@ -46,8 +46,9 @@ module l1c_cluster
   localparam int unsigned RoundedWidth = Sum3Width + 1 - CalFraction;
   localparam logic [Sum3Width:0] RoundHalf = (Sum3Width + 1)'(1) << (CalFraction - 1);
 
-  if (ClusterSlots != SlotsPerBin * Bins) begin : g_slot_check
-    $error("l1c_cluster: ClusterSlots must be two per bin of two core columns");
+  // Check that the bins tile the core columns, an even and an odd slot each
+  if (SlotsPerBin != 2 || Bins * BinColumns != CoreColumns) begin : g_slot_check
+    $error("l1c_cluster: the core columns must fill whole bins of two slots each");
   end
 
   typedef logic [BinSites-1:0] bin_mask_t;

@@ -28,9 +28,14 @@ module l1c_iso_store
   serial_t pair_serial_q;
   logic [IndexBits-1:0] write_index;
 
+  typedef struct packed {
+    serial_t                                   serial;
+    logic [CoreColumns-1:0][WeightedWidth-1:0] weighted;
+  } entry_t;
+
   logic [Depth-1:0] entry_valid_q;
-  serial_t [Depth-1:0] entry_serial_q;
-  logic [Depth-1:0][CoreColumns-1:0][WeightedWidth-1:0] entry_q;
+  entry_t write_entry;
+  entry_t read_entry;
   logic [IndexBits-1:0] read_index;
 
   // Gather the five chip columns around each core column, zero past the grid
@@ -70,16 +75,29 @@ module l1c_iso_store
   // Weight the sums and store them by serial
   assign write_index = pair_serial_q[IndexBits-1:0];
 
-  always_ff @(posedge clk_i) begin
-    if (pair_valid_q) begin
-      for (int core = 0; core < CoreColumns; core++) begin
-        entry_q[write_index][core] <= WeightedWidth'(outer_q[core]) * WeightedWidth'(OuterWeight) +
-            WeightedWidth'(inner_q[core]) * WeightedWidth'(InnerWeight);
-      end
-      entry_serial_q[write_index] <= pair_serial_q;
+  always_comb begin
+    for (int core = 0; core < CoreColumns; core++) begin
+      write_entry.weighted[core] = WeightedWidth'(outer_q[core]) * WeightedWidth'(OuterWeight) +
+          WeightedWidth'(inner_q[core]) * WeightedWidth'(InnerWeight);
     end
+    write_entry.serial = pair_serial_q;
   end
 
+  l1c_ram_dp #(
+      .Depth      (Depth),
+      .Width      ($bits(entry_t)),
+      .ReadLatency(0)
+  ) u_ram (
+      .clk_i       (clk_i),
+      .write_i     (pair_valid_q),
+      .write_addr_i(write_index),
+      .write_data_i(write_entry),
+      .read_i      (1'b1),
+      .read_addr_i (read_index),
+      .read_data_o (read_entry)
+  );
+
+  // Mark the entry written. The valid bits stay in flops because the RAM has no reset.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       entry_valid_q <= '0;
@@ -90,7 +108,7 @@ module l1c_iso_store
 
   // Read with the crossing's own serial, a miss reads as zero rho
   assign read_index = read_serial_i[IndexBits-1:0];
-  assign read_hit_o = entry_valid_q[read_index] && entry_serial_q[read_index] == read_serial_i;
-  assign weighted_o = read_hit_o ? entry_q[read_index] : '0;
+  assign read_hit_o = entry_valid_q[read_index] && read_entry.serial == read_serial_i;
+  assign weighted_o = read_hit_o ? read_entry.weighted : '0;
 
 endmodule

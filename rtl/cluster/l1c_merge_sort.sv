@@ -26,7 +26,7 @@ module l1c_merge_sort
   localparam int unsigned IsoRawShift = RhoFraction - CalFraction;
   localparam int unsigned IsoThrShift = RhoFraction;
   localparam int unsigned MarginWidth = IsoRawWidth + IsoRawShift + 1;
-  localparam int unsigned PositionWidth = 5;
+  localparam int unsigned PositionWidth = CorePositionWidth;
   localparam beat_t FirstBeat = '0;
   localparam beat_t LastBeat = beat_t'(BeatsPerCrossing - 1);
 
@@ -204,7 +204,7 @@ module l1c_merge_sort
   always_comb begin
     for (int place = 0; place < Kept; place++) begin
       weighted[place] = '0;
-      if (final_q[place].eta < PositionWidth'(CoreColumns)) begin
+      if (32'(final_q[place].eta) < CoreColumns) begin
         weighted[place] = rho_weighted[final_q[place].eta];
       end
       isolated[place] = final_q[place].margin[MarginWidth-1] ||

@@ -22,7 +22,7 @@ module l1c_jet_finder
   localparam logic [CfgAddrWidth-1:ByteBits] MirrorBit = RegMirrorOffset[CfgAddrWidth-1:ByteBits];
 
   localparam int unsigned BinColumns = 5;
-  localparam int unsigned PositionWidth = 5;
+  localparam int unsigned PositionWidth = CorePositionWidth;
   localparam int unsigned BandWidth = 2;
   localparam int unsigned SiteBeats = 16;
   localparam beat_t RhoReadBeat = 4'd8;
@@ -125,9 +125,14 @@ module l1c_jet_finder
   logic [JetSlots-1:0][BinColumns-1:0] slot_column_q;
 
   // Rho store and column sums
+  typedef struct packed {
+    serial_t                          serial;
+    logic [Columns-1:0][RhoWidth-1:0] rho;
+  } rho_entry_t;
+
   logic [RhoStoreDepth-1:0] rho_entry_valid_q;
-  serial_t [RhoStoreDepth-1:0] rho_entry_serial_q;
-  logic [RhoStoreDepth-1:0][Columns-1:0][RhoWidth-1:0] rho_entry_q;
+  rho_entry_t rho_write_entry;
+  rho_entry_t rho_read_entry;
   logic [RhoStoreBits-1:0] rho_read_index;
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -297,7 +302,7 @@ module l1c_jet_finder
     end
   end
 
-  // Store rho by serial
+  // Store rho by serial. The valid bits stay in flops because the RAM has no reset.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       rho_entry_valid_q <= '0;
@@ -306,22 +311,32 @@ module l1c_jet_finder
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (rho.valid) begin
-      rho_entry_serial_q[rho.serial[RhoStoreBits-1:0]] <= rho.serial;
-      rho_entry_q[rho.serial[RhoStoreBits-1:0]] <= rho.rho;
-    end
-  end
+  assign rho_write_entry.serial = rho.serial;
+  assign rho_write_entry.rho = rho.rho;
+
+  l1c_ram_dp #(
+      .Depth      (RhoStoreDepth),
+      .Width      ($bits(rho_entry_t)),
+      .ReadLatency(0)
+  ) u_rho_ram (
+      .clk_i       (clk_i),
+      .write_i     (rho.valid),
+      .write_addr_i(rho.serial[RhoStoreBits-1:0]),
+      .write_data_i(rho_write_entry),
+      .read_i      (1'b1),
+      .read_addr_i (rho_read_index),
+      .read_data_o (rho_read_entry)
+  );
 
   // Read rho with beat 8, a cycle after it is due
   assign rho_read_index = site.tag.serial[RhoStoreBits-1:0];
   assign rho_read = site.tag.valid && site.tag.beat == RhoReadBeat;
   assign rho_read_hit = rho_entry_valid_q[rho_read_index] &&
-      rho_entry_serial_q[rho_read_index] == site.tag.serial;
+      rho_read_entry.serial == site.tag.serial;
 
   always_comb begin
     rho_padded = '0;
-    rho_padded[Columns-1:0] = rho_entry_q[rho_read_index];
+    rho_padded[Columns-1:0] = rho_read_entry.rho;
   end
 
   // Sum rho over three columns, then over nine

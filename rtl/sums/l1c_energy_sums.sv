@@ -21,7 +21,7 @@ module l1c_energy_sums
   localparam logic [SumThrWidth-1:0] SumThrReset = 8'd1;
   localparam logic [HtThrWidth-1:0] HtThrReset = 12'd60;
   localparam logic [CoreColumns-1:0] MaskReset = '1;
-  localparam int unsigned PositionWidth = 5;
+  localparam int unsigned PositionWidth = CorePositionWidth;
   localparam int unsigned Trigs = 2;
   localparam int unsigned Cos = 0;
   localparam int unsigned Sin = 1;
@@ -230,9 +230,14 @@ module l1c_energy_sums
   control_t [TowerStages-2:0] control_q;
 
   // Result store
+  typedef struct packed {
+    serial_t       serial;
+    tower_result_t result;
+  } store_entry_t;
+
   logic [StoreDepth-1:0] entry_valid_q;
-  serial_t [StoreDepth-1:0] entry_serial_q;
-  tower_result_t [StoreDepth-1:0] entry_q;
+  store_entry_t write_entry;
+  store_entry_t stored_entry;
   logic [StoreBits-1:0] read_index;
   logic store_read;
   logic store_read_hit;
@@ -493,7 +498,7 @@ module l1c_energy_sums
     finish_result.bank = finish_bank_q;
   end
 
-  // Store the crossing by serial
+  // Store the crossing by serial. The valid bits stay in flops because the RAM has no reset.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       entry_valid_q <= '0;
@@ -502,19 +507,28 @@ module l1c_energy_sums
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (finish_q) begin
-      entry_serial_q[finish_serial_q[StoreBits-1:0]] <= finish_serial_q;
-      entry_q[finish_serial_q[StoreBits-1:0]] <= finish_result;
-    end
-  end
+  assign write_entry.serial = finish_serial_q;
+  assign write_entry.result = finish_result;
+
+  l1c_ram_dp #(
+      .Depth      (StoreDepth),
+      .Width      ($bits(store_entry_t)),
+      .ReadLatency(0)
+  ) u_ram (
+      .clk_i       (clk_i),
+      .write_i     (finish_q),
+      .write_addr_i(finish_serial_q[StoreBits-1:0]),
+      .write_data_i(write_entry),
+      .read_i      (1'b1),
+      .read_addr_i (read_index),
+      .read_data_o (stored_entry)
+  );
 
   // Read the crossing of the arriving jets
   assign read_index = jet_cand.serial[StoreBits-1:0];
   assign store_read = jet_cand.valid;
-  assign store_read_hit = entry_valid_q[read_index] &&
-      entry_serial_q[read_index] == jet_cand.serial;
-  assign read_entry = entry_q[read_index];
+  assign store_read_hit = entry_valid_q[read_index] && stored_entry.serial == jet_cand.serial;
+  assign read_entry = stored_entry.result;
 
   // Jets use the bank of their crossing
   assign ht_thr = ht_thr_q[read_entry.bank];
