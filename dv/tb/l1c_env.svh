@@ -56,11 +56,13 @@ class l1c_env extends l1c_env_base;
     sums_ref.enabled = cfg.scene != "reconfig";
     spy = new(cfg, store, apb);
     spy.lanes = lanes;
+    spy.fc = fc;
     spy.active = cfg.scene == "spy";
     spy.mid_reset = $test$plusargs("MIDRESET=1");
     rates = new(cfg, apb, sb);
-    rates.active = cfg.scene == "rates";
+    rates.active = cfg.scene == "rates" || $test$plusargs("RATE_CASE=");
     rates.mid_reset = $test$plusargs("MIDRESET=1");
+    rates.plan(fc, sink, lanes, store, g_l1a_on);
 
     // The spy test masks one lane that does not set the latency
     if (spy.active)

@@ -191,7 +191,7 @@ class l1c_env_base;
               predicted ? "" : " (data not predicted)");
         end
         if (txn.check_counter) check_counter(txn);
-        if (txn.addr == 'h0064 && !txn.slverr) dropped_read = txn.rdata;
+        if (txn.addr == 'h0064 && !txn.slverr) dropped_read = txn.rdata + rates.dropped_cleared();
         if (txn.addr == 'h000C) check_status(txn);
       end
     end
@@ -242,7 +242,7 @@ class l1c_env_base;
       $display("[apb] ERROR: STATUS 0x%02x, expected aligned, bc0 seen, no phase error or resync",
                s[7:0]);
     end
-    if (cfg.scene != "links" && s[1]) begin
+    if (cfg.scene != "links" && !rates.lane_silenced && s[1]) begin
       status_errors++;
       $display("[apb] ERROR: realign_needed set in a scene without lane faults");
     end

@@ -615,7 +615,9 @@ class l1c_frame_checker;
     sent_frames[expected_serial]  = actual_words;
     ring_written[expected_serial] = capture_edge + 16;
     if (ring_written.exists(expected_serial - 2048)) ring_written.delete(expected_serial - 2048);
-    if (sent_frames.exists(expected_serial - 1024)) sent_frames.delete(expected_serial - 1024);
+    // Keep frames for four ring depths, because an event copied early can wait in a stalled
+    // derandomizer for about one ring depth more before it is sent
+    if (sent_frames.exists(expected_serial - 2048)) sent_frames.delete(expected_serial - 2048);
 
     // Follow the crossing sequence
     aligned = expected_words[0][9][48];

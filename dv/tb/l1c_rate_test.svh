@@ -44,6 +44,46 @@ class l1c_rate_read;
   endfunction
 endclass
 
+// A scheduled counter or register read and what it must return
+typedef enum int {
+  ProbeSweep,
+  ProbeModel,
+  ProbeExact
+} l1c_probe_e;
+
+class l1c_rate_probe;
+  l1c_apb_txn txn;
+  string what;
+  l1c_probe_e kind;
+  int slack = 0;
+  int expected = 0;
+  int sweep = -1;
+  int phase = 0;
+  bit evaluated = 0;
+
+  function new(l1c_apb_txn txn, string what, l1c_probe_e kind);
+    this.txn  = txn;
+    this.what = what;
+    this.kind = kind;
+  endfunction
+endclass
+
+// Clears of one counter swept over the ten edges of a crossing
+class l1c_rate_sweep;
+  string name;
+  int addr;
+  string pattern = "";
+  int trials = 0;
+  int ones = 0;
+  int zeros = 0;
+  int others = 0;
+
+  function new(string name, int addr);
+    this.name = name;
+    this.addr = addr;
+  endfunction
+endclass
+
 class l1c_rate_test;
   l1c_tb_cfg cfg;
   l1c_apb_driver apb;
@@ -78,6 +118,62 @@ class l1c_rate_test;
   int errors = 0;
   int checked = 0;
   int register_checks = 0;
+
+  // Directed cases, chosen by +RATE_CASE=
+  string test_case = "";
+  l1c_fc_source fc;
+  l1c_axi_sink sink;
+  l1c_lane_phy lanes[24];
+  l1c_tower_store store;
+  longint g_start = 0;
+  longint lane_start = 0;
+  int latest_skew = 0;
+  int cases_closed = 0;
+
+  // Transfers pushed at a fixed edge, so that their done edges are known
+  longint plan_at[$];
+  l1c_apb_txn plan_txn[$];
+  l1c_rate_probe probes[$];
+  l1c_rate_sweep sweeps[$];
+
+  // Orbit ends and interval closes seen by the testbench
+  longint last_close = -1;
+  longint next_close = -1;
+
+  // Last frame sent and the leading ET values the model has shown
+  longint frame_edge = -1;
+  int frame_et[3];
+  int et_values[3][$];
+  int learn_frames = 0;
+
+  // Placement at the closing edge
+  int last_pass[3];
+  int first_pass[3];
+  int equal_pass[3];
+  int frames_at_close = 0;
+  int l1a_at_close = 0;
+  int events_at_close = 0;
+  int close_reads_old = 0;
+  int close_reads_new = 0;
+
+  // Accepts by event number, and the events that came out
+  longint accept_edges[$];
+  bit event_seen[int];
+  l1c_apb_txn drop_clear;
+  int clear_number = -1;
+  longint sweep_accepts_from = -1;
+  longint sweep_accepts_to = -1;
+  longint stall_from = -1;
+  longint stall_to = -1;
+  longint accepts_off = -1;
+  longint accepts_on = -1;
+
+  // An unmasked lane left silent, which sets STATUS.realign_needed
+  bit lane_silenced = 0;
+
+  // BC0 in every strobe, to wrap RATE_STATUS
+  bit quiet_closes = 0;
+  longint flood_end = -1;
 
   function new(l1c_tb_cfg cfg, l1c_apb_driver apb, l1c_frame_checker sb);
     this.cfg = cfg;
@@ -121,6 +217,10 @@ class l1c_rate_test;
     orbits = 0;
     accept_interval.delete();
     reads.delete();
+    accept_edges.delete();
+    event_seen.delete();
+    last_close = -1;
+    frame_edge = -1;
     if (reset_requested) begin
       after_reset = 1;
       reset_requested = 0;
@@ -147,7 +247,7 @@ class l1c_rate_test;
     next = new(e + 1, interval_register > 0 ? interval_register : 1, threshold_register);
     intervals.push_back(next);
     orbits = 0;
-    if (cfg.verbose > 0 || active)
+    if ((cfg.verbose > 0 || active) && (!quiet_closes || (open_index() - 1) % 10000 == 0))
       $display(
           "[rate] edge %0d: interval %0d closed, jet %0d egamma %0d tau %0d l1a %0d events %0d busy %0d",
           e,
@@ -182,9 +282,16 @@ class l1c_rate_test;
       end
       if (accept_interval.size() > 0) void'(accept_interval.pop_front());
     end
+    if (l1a) accept_edges.push_back(e);
+    if (event_done && sink != null && sink.event_q.size() > 0)
+      event_seen[int'(sink.event_q[0][23:0])] = 1;
     if (bc0) begin
       orbits++;
-      if (orbits >= open.length) close(e);
+      if (orbits >= open.length) begin
+        close(e);
+        closed_at(e, l1a, event_done);
+      end
+      if (test_case != "") orbit_end(e);
     end
   endfunction
 
@@ -203,7 +310,10 @@ class l1c_rate_test;
       seen_count  = int'(actual[c][1][11:0]) >= threshold;
       if (model_count) open.count[c]++;
       if (boundary && model_count != seen_count) open.uncertain[c]++;
+      frame_et[c] = int'(expected[c][1][11:0]);
     end
+    frame_edge = e;
+    if (test_case == "edge") edge_frame(e, expected[0][9][48]);
   endfunction
 
   // Accepts still waiting at the end were dropped
@@ -316,6 +426,11 @@ class l1c_rate_test;
       ok = 0;
       for (int c = earliest; c <= closed; c++) ok |= result_matches(kind, c, read.rdata);
       checked++;
+      if (read.origin == "close edge") close_read(read, kind, closed);
+      if (read.origin == "after close" && closed > 0)
+        $display("[rate] RATE_STATUS read %0d edges after the close at %0d returns %0d, %0d intervals closed",
+                 read.done_edge - intervals[closed-1].close_edge, intervals[closed-1].close_edge,
+                 read.rdata, closed);
       if (!ok) begin
         if (kind < 0)
           fail(read.done_edge, $sformatf(
@@ -359,6 +474,10 @@ class l1c_rate_test;
   function void sequence_step(longint e);
     int closed;
     if (!active || finished) return;
+    if (test_case != "") begin
+      case_step(e);
+      return;
+    end
     closed = intervals.size() - 1;
     case (step_index)
       0: begin
@@ -431,10 +550,597 @@ class l1c_rate_test;
 
   function void summary();
     string suffix;
+    if (test_case != "") case_summary();
     suffix = "";
     if (active && !finished) suffix = ", sequence not finished";
     $display("[rate] intervals %0d, result reads %0d, register transfers %0d, errors %0d%s",
              intervals.size() - 1, reads.size(), register_checks, errors,
              suffix);
+  endfunction
+
+  // Take the environment's sources and plan the case given by +RATE_CASE=
+  function void plan(l1c_fc_source fc, l1c_axi_sink sink, l1c_lane_phy lanes[24],
+                     l1c_tower_store store, longint g_start);
+    this.fc = fc;
+    this.sink = sink;
+    this.lanes = lanes;
+    this.store = store;
+    this.g_start = g_start;
+    void'($value$plusargs("RATE_CASE=%s", test_case));
+    lane_start  = lanes[0].start_edge;
+    latest_skew = 0;
+    foreach (lanes[l]) if (lanes[l].skew > latest_skew) latest_skew = lanes[l].skew;
+    foreach (frame_et[c]) begin
+      frame_et[c]   = 0;
+      last_pass[c]  = 0;
+      first_pass[c] = 0;
+      equal_pass[c] = 0;
+    end
+    case (test_case)
+      "": ;
+      "edge": plan_edge();
+      "clear": plan_clear();
+      "saturate": plan_saturate();
+      "interval", "read": ;
+      default: fail(0, $sformatf("unknown RATE_CASE %s", test_case));
+    endcase
+    if (test_case != "") $display("[rate] case %s", test_case);
+  endfunction
+
+  // Header edge of crossing index g on the latest lane, and the strobe edge of g
+  function longint header_edge(longint g);
+    return lane_start + latest_skew + 10 * g;
+  endfunction
+
+  function longint strobe_edge(longint g);
+    return fc.start_edge + fc.offset + 10 * g;
+  endfunction
+
+  // First BC0 strobe after edge e
+  function longint bc0_after(longint e);
+    longint g;
+    g = (e - fc.start_edge - fc.offset) / 10 + 1;
+    if (g < 0) g = 0;
+    while (store.crossing_of(g) != 0) g++;
+    return strobe_edge(g);
+  endfunction
+
+  // Queue a transfer for the push edge, so it ends 4, 8 or 12 edges later in the planned order
+  function void plan_push(longint at, l1c_apb_txn txn);
+    int i;
+    i = plan_at.size();
+    while (i > 0 && plan_at[i-1] > at) i--;
+    plan_at.insert(i, at);
+    plan_txn.insert(i, txn);
+  endfunction
+
+  function l1c_apb_txn plan_write(longint at, int addr, int data, string origin);
+    l1c_apb_txn txn;
+    txn = new(1, addr, data, origin);
+    plan_push(at, txn);
+    return txn;
+  endfunction
+
+  function l1c_apb_txn plan_read(longint at, int addr, string origin);
+    l1c_apb_txn txn;
+    txn = new(0, addr, 0, origin);
+    plan_push(at, txn);
+    return txn;
+  endfunction
+
+  function void plan_check(longint at, int addr, string what, l1c_probe_e kind, int value);
+    l1c_rate_probe probe;
+    probe = new(plan_read(at, addr, what), what, kind);
+    if (kind == ProbeModel) probe.slack = value;
+    else probe.expected = value;
+    probes.push_back(probe);
+  endfunction
+
+  function void plan_results(longint at, string origin);
+    void'(plan_read(at, 'h0910, origin));
+    for (int a = 'h0920; a <= 'h0938; a += 4) void'(plan_read(at, a, origin));
+  endfunction
+
+  // Clear and read a counter once per trial, the clear one edge later in the crossing each time
+  function void plan_sweep(string name, int addr, longint first_done, int trials);
+    l1c_rate_sweep sweep;
+    sweep = new(name, addr);
+    sweeps.push_back(sweep);
+    for (int i = 0; i < trials; i++) begin
+      l1c_rate_probe probe;
+      longint done_edge;
+      done_edge = first_done + 51 * i;
+      void'(plan_write(done_edge - 4, addr, 0, $sformatf("%s clear", name)));
+      probe = new(plan_read(done_edge - 4, addr, $sformatf("%s after clear", name)), name,
+                  ProbeSweep);
+      probe.sweep = sweeps.size() - 1;
+      probe.phase = i % 10;
+      probes.push_back(probe);
+    end
+  endfunction
+
+  function bit probes_done();
+    foreach (probes[i]) if (!probes[i].evaluated) return 0;
+    return 1;
+  endfunction
+
+  function bit case_idle();
+    return plan_at.size() == 0 && apb.idle() && probes_done();
+  endfunction
+
+  // Push the transfers due at edge e
+  function void run_plan(longint e);
+    bit first;
+    first = 1;
+    while (plan_at.size() > 0 && plan_at[0] <= e) begin
+      if (plan_at[0] < e)
+        fail(e, $sformatf("transfer to 0x%04x (%s) planned for edge %0d was not pushed",
+                          plan_txn[0].addr, plan_txn[0].origin, plan_at[0]));
+      else if (first && !apb.idle())
+        fail(e, $sformatf("APB busy at the planned push of 0x%04x (%s)", plan_txn[0].addr,
+                          plan_txn[0].origin));
+      apb.push(plan_txn[0]);
+      void'(plan_at.pop_front());
+      void'(plan_txn.pop_front());
+      first = 0;
+    end
+  endfunction
+
+  // Compare every finished probe with the model or the testbench's own records
+  function void evaluate_probes(longint e);
+    foreach (probes[i]) begin
+      l1c_rate_probe probe;
+      int value;
+      int want;
+      probe = probes[i];
+      if (probe.evaluated || probe.txn.done_edge <= 0) continue;
+      probe.evaluated = 1;
+      value = probe.txn.rdata;
+      checked++;
+      if (probe.txn.slverr) begin
+        fail(probe.txn.done_edge, $sformatf("read of %s answered with PSLVERR", probe.what));
+        continue;
+      end
+      case (probe.kind)
+        ProbeSweep: begin
+          l1c_rate_sweep sweep;
+          sweep = sweeps[probe.sweep];
+          sweep.trials++;
+          if (value == 0) sweep.zeros++;
+          else if (value == 1) sweep.ones++;
+          else begin
+            sweep.others++;
+            fail(probe.txn.done_edge, $sformatf(
+                 "%s reads %0d after a clear at phase %0d, expected 0 or 1",
+                 probe.what,
+                 value,
+                 probe.phase
+                 ));
+          end
+          sweep.pattern = {sweep.pattern, value <= 9 ? $sformatf("%0d", value) : "+"};
+        end
+        ProbeModel: begin
+          want = l1c_model_counter(probe.txn.addr);
+          $display("[rate] edge %0d: %s reads %0d, model %0d", probe.txn.done_edge, probe.what,
+                   value, want);
+          if (value > want + probe.slack || value + probe.slack < want)
+            fail(probe.txn.done_edge, $sformatf(
+                 "%s reads %0d, model %0d (slack %0d)", probe.what, value, want, probe.slack));
+        end
+        default: begin
+          $display("[rate] edge %0d: %s reads %0d, expected %0d", probe.txn.done_edge,
+                   probe.what, value, probe.expected);
+          if (value != probe.expected)
+            fail(probe.txn.done_edge, $sformatf(
+                 "%s reads %0d, expected %0d", probe.what, value, probe.expected));
+        end
+      endcase
+    end
+  endfunction
+
+  function void case_step(longint e);
+    run_plan(e);
+    evaluate_probes(e);
+    case (test_case)
+      "interval": interval_step(e);
+      "edge": edge_step(e);
+      "read": read_step(e);
+      "clear": clear_step(e);
+      "saturate": saturate_step(e);
+      default: finished = 1;
+    endcase
+  endfunction
+
+  // An interval closed at edge e
+  function void closed_at(longint e, bit l1a, bit event_done);
+    l1c_rate_interval closing;
+    last_close = e;
+    if (test_case != "edge") return;
+    closing = intervals[$-1];
+    if (l1a) l1a_at_close++;
+    if (event_done) events_at_close++;
+    if (frame_edge != e) return;
+    frames_at_close++;
+    for (int c = 0; c < 3; c++)
+    if (closing.threshold[c] > 1 && frame_et[c] >= closing.threshold[c]) last_pass[c]++;
+  endfunction
+
+  // Every orbit end of the directed cases
+  function void orbit_end(longint b);
+    longint span;
+    int k;
+    bit closed_now;
+    span = 10 * longint'(cfg.orbit);
+    k = open_index();
+    closed_now = last_close == b;
+    case (test_case)
+      "interval": begin
+        if (step_index != 1) return;
+        void'(plan_read(b + 16, 'h0910, "orbit end"));
+        if (closed_now) plan_results(b + 60, $sformatf("interval %0d", k - 1));
+        if (k == 1 && orbits == 2) begin
+          $display("[rate] edge %0d: one orbit written after two orbits of a four-orbit interval", b);
+          void'(plan_write(b + span / 2, 'h0900, 1, "interval"));
+          void'(plan_read(b + span / 2, 'h0900, "interval"));
+        end
+        if (k == 2 && orbits == 0) begin
+          $display("[rate] edge %0d: three, then two orbits written in one interval", b);
+          void'(plan_write(b + 3 * span / 10, 'h0900, 3, "interval"));
+          void'(plan_write(b + 6 * span / 10, 'h0900, 2, "interval"));
+          void'(plan_read(b + 6 * span / 10, 'h0900, "interval"));
+        end
+        if (k == 3 && orbits == 1) begin
+          $display("[rate] edge %0d: length 0 written six edges before the close at %0d", b,
+                   b + span);
+          void'(plan_write(b + span - 10, 'h0900, 0, "interval"));
+        end
+        if (k == 4 && orbits == 0) begin
+          $display("[rate] edge %0d: three orbits written five edges after the close", b);
+          void'(plan_write(b + 1, 'h0900, 3, "interval"));
+        end
+        if (k == 5 && orbits == 1) void'(plan_write(b + span / 2, 'h0900, 2, "interval"));
+        if (k == 6 && orbits == 0) void'(plan_write(b + span / 2, 'h0900, 1, "interval"));
+      end
+      "edge": begin
+        if (step_index != 1) return;
+        next_close = b + span;
+        void'(plan_read(b + 16, 'h0910, "orbit end"));
+        plan_results(b + 60, $sformatf("interval %0d", k - 1));
+        if (learned()) begin
+          int set;
+          int threshold[3];
+          set = (k + 1) % 4;
+          for (int c = 0; c < 3; c++) threshold[c] = threshold_of(c, set);
+          $display("[rate] edge %0d: thresholds jet %0d egamma %0d tau %0d for interval %0d", b,
+                   threshold[0], threshold[1], threshold[2], k + 1);
+          for (int c = 0; c < 3; c++)
+          void'(plan_write(b + span / 2, 'h0904 + 4 * c, threshold[c], "threshold"));
+        end
+      end
+      "read": begin
+        int registers[8] = '{'h0910, 'h0920, 'h0924, 'h0928, 'h092C, 'h0930, 'h0934, 'h0938};
+        int j;
+        longint c;
+        if (step_index != 1) return;
+        j = open_index();
+        plan_results(b + 60, $sformatf("interval %0d", j - 1));
+        if (j >= 2 && j < 18) begin
+          c = b + span;
+          void'(plan_read(c - 8, registers[(j+3)%8], "before close"));
+          void'(plan_read(c - 8, registers[j%8], "close edge"));
+          void'(plan_read(c + 1 + j % 6, 'h0910, "after close"));
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Lengths written in mid-interval
+  function void interval_step(longint e);
+    if (step_index == 0) begin
+      $display("[rate] edge %0d: four orbits from the next interval", e);
+      push_results("reset value");
+      push(1, 'h0900, 4, "interval");
+      push(0, 'h0900, 0, "interval");
+      step_index = 1;
+    end
+    if (step_index == 1 && intervals.size() - 1 >= 8) step_index = 3;
+    if (step_index == 3 && case_idle()) finished = 1;
+  endfunction
+
+  // Results read in the cycle an interval closes
+  function void read_step(longint e);
+    if (step_index == 0) begin
+      $display("[rate] edge %0d: one orbit per interval, thresholds jet 40 egamma 20 tau 30", e);
+      push_results("reset value");
+      push(1, 'h0904, 40, "threshold");
+      push(1, 'h0908, 20, "threshold");
+      push(1, 'h090C, 30, "threshold");
+      step_index = 1;
+    end
+    if (step_index == 1 && intervals.size() - 1 >= 19) step_index = 3;
+    if (step_index == 3 && case_idle()) finished = 1;
+  endfunction
+
+  function void close_read(l1c_rate_read read, int kind, int closed);
+    bit at_close;
+    bit new_value;
+    bit old_value;
+    at_close = 0;
+    foreach (intervals[i]) if (intervals[i].close_edge == read.done_edge) at_close = 1;
+    if (!at_close) begin
+      fail(read.done_edge, "a read planned for a closing edge missed it");
+      return;
+    end
+    new_value = result_matches(kind, closed, read.rdata);
+    old_value = result_matches(kind, closed - 1, read.rdata);
+    if (new_value && !old_value) close_reads_new++;
+    if (old_value && !new_value) close_reads_old++;
+  endfunction
+
+  // Crossings, accepts and events placed at the closing edges, thresholds at the model's ET values
+  function void plan_edge();
+    fc.offset = latest_skew % 10;
+    for (longint g = g_start; g < g_start + 20 * longint'(cfg.orbit); g++)
+    if (store.crossing_of(g) == 0) fc.extra[g] = 4'b0010;
+    $display("[rate] strobes on the edges of word 9, an accept in every BC0 word");
+  endfunction
+
+  function void edge_frame(longint e, bit aligned);
+    l1c_rate_interval open;
+    open = intervals[$];
+    if (aligned && learn_frames < 24) begin
+      learn_frames++;
+      for (int c = 0; c < 3; c++) begin
+        bit known;
+        known = 0;
+        for (int i = 0; i < et_values[c].size(); i++) if (et_values[c][i] == frame_et[c]) known = 1;
+        if (!known && frame_et[c] > 0) begin
+          et_values[c].push_back(frame_et[c]);
+          et_values[c].sort();
+        end
+      end
+    end
+    for (int c = 0; c < 3; c++) begin
+      if (open.threshold[c] <= 1) continue;
+      if (frame_et[c] == open.threshold[c]) equal_pass[c]++;
+      if (last_close >= 0 && e == last_close + 10 && frame_et[c] >= open.threshold[c])
+        first_pass[c]++;
+    end
+  endfunction
+
+  function bit learned();
+    if (learn_frames < 24) return 0;
+    for (int c = 0; c < 3; c++) if (et_values[c].size() == 0) return 0;
+    return 1;
+  endfunction
+
+  // Threshold sets: the middle value, the highest, the lowest, the middle value plus one
+  function int threshold_of(int c, int set);
+    int n;
+    n = et_values[c].size();
+    case (set)
+      0: return et_values[c][n/2];
+      1: return et_values[c][n-1];
+      2: return et_values[c][0];
+      default: return et_values[c][n/2] + 1;
+    endcase
+  endfunction
+
+  // Hold every last beat until the closing edge and take it there
+  function void pin_sink(longint e);
+    if (next_close < 0 || e + 1 > next_close || e + 1 < next_close - 200) return;
+    if (sink.last_valid && !sink.last_ready)
+      sink.ready = sink.last_tlast ? e + 1 == next_close : 1'b1;
+    else sink.ready = 0;
+  endfunction
+
+  function void edge_step(longint e);
+    if (step_index == 0) begin
+      push_results("reset value");
+      next_close = bc0_after(e);
+      step_index = 1;
+    end
+    pin_sink(e);
+    if (step_index == 1 && intervals.size() - 1 >= 14) step_index = 3;
+    if (step_index == 3 && case_idle()) finished = 1;
+  endfunction
+
+  // Clears swept over a crossing for a late lane, a lane with CRC errors and an overloaded readout
+  function void plan_clear();
+    int drop;
+    int crc;
+    int crossings;
+    int trials;
+    longint g_late;
+    longint g_crc;
+    longint g_drop;
+    drop = cfg.drop_lane >= 0 ? cfg.drop_lane % 24 : 7;
+    crc = (drop + 5) % 24;
+    crossings = cfg.crc_errors > 0 ? cfg.crc_errors : 70;
+
+    // Late crossings of a silent lane
+    g_late = g_start + 20;
+    lanes[drop].loss_edge = lanes[drop].header_edge(g_late);
+    lane_silenced = 1;
+    lanes[drop].return_edge = lanes[drop].header_edge(g_late + 80);
+    plan_sweep($sformatf("LANE_LATE[%0d]", drop), 'h010C + 16 * drop, header_edge(g_late + 10), 12);
+    void'(plan_write(header_edge(g_late + 100), 'h010C + 16 * drop, 0, "quiet clear"));
+    plan_check(header_edge(g_late + 100), 'h010C + 16 * drop, $sformatf(
+               "LANE_LATE[%0d] after a quiet clear", drop), ProbeModel, 0);
+
+    // CRC errors, one per crossing
+    g_crc = g_late + 120;
+    for (longint g = g_crc; g < g_crc + crossings; g++) lanes[crc].flip_bit[g] = 100;
+    trials = (crossings - 10) / 5;
+    if (trials > 12) trials = 12;
+    plan_sweep($sformatf("LANE_CRC[%0d]", crc), 'h0100 + 16 * crc, header_edge(g_crc + 5), trials);
+    void'(plan_write(header_edge(g_crc + crossings + 10), 'h0100 + 16 * crc, 0, "quiet clear"));
+    plan_check(header_edge(g_crc + crossings + 10), 'h0100 + 16 * crc, $sformatf(
+               "LANE_CRC[%0d] after a quiet clear", crc), ProbeModel, 0);
+
+    // Accepts on every strobe into a full descriptor queue while the sink is stalled
+    g_drop = g_crc + crossings + 30;
+    stall_from = strobe_edge(g_drop) - 100;
+    stall_to = strobe_edge(g_drop + 130);
+    for (longint g = g_drop; g < g_drop + 120; g++) fc.extra[g] = 4'b0010;
+    plan_sweep("CNT_DROPPED", 'h0064, strobe_edge(g_drop + 60), 12);
+    sweep_accepts_from = strobe_edge(g_drop + 59);
+    sweep_accepts_to = strobe_edge(g_drop + 118);
+    accepts_off = strobe_edge(g_drop + 120) - 5;
+    accepts_on = stall_to + 300;
+    drop_clear = plan_write(strobe_edge(g_drop + 125) + 1, 'h0064, 0, "quiet clear");
+    plan_check(strobe_edge(g_drop + 125) + 1, 'h0064, "CNT_DROPPED after a quiet clear",
+               ProbeExact, 0);
+    $display(
+        "[rate] lane %0d silent from crossing index %0d, lane %0d with CRC errors from %0d for %0d crossings, overload from %0d",
+        drop, g_late, crc, g_crc, crossings, g_drop);
+  endfunction
+
+  function void clear_step(longint e);
+    if (stall_from >= 0 && e + 1 >= stall_from && e + 1 < stall_to) sink.ready = 0;
+    if (e == accepts_off) fc.l1a_enable = 0;
+    if (e == accepts_on) fc.l1a_enable = 1;
+    if (drop_clear != null && clear_number < 0 && drop_clear.done_edge > 0) begin
+      clear_number = 0;
+      foreach (accept_edges[i]) if (accept_edges[i] < drop_clear.done_edge) clear_number++;
+    end
+    if (e > accepts_on + 200 && case_idle()) finished = 1;
+  endfunction
+
+  // Drops counted before the last clear of CNT_DROPPED, from the accepts that never came out
+  function int dropped_cleared();
+    int count;
+    if (clear_number < 0) return 0;
+    count = 0;
+    for (int n = 0; n < clear_number; n++) if (!event_seen.exists(n)) count++;
+    return count;
+  endfunction
+
+  // Late and CRC counters run into 0xFFFF, hold there and count again after a clear
+  function void plan_saturate();
+    int drop;
+    int crc;
+    int crossings;
+    int late_addr;
+    int crc_addr;
+    longint g_first;
+    drop = cfg.drop_lane >= 0 ? cfg.drop_lane % 24 : 7;
+    crc = (drop + 5) % 24;
+    crossings = cfg.crc_errors > 0 ? cfg.crc_errors : 65600;
+    late_addr = 'h010C + 16 * drop;
+    crc_addr = 'h0100 + 16 * crc;
+    if (crossings < 65560) fail(0, "CRC_ERR below 65560 crossings cannot saturate the counters");
+    g_first = g_start + 10;
+    lanes[drop].loss_edge = lanes[drop].header_edge(g_first);
+    lane_silenced = 1;
+    lanes[drop].return_edge = lanes[drop].header_edge(g_first + crossings);
+    for (longint g = g_first; g < g_first + crossings; g++) lanes[crc].flip_bit[g] = 100;
+    for (longint g = g_first + crossings + 30; g < g_first + crossings + 35; g++)
+      lanes[crc].flip_bit[g] = 100;
+
+    // Near the top, at the top, holding, after a quiet clear and after five more errors
+    plan_check(header_edge(g_first + 65500) + 5, late_addr, "LANE_LATE near the top", ProbeModel, 1);
+    plan_check(header_edge(g_first + 65500) + 5, crc_addr, "LANE_CRC near the top", ProbeModel, 1);
+    plan_check(header_edge(g_first + 65550) + 5, late_addr, "LANE_LATE at the top", ProbeExact,
+               65535);
+    plan_check(header_edge(g_first + 65550) + 5, crc_addr, "LANE_CRC at the top", ProbeExact,
+               65535);
+    plan_check(header_edge(g_first + crossings - 5) + 5, late_addr, "LANE_LATE holding",
+               ProbeExact, 65535);
+    plan_check(header_edge(g_first + crossings - 5) + 5, crc_addr, "LANE_CRC holding", ProbeExact,
+               65535);
+    void'(plan_write(header_edge(g_first + crossings + 15) + 5, late_addr, 0, "quiet clear"));
+    void'(plan_write(header_edge(g_first + crossings + 15) + 5, crc_addr, 0, "quiet clear"));
+    plan_check(header_edge(g_first + crossings + 15) + 5, late_addr, "LANE_LATE after the clear",
+               ProbeModel, 0);
+    plan_check(header_edge(g_first + crossings + 15) + 5, crc_addr, "LANE_CRC after the clear",
+               ProbeModel, 0);
+    plan_check(header_edge(g_first + crossings + 45) + 5, late_addr, "LANE_LATE at the end",
+               ProbeModel, 0);
+    plan_check(header_edge(g_first + crossings + 45) + 5, crc_addr,
+               "LANE_CRC after five more errors", ProbeModel, 0);
+    $display("[rate] lane %0d silent and lane %0d with CRC errors for %0d crossings from index %0d",
+             drop, crc, crossings, g_first);
+
+    // BC0 on every strobe ends an interval every crossing, in two floods around the wrap of RATE_STATUS
+    quiet_closes = 1;
+    for (longint g = g_first + 100; g < g_first + 65600; g++) fc.extra[g] = 4'b0001;
+    for (longint g = g_first + 65800; g < g_first + 65900; g++) fc.extra[g] = 4'b0001;
+    flood_end = strobe_edge(g_first + 65900);
+
+    // Stop accepts while the local crossing counter does not follow the lanes, because their
+    // windows can fall on the edge at which the newest ring record decides the serials
+    accepts_off = strobe_edge(g_first + 90);
+    accepts_on = bc0_after(flood_end) + 500;
+    plan_quiet_status(g_first + 65700, "below the wrap");
+    plan_quiet_status(g_first + 65950, "after the wrap");
+    $display("[rate] BC0 on every strobe from crossing index %0d to %0d and %0d to %0d", g_first + 100,
+             g_first + 65600, g_first + 65800, g_first + 65900);
+  endfunction
+
+  // Read RATE_STATUS and every result away from any BC0
+  function void plan_quiet_status(longint g, string origin);
+    while (store.crossing_of(g - 3) == 0 || store.crossing_of(g - 2) == 0 ||
+           store.crossing_of(g - 1) == 0 || store.crossing_of(g) == 0 ||
+           store.crossing_of(g + 1) == 0 || store.crossing_of(g + 2) == 0 ||
+           store.crossing_of(g + 3) == 0 || store.crossing_of(g + 4) == 0)
+      g++;
+    plan_results(strobe_edge(g) + 2, origin);
+  endfunction
+
+  function void saturate_step(longint e);
+    if (e == accepts_off) fc.l1a_enable = 0;
+    if (e == accepts_on) fc.l1a_enable = 1;
+    if (e > accepts_on + 200 && case_idle()) finished = 1;
+  endfunction
+
+  // Coverage of the placements and the sweep patterns
+  function void case_summary();
+    string names_short[3] = '{"jet", "egamma", "tau"};
+    foreach (probes[i])
+    if (!probes[i].evaluated) fail(-1, $sformatf("read of %s never finished", probes[i].what));
+    foreach (sweeps[i]) begin
+      l1c_rate_sweep sweep;
+      sweep = sweeps[i];
+      $display("[rate] %s after clears at phases 0 to 9 and on: %s", sweep.name, sweep.pattern);
+      if (sweep.ones == 0 || sweep.zeros == 0)
+        fail(-1, $sformatf("%s sweep did not straddle a count (%0d ones, %0d zeros)", sweep.name,
+                           sweep.ones, sweep.zeros));
+    end
+    if (test_case == "clear") begin
+      int kept;
+      kept = 0;
+      foreach (accept_edges[n])
+      if (accept_edges[n] >= sweep_accepts_from && accept_edges[n] <= sweep_accepts_to &&
+          event_seen.exists(n))
+        kept++;
+      $display("[rate] overload: %0d accepts before the last clear of CNT_DROPPED, %0d of them dropped, %0d kept during the sweep",
+               clear_number, dropped_cleared(), kept);
+      if (kept > 0 || clear_number < 0)
+        fail(-1, "the descriptor queue was not full during the CNT_DROPPED sweep");
+    end
+    if (test_case == "edge") begin
+      $display("[rate] closing edges with a frame %0d, an accept %0d, an event %0d", frames_at_close,
+               l1a_at_close, events_at_close);
+      for (int c = 0; c < 3; c++) begin
+        $display("[rate] %s: values %p, last crossing reached %0d, first crossing reached %0d, ET equal to the threshold %0d",
+                 names_short[c], et_values[c], last_pass[c], first_pass[c], equal_pass[c]);
+        if (last_pass[c] == 0 || first_pass[c] == 0 || equal_pass[c] == 0)
+          fail(-1, $sformatf("%s: a placement at the closing edge or at the threshold was not reached",
+                             names_short[c]));
+      end
+      if (frames_at_close == 0 || l1a_at_close == 0 || events_at_close == 0)
+        fail(-1, "no frame, accept or event at a closing edge");
+    end
+    if (test_case == "saturate") begin
+      $display("[rate] %0d intervals closed", intervals.size() - 1);
+      if (intervals.size() - 1 <= 65536) fail(-1, "RATE_STATUS did not wrap");
+    end
+    if (test_case == "read") begin
+      $display("[rate] reads at the closing edge: %0d returned the closing interval, %0d the one before",
+               close_reads_new, close_reads_old);
+      if (close_reads_new + close_reads_old == 0) fail(-1, "no read landed on a closing edge");
+    end
   endfunction
 endclass
