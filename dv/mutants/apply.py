@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 """Apply one mutant to a copy of a source file; exit 1 when its line is gone.
 
-The line is looked up at its recorded number first. Edits above it move it, so a single line
-elsewhere in the file with the same text is taken instead.
+The line is looked up at its recorded number first. Edits above it move it, so the line with
+the same text nearest to the recorded number is taken instead, the earlier one on a tie.
 """
 import sys
 
@@ -12,9 +12,9 @@ if number <= len(lines) and lines[number - 1].strip() == old:
     index = number - 1
 else:
     matches = [i for i, text in enumerate(lines) if text.strip() == old]
-    if len(matches) != 1:
+    if not matches:
         sys.exit(1)
-    index = matches[0]
+    index = min(matches, key=lambda i: (abs(i - (number - 1)), i))
 current = lines[index]
 indent = current[:len(current) - len(current.lstrip())]
 lines[index] = indent + new

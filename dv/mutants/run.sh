@@ -7,6 +7,7 @@ table=dv/mutants/mutants.tsv
 out=${BUILD:-build}/mutants
 jobs=${MUTANT_JOBS:-4}
 units=" $* "
+export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
 rm -rf "$out"
 mkdir -p "$out"
 
@@ -19,10 +20,13 @@ run_one() {
   if ! python3 dv/mutants/apply.py "$dir/$file" "$line" "$old" "$new"; then
     verdict=gone
   else
-    # Compile the copies with less C++ optimization, because each is built once and run once
-    make --no-print-directory BUILD="$dir/build" RTL_F="$dir/rtl/l1c.f" CHECK_F="$dir/rtl/check.f" \
-      VJOBS=1 UNIT_VEXTRA="-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0" \
-      "$dir/build/unit/$test/result" > "$dir/make.log" 2>&1
+    # Build the copy from its own folder with the unit build's relative paths and flags, so that
+    # ccache serves every object the fault leaves unchanged from the unit build
+    for entry in *; do
+      [ "$entry" = rtl ] || [ "$entry" = build ] || ln -sfn "$PWD/$entry" "$dir/$entry"
+    done
+    make --no-print-directory -C "$dir" BUILD=build VJOBS=1 "build/unit/$test/result" \
+      > "$dir/make.log" 2>&1
     case "$(cat "$dir/build/unit/$test/result" 2>/dev/null)" in
       PASS) verdict=survived ;;
       "FAIL run") verdict=killed ;;
@@ -46,7 +50,7 @@ while IFS=$'\t' read -r id file line operator test old new; do
 done < "$table"
 wait
 
-# Summarize; a survivor passes only with a recorded proof of equivalence or a waiver
+# Summarize; a survivor passes only with a waiver or a proof of equivalence that passes now
 killed=0
 accepted=0
 total=0
@@ -55,18 +59,30 @@ for verdict in "$out"/*/verdict; do
   total=$((total + 1))
   id=$(basename "$(dirname "$verdict")")
   result=$(cat "$verdict")
-  disposition=$(awk -F'\t' -v id="$id" '$1 == id {print $2 ": " $3}' dv/mutants/dispositions.tsv)
+  IFS=$'\t' read -r _ disposition reason proof < <(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/dispositions.tsv)
   if [ "$result" = killed ]; then
     killed=$((killed + 1))
-  elif [ "$result" = survived ] && [ -n "$disposition" ]; then
+  elif [ "$result" = survived ] && [ "${disposition:-}" = waived ]; then
     accepted=$((accepted + 1))
-    echo "[mutants] mutant $id survived, $disposition"
+    echo "[mutants] mutant $id survived, waived: $reason"
+  elif [ "$result" = survived ] && [ "${disposition:-}" = proved ]; then
+    # Rerun the proof, because a design change can break it
+    echo "[mutants] mutant $id survived, proving: dv/mutants/prove.sh $id ${proof:-}"
+    if [ -n "${proof:-}" ] && bash dv/mutants/prove.sh "$id" $proof > "$out/$id/prove.log" 2>&1; then
+      accepted=$((accepted + 1))
+      echo "[mutants] mutant $id survived, proved: $reason"
+    else
+      echo "[mutants] mutant $id survived, proof FAILED, see $out/$id/prove.log"
+    fi
   elif [ "$result" = survived ] && grep -q "^mutant-$id " dv/known_issues.txt; then
     accepted=$((accepted + 1))
     echo "[mutants] mutant $id survived, known issue: $(grep "^mutant-$id " dv/known_issues.txt)"
   else
     echo "[mutants] mutant $id $result"
   fi
+  disposition=""
+  reason=""
+  proof=""
 done
 echo "[mutants] $killed of $total killed, $accepted survivors accounted for"
 [ "$total" -gt 0 ] && [ $((killed + accepted)) -eq "$total" ]
