@@ -9,6 +9,7 @@ VJOBS ?= 2
 SIM_VJOBS ?= $(VJOBS)
 VERILATOR ?= verilator
 SLANG ?= slang
+VERILATOR_COVERAGE ?= verilator_coverage
 YOSYS ?= yosys
 CC ?= cc
 
@@ -53,9 +54,19 @@ endif
 
 # Simulation build: random initial state, assertions on
 VFLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique --threads 1 \
-	--build-jobs $(VJOBS) -Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR -Werror-USERFATAL
+	--output-split 5000 --build-jobs $(VJOBS) -Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR -Werror-USERFATAL
 RUNTIME_FLAGS := +verilator+rand+reset+2
 UNIT_VEXTRA ?=
+
+# Coverage build: line, branch and cover point counters, none in the testbench
+COVERAGE ?=
+COV_DIR := $(BUILD)/cov
+COV_RESULTS := $(addprefix $(COV_DIR)/unit/,$(addsuffix /result,$(UNITS))) \
+	$(addprefix $(COV_DIR)/test/,$(addsuffix /result,$(TOP_TESTS)))
+ifneq ($(COVERAGE),)
+VFLAGS += --coverage-line --coverage-user dv/coverage.vlt
+endif
+
 SIM_DIR := $(BUILD)/sim
 SIM := $(SIM_DIR)/tb_l1c_top
 MODEL_BIN := $(BUILD)/l1c_model
@@ -68,11 +79,11 @@ RUN_ARGS := +SCENE=$(SCENE) +SEED=$(SEED) \
 	$(if $(SINK_READY),+SINK_READY=$(SINK_READY)) \
 	$(if $(VERBOSE),+VERBOSE=$(VERBOSE)) $(ARGS)
 
-.PHONY: help run sim model lint elab unit test test-model test-unit test-top mutants clean FORCE
+.PHONY: help run sim model lint elab unit test test-model test-unit test-top coverage mutants clean FORCE
 
 help:
 	@echo "make run SCENE=<pileup|jet|egamma|tau|plateau|saturated|links|readout|reconfig|reset|commands|sums|spy|rates> [N= SEED= ...]"
-	@echo "make model | lint | elab | unit | test | mutants | synth | pnr | clean"
+	@echo "make model | lint | elab | unit | test | coverage | formal | mutants | synth | pnr | clean"
 
 # Reference model, alone
 model: $(MODEL_BIN)
@@ -89,7 +100,7 @@ $(SIM): $(RTL_SRC) $(TB_SRC) $(MODEL_SRC) $(MODEL_HDR) Makefile
 	@mkdir -p $(SIM_DIR)
 	@echo "[build] verilating tb_l1c_top"
 	$(VERILATOR) $(VFLAGS) --build-jobs $(SIM_VJOBS) --timescale 1ns/1ps -F $(RTL_F) -F $(CHECK_F) -F dv/tb/tb.f --top-module tb_l1c_top \
-		-CFLAGS "-I$(CURDIR)/dv/model -O2 -std=gnu99" $(addprefix $(CURDIR)/,$(MODEL_DPI_SRC)) \
+		-CFLAGS "-I$(CURDIR)/dv/model" $(addprefix $(CURDIR)/,$(MODEL_DPI_SRC)) \
 		-Mdir $(SIM_DIR)/obj -o ../tb_l1c_top > $(SIM_DIR)/build.log 2>&1 \
 		|| { tail -40 $(SIM_DIR)/build.log; exit 1; }
 
@@ -123,6 +134,7 @@ test-unit: $(addprefix $(BUILD)/unit/,$(addsuffix /result,$(UNITS)))
 
 $(BUILD)/unit/%/result: FORCE
 	@mkdir -p $(BUILD)/unit/$*
+	@rm -f $(BUILD)/unit/$*/coverage.dat
 	@bin=$(BUILD)/unit/$*/tb_$*; \
 	if [ -x $$bin ] && [ -z "$$(find rtl dv/unit/$* Makefile -newer $$bin -print -quit)" ]; then \
 		echo "[unit] $* build is up to date"; \
@@ -156,10 +168,12 @@ test-top: $(addprefix $(BUILD)/test/,$(addsuffix /result,$(TOP_TESTS)))
 
 $(BUILD)/test/%/result: $(SIM) FORCE
 	@mkdir -p $(BUILD)/test/$*
+	@rm -f $(BUILD)/test/$*/coverage.dat
 	@args=$$(awk -v name=$* '$$1 == name {$$1 = ""; print}' $(TOP_TESTS_LIST)); \
 	echo "[test] $* start:$$args"; \
 	start=$$(date +%s); \
-	if timeout 1200 $(SIM) $(RUNTIME_FLAGS) +TEST=$* $$args > $(BUILD)/test/$*/run.log 2>&1 \
+	if timeout 1200 $(SIM) $(RUNTIME_FLAGS) +TEST=$* $$args \
+		$(if $(COVERAGE),+verilator+coverage+file+$(BUILD)/test/$*/coverage.dat) > $(BUILD)/test/$*/run.log 2>&1 \
 		&& grep -q '^\[tb\] PASS' $(BUILD)/test/$*/run.log; then r=PASS; else r=FAIL; fi; \
 	echo "$$r" > $@; \
 	echo "[test] $* $$r in $$(( $$(date +%s) - start )) s: $$(grep -m1 -E '^\[tb\] (PASS|FAIL)' $(BUILD)/test/$*/run.log || echo 'no verdict line')"
@@ -173,6 +187,37 @@ test: test-model
 .PHONY: test-unit-results test-top-results
 test-unit-results: $(addprefix $(BUILD)/unit/,$(addsuffix /result,$(UNITS)))
 test-top-results: $(addprefix $(BUILD)/test/,$(addsuffix /result,$(TOP_TESTS)))
+
+# Coverage of the same tests, built apart in $(COV_DIR); every run must leave its counts
+coverage:
+	@mkdir -p $(COV_DIR)
+	@rm -f $(COV_DIR)/coverage.dat $(COV_DIR)/report.txt
+	@echo "[coverage] unit and top-level tests with coverage in $(COV_DIR)"
+	@$(MAKE) --no-print-directory -j$(JOBS) BUILD=$(COV_DIR) COVERAGE=1 test-top-results test-unit-results
+	@status=0; \
+	bash dv/tests/summary.sh "coverage runs" $(KNOWN_ISSUES) $(COV_RESULTS) || status=1; \
+	data=""; \
+	for result in $(COV_RESULTS); do \
+		file=$$(dirname $$result)/coverage.dat; \
+		name=$$(basename $$(dirname $$result)); \
+		if [ -s $$file ]; then data="$$data $$file"; \
+		elif grep -q "^$$name " $(KNOWN_ISSUES); then echo "[coverage] no counts from $$name, a known issue"; \
+		else echo "[coverage] FAIL: $$file is missing"; status=1; fi; \
+	done; \
+	echo "[coverage] merging $$(echo $$data | wc -w) files into $(COV_DIR)/coverage.dat"; \
+	$(VERILATOR_COVERAGE) --write $(COV_DIR)/coverage.dat $$data > $(COV_DIR)/merge.log 2>&1 \
+		|| { cat $(COV_DIR)/merge.log; echo "[coverage] FAIL: merge"; exit 1; }; \
+	python3 dv/coverage_report.py $(COV_DIR)/coverage.dat dv/coverage_exclusions.txt $(KNOWN_ISSUES) \
+		$(COV_DIR)/report.txt || status=1; \
+	exit $$status
+
+# Formal proofs, every dv/formal/*.sby, each must end in PASS
+FORMAL_SBY := $(sort $(wildcard dv/formal/*.sby))
+FORMAL_JOBS ?= 5
+
+.PHONY: formal
+formal:
+	@bash dv/formal/run.sh $(BUILD)/formal $(FORMAL_JOBS) $(FORMAL_SBY)
 
 # Mutants of the units whose own tests pass, each on a copy of the RTL
 MUTANT_UNITS ?= l1c_link_rx l1c_calo l1c_window l1c_jet_finder l1c_jet_sort l1c_out_framer l1c_readout l1c_ctrl \

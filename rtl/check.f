@@ -11,3 +11,6 @@ check/l1c_energy_sums_checker.sv
 check/l1c_cluster_checker.sv
 check/l1c_spy_checker.sv
 check/l1c_merge_sort_checker.sv
+check/l1c_readout_flow_checker.sv
+check/l1c_merge_rank_checker.sv
+check/l1c_bank_switch_checker.sv

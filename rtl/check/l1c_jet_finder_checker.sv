@@ -4,7 +4,7 @@ module l1c_jet_finder_checker
   import l1c_pkg::*;
 #(
     localparam int unsigned BinColumns = 5,
-    localparam int unsigned PositionWidth = 5
+    localparam int unsigned PositionWidth = CorePositionWidth
 ) (
     input logic                                                   clk_i,
     input logic                                                   rst_ni,

@@ -1,0 +1,7 @@
+`verilator_config
+// Coverage build, counters in the RTL only
+
+// Testbenches and bound checkers are not design code, and their counters would slow every test
+coverage_off -file "*dv/tb/*"
+coverage_off -file "*dv/unit/*/tb_*"
+coverage_off -file "*rtl/check/*"
