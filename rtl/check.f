@@ -1,4 +1,5 @@
 check/l1c_readout_checker.sv
+check/l1c_serial_store_checker.sv
 check/l1c_jet_finder_checker.sv
 check/l1c_jet_sort_checker.sv
 check/l1c_out_framer_checker.sv

@@ -54,11 +54,7 @@ module l1c_energy_sums_checker
     end
   end
 
-  // Jets find the tower results of their own crossing
-  store_serial_match :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      store_read_i && written_q |-> store_read_hit_i);
-
+  // Store one crossing after another
   store_serial_steps :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       store_write_i && written_q |-> store_write_serial_i == last_write_serial_q + serial_t'(1));

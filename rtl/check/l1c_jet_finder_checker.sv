@@ -8,8 +8,6 @@ module l1c_jet_finder_checker
 ) (
     input logic                                                   clk_i,
     input logic                                                   rst_ni,
-    input logic                                                   rho_read_i,
-    input logic                                                   rho_read_hit_i,
     input logic [JetSlots-1:0][ RowsPerGroup-1:0][BinColumns-1:0] slot_hit_i,
     input logic [JetSlots-1:0]                                    slot_restart_i,
     input logic [JetSlots-1:0]                                    slot_valid_i,
@@ -77,9 +75,6 @@ module l1c_jet_finder_checker
   seeds_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) slots_done_i |-> !seeds_close);
 
-  rho_serial_match :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rho_read_i |-> rho_read_hit_i);
-
   candidates_once_per_crossing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cand_valid_i |-> cycles_since_cand >= BeatsPerCrossing);
@@ -89,8 +84,6 @@ endmodule
 bind l1c_jet_finder l1c_jet_finder_checker u_jet_finder_checker (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .rho_read_i(rho_read),
-    .rho_read_hit_i(rho_read_hit),
     .slot_hit_i(slot_hit),
     .slot_restart_i(slot_restart),
     .slot_valid_i(slot_valid_q),

@@ -17,8 +17,6 @@ module l1c_merge_sort_checker
     input cluster_cand_t [           Kept-1:0] held_i,
     input logic                                rho_valid_i,
     input serial_t                             rho_serial_i,
-    input logic                                rho_read_i,
-    input logic                                rho_read_hit_i,
     input logic                                objects_valid_i,
     input serial_t                             objects_serial_i,
     input object_t       [ObjectsPerClass-1:0] objects_obj_i
@@ -182,9 +180,6 @@ module l1c_merge_sort_checker
   rho_within_bounds :
   assert property (@(posedge clk_i) disable iff (!rst_ni) last_beat_q[RhoLateBound] |-> rho_in_window);
 
-  rho_serial_match :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rho_read_i |-> rho_read_hit_i);
-
   fixed_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni) objects_valid_i == due_q[Latency-1]);
 
@@ -218,8 +213,6 @@ bind l1c_merge_sort l1c_merge_sort_checker #(
     .held_i(held_q),
     .rho_valid_i(rho.valid),
     .rho_serial_i(rho.serial),
-    .rho_read_i(rho_read),
-    .rho_read_hit_i(rho_read_hit),
     .objects_valid_i(objects.valid),
     .objects_serial_i(objects.serial),
     .objects_obj_i(objects.obj)

@@ -9,12 +9,11 @@ module l1c_iso_store
     input  logic                                                clk_i,
     input  logic                                                rst_ni,
            l1c_rho_if.sink                                      rho,
+    input  logic                                                read_i,
     input  serial_t                                             read_serial_i,
-    output logic           [CoreColumns-1:0][WeightedWidth-1:0] weighted_o,
-    output logic                                                read_hit_o
+    output logic           [CoreColumns-1:0][WeightedWidth-1:0] weighted_o
 );
 
-  localparam int unsigned Depth = 1 << IndexBits;
   localparam int unsigned Reach = 2;
   localparam int unsigned OuterWeight = 5;
   localparam int unsigned InnerWeight = 2;
@@ -26,17 +25,10 @@ module l1c_iso_store
   logic [CoreColumns-1:0][InnerWidth-1:0] inner_q;
   logic pair_valid_q;
   serial_t pair_serial_q;
-  logic [IndexBits-1:0] write_index;
 
-  typedef struct packed {
-    serial_t                                   serial;
-    logic [CoreColumns-1:0][WeightedWidth-1:0] weighted;
-  } entry_t;
-
-  logic [Depth-1:0] entry_valid_q;
-  entry_t write_entry;
-  entry_t read_entry;
-  logic [IndexBits-1:0] read_index;
+  logic [CoreColumns-1:0][WeightedWidth-1:0] write_weighted;
+  logic [CoreColumns-1:0][WeightedWidth-1:0] read_weighted;
+  logic read_hit;
 
   // Gather the five chip columns around each core column, zero past the grid
   always_comb begin
@@ -73,42 +65,29 @@ module l1c_iso_store
   end
 
   // Weight the sums and store them by serial
-  assign write_index = pair_serial_q[IndexBits-1:0];
-
   always_comb begin
     for (int core = 0; core < CoreColumns; core++) begin
-      write_entry.weighted[core] = WeightedWidth'(outer_q[core]) * WeightedWidth'(OuterWeight) +
+      write_weighted[core] = WeightedWidth'(outer_q[core]) * WeightedWidth'(OuterWeight) +
           WeightedWidth'(inner_q[core]) * WeightedWidth'(InnerWeight);
     end
-    write_entry.serial = pair_serial_q;
   end
 
-  l1c_ram_dp #(
-      .Depth      (Depth),
-      .Width      ($bits(entry_t)),
-      .ReadLatency(0)
-  ) u_ram (
-      .clk_i       (clk_i),
-      .write_i     (pair_valid_q),
-      .write_addr_i(write_index),
-      .write_data_i(write_entry),
-      .read_i      (1'b1),
-      .read_addr_i (read_index),
-      .read_data_o (read_entry)
+  l1c_serial_store #(
+      .IndexBits(IndexBits),
+      .Width    ($bits(write_weighted))
+  ) u_store (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .write_i       (pair_valid_q),
+      .write_serial_i(pair_serial_q),
+      .write_data_i  (write_weighted),
+      .read_i        (read_i),
+      .read_serial_i (read_serial_i),
+      .read_data_o   (read_weighted),
+      .read_hit_o    (read_hit)
   );
 
-  // Mark the entry written. The valid bits stay in flops because the RAM has no reset.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      entry_valid_q <= '0;
-    end else if (pair_valid_q) begin
-      entry_valid_q[write_index] <= 1'b1;
-    end
-  end
-
-  // Read with the crossing's own serial, a miss reads as zero rho
-  assign read_index = read_serial_i[IndexBits-1:0];
-  assign read_hit_o = entry_valid_q[read_index] && read_entry.serial == read_serial_i;
-  assign weighted_o = read_hit_o ? read_entry.weighted : '0;
+  // A miss reads as zero rho
+  assign weighted_o = read_hit ? read_weighted : '0;
 
 endmodule

@@ -70,10 +70,6 @@ module l1c_merge_sort
   logic [ReadWait-1:0] wait_q;
   logic [CoreColumns-1:0][WeightedWidth-1:0] rho_weighted;
   logic rho_read;
-  // Read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic rho_read_hit;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Output
   logic [Kept-1:0][WeightedWidth-1:0] weighted;
@@ -191,9 +187,9 @@ module l1c_merge_sort
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .rho          (rho),
+      .read_i       (rho_read),
       .read_serial_i(final_serial_q),
-      .weighted_o   (rho_weighted),
-      .read_hit_o   (rho_read_hit)
+      .weighted_o   (rho_weighted)
   );
 
   // Read rho in the last cycle the finished list is held. Rho of the crossing may then arrive up

@@ -29,7 +29,6 @@ module l1c_jet_finder
   localparam beat_t LastSiteBeat = 4'd9;
 
   localparam int unsigned RhoStoreBits = 1;
-  localparam int unsigned RhoStoreDepth = 1 << RhoStoreBits;
   localparam int unsigned RhoReach = 4;
   localparam int unsigned PaddedColumns = Columns + RhoReach;
   localparam int unsigned RhoTriples = PaddedColumns - 2;
@@ -125,18 +124,10 @@ module l1c_jet_finder
   logic [JetSlots-1:0][BinColumns-1:0] slot_column_q;
 
   // Rho store and column sums
-  typedef struct packed {
-    serial_t                          serial;
-    logic [Columns-1:0][RhoWidth-1:0] rho;
-  } rho_entry_t;
-
-  logic [RhoStoreDepth-1:0] rho_entry_valid_q;
-  rho_entry_t rho_write_entry;
-  rho_entry_t rho_read_entry;
-  logic [RhoStoreBits-1:0] rho_read_index;
-  // Read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Columns-1:0][RhoWidth-1:0] rho_stored;
   logic rho_read;
+  // A miss is a fault that the store's checker reports, so the hit feeds no logic
+  /* verilator lint_off UNUSEDSIGNAL */
   logic rho_read_hit;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [PaddedColumns-1:0][RhoWidth-1:0] rho_padded;
@@ -302,41 +293,27 @@ module l1c_jet_finder
     end
   end
 
-  // Store rho by serial. The valid bits stay in flops because the RAM has no reset.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      rho_entry_valid_q <= '0;
-    end else if (rho.valid) begin
-      rho_entry_valid_q[rho.serial[RhoStoreBits-1:0]] <= 1'b1;
-    end
-  end
-
-  assign rho_write_entry.serial = rho.serial;
-  assign rho_write_entry.rho = rho.rho;
-
-  l1c_ram_dp #(
-      .Depth      (RhoStoreDepth),
-      .Width      ($bits(rho_entry_t)),
-      .ReadLatency(0)
-  ) u_rho_ram (
-      .clk_i       (clk_i),
-      .write_i     (rho.valid),
-      .write_addr_i(rho.serial[RhoStoreBits-1:0]),
-      .write_data_i(rho_write_entry),
-      .read_i      (1'b1),
-      .read_addr_i (rho_read_index),
-      .read_data_o (rho_read_entry)
-  );
-
-  // Read rho with beat 8, a cycle after it is due
-  assign rho_read_index = site.tag.serial[RhoStoreBits-1:0];
+  // Store rho by serial, read it with beat 8, a cycle after it is due
   assign rho_read = site.tag.valid && site.tag.beat == RhoReadBeat;
-  assign rho_read_hit = rho_entry_valid_q[rho_read_index] &&
-      rho_read_entry.serial == site.tag.serial;
+
+  l1c_serial_store #(
+      .IndexBits(RhoStoreBits),
+      .Width    ($bits(rho_stored))
+  ) u_rho_store (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .write_i       (rho.valid),
+      .write_serial_i(rho.serial),
+      .write_data_i  (rho.rho),
+      .read_i        (rho_read),
+      .read_serial_i (site.tag.serial),
+      .read_data_o   (rho_stored),
+      .read_hit_o    (rho_read_hit)
+  );
 
   always_comb begin
     rho_padded = '0;
-    rho_padded[Columns-1:0] = rho_read_entry.rho;
+    rho_padded[Columns-1:0] = rho_stored;
   end
 
   // Sum rho over three columns, then over nine

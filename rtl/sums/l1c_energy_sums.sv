@@ -60,7 +60,6 @@ module l1c_energy_sums
 
   // Per-crossing tower results, kept until the jets of the crossing arrive
   localparam int unsigned StoreBits = 1;
-  localparam int unsigned StoreDepth = 1 << StoreBits;
 
   // Rows 4 and 21 arrive on beats 2 and 8
   localparam beat_t FirstCoreBeat = beat_t'(CoreRowFirst / RowsPerGroup + 1);
@@ -230,15 +229,6 @@ module l1c_energy_sums
   control_t [TowerStages-2:0] control_q;
 
   // Result store
-  typedef struct packed {
-    serial_t       serial;
-    tower_result_t result;
-  } store_entry_t;
-
-  logic [StoreDepth-1:0] entry_valid_q;
-  store_entry_t write_entry;
-  store_entry_t stored_entry;
-  logic [StoreBits-1:0] read_index;
   logic store_read;
   logic store_read_hit;
   tower_result_t read_entry;
@@ -498,37 +488,24 @@ module l1c_energy_sums
     finish_result.bank = finish_bank_q;
   end
 
-  // Store the crossing by serial. The valid bits stay in flops because the RAM has no reset.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      entry_valid_q <= '0;
-    end else if (finish_q) begin
-      entry_valid_q[finish_serial_q[StoreBits-1:0]] <= 1'b1;
-    end
-  end
-
-  assign write_entry.serial = finish_serial_q;
-  assign write_entry.result = finish_result;
-
-  l1c_ram_dp #(
-      .Depth      (StoreDepth),
-      .Width      ($bits(store_entry_t)),
-      .ReadLatency(0)
-  ) u_ram (
-      .clk_i       (clk_i),
-      .write_i     (finish_q),
-      .write_addr_i(finish_serial_q[StoreBits-1:0]),
-      .write_data_i(write_entry),
-      .read_i      (1'b1),
-      .read_addr_i (read_index),
-      .read_data_o (stored_entry)
-  );
-
-  // Read the crossing of the arriving jets
-  assign read_index = jet_cand.serial[StoreBits-1:0];
+  // Store the crossing by serial, read it with the arriving jets
   assign store_read = jet_cand.valid;
-  assign store_read_hit = entry_valid_q[read_index] && stored_entry.serial == jet_cand.serial;
-  assign read_entry = stored_entry.result;
+
+  l1c_serial_store #(
+      .IndexBits       (StoreBits),
+      .Width           ($bits(tower_result_t)),
+      .MissUntilWritten(1'b1)
+  ) u_store (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .write_i       (finish_q),
+      .write_serial_i(finish_serial_q),
+      .write_data_i  (finish_result),
+      .read_i        (store_read),
+      .read_serial_i (jet_cand.serial),
+      .read_data_o   (read_entry),
+      .read_hit_o    (store_read_hit)
+  );
 
   // Jets use the bank of their crossing
   assign ht_thr = ht_thr_q[read_entry.bank];
