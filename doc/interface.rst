@@ -1163,14 +1163,35 @@ Rate counters
 ~~~~~~~~~~~~~
 
 The rate counters count over an interval of ``RATE_INTERVAL`` orbits. An orbit ends at every
-decoded BC0 strobe, and the first interval starts when reset ends. At the edge at which the BC0
-strobe that ends an interval is sampled, the counts of that interval are copied into the result
-registers, ``RATE_STATUS.intervals`` increments and the counts restart from zero. A read of the
-result registers therefore always returns one whole interval. Before the first interval ends they
-read as zero.
-
-Each count is taken at an edge seen at the ports, and a count at the closing edge belongs to the
+decoded BC0 strobe, and the first interval starts when reset ends. The edge at which the BC0
+strobe that ends an interval is sampled at the ports is the closing edge of that interval. Each
+count is taken at an edge seen at the ports, and a count at the closing edge belongs to the
 closing interval.
+
+The counts of an interval are copied into the result registers at the fourth edge after its
+closing edge (the copy edge), because an accept dropped at the closing edge is only known then.
+``RATE_STATUS.intervals`` increments at the same edge. A read returns the new results when its
+setup phase is sampled at the copy edge or later, which is when ``pready_o`` is sampled at the
+seventh edge after the closing edge or later. An earlier read returns the interval before. Every
+result register and ``RATE_STATUS`` change at the copy edge and a read takes its value at a
+single edge, so a read never returns a half-counted interval.
+Before the first interval ends the results read as zero.
+
+.. list-table:: Edges after the closing edge
+   :header-rows: 1
+
+   * - Edge
+     - Event
+   * - 0
+     - BC0 strobe sampled, last edge counted in the closing interval
+   * - 1
+     - first edge counted in the next interval
+   * - 4
+     - copy edge, results and ``RATE_STATUS`` updated
+   * - 6
+     - latest ``pready_o`` of a read that returns the interval before
+   * - 7
+     - earliest ``pready_o`` of a read that returns the closed interval
 
 .. list-table::
    :header-rows: 1

@@ -85,6 +85,10 @@ class l1c_rate_sweep;
 endclass
 
 class l1c_rate_test;
+  // A read whose PREADY is sampled this many edges or more after the closing BC0 strobe returns
+  // the closed interval, an earlier one the interval before
+  localparam int ResultEdges = 7;
+
   l1c_tb_cfg cfg;
   l1c_apb_driver apb;
   l1c_frame_checker sb;
@@ -155,6 +159,8 @@ class l1c_rate_test;
   int events_at_close = 0;
   int close_reads_old = 0;
   int close_reads_new = 0;
+  int boundary_reads_old = 0;
+  int boundary_reads_new = 0;
 
   // Accepts by event number, and the events that came out
   longint accept_edges[$];
@@ -407,30 +413,36 @@ class l1c_rate_test;
     return longint'(unsigned'(rdata)) <= want + slack && longint'(unsigned'(rdata)) >= want - slack;
   endfunction
 
-  // Compare every result read with the interval it returns. A read within a few edges of a close
-  // may return either interval.
+  // Compare every result read with the interval it must return
   function void compare();
     foreach (reads[i]) begin
       l1c_rate_read read;
       bit close_by;
       bit ok;
       int closed;
-      int earliest;
+      int closed_by_read;
+      longint last_close;
       int kind;
       string name;
       read = reads[i];
-      closed = closed_before(read.done_edge + 1, close_by);
-      earliest = closed_before(read.done_edge - 4, close_by);
+      closed = closed_before(read.done_edge - ResultEdges + 1, close_by);
+      closed_by_read = closed_before(read.done_edge + 1, close_by);
+      last_close = closed_by_read > 0 ? intervals[closed_by_read-1].close_edge : -1;
       kind = read.addr == 'h0910 ? -1 : (read.addr - 'h0920) / 4;
       name = kind < 0 ? "RATE_STATUS" : names[kind];
-      ok = 0;
-      for (int c = earliest; c <= closed; c++) ok |= result_matches(kind, c, read.rdata);
+      ok = result_matches(kind, closed, read.rdata);
       checked++;
-      if (read.origin == "close edge") close_read(read, kind, closed);
-      if (read.origin == "after close" && closed > 0)
-        $display("[rate] RATE_STATUS read %0d edges after the close at %0d returns %0d, %0d intervals closed",
-                 read.done_edge - intervals[closed-1].close_edge, intervals[closed-1].close_edge,
-                 read.rdata, closed);
+      if (read.origin == "close edge") close_read(read, kind, closed_by_read);
+      if (read.origin == "after close" && last_close >= 0) begin
+        $display("[rate] %s read %0d edges after the close at %0d returns %0d, %0d closed before",
+                 name, read.done_edge - last_close, last_close, read.rdata, closed);
+        if (read.done_edge - last_close == ResultEdges - 1 &&
+            !result_matches(kind, closed + 1, read.rdata))
+          boundary_reads_old++;
+        if (read.done_edge - last_close == ResultEdges &&
+            !result_matches(kind, closed - 1, read.rdata))
+          boundary_reads_new++;
+      end
       if (!ok) begin
         if (kind < 0)
           fail(read.done_edge, $sformatf(
@@ -828,7 +840,10 @@ class l1c_rate_test;
           c = b + span;
           void'(plan_read(c - 8, registers[(j+3)%8], "before close"));
           void'(plan_read(c - 8, registers[j%8], "close edge"));
-          void'(plan_read(c + 1 + j % 6, 'h0910, "after close"));
+          // Alternate which of the two reads lands on the edges around the copy
+          if (j % 2 == 0) void'(plan_read(c + 1 + j % 5, 'h0910, "after close"));
+          void'(plan_read(c + 1 + j % 5, registers[(j+5)%8], "after close"));
+          if (j % 2 == 1) void'(plan_read(c + 1 + j % 5, 'h0910, "after close"));
         end
       end
       default: ;
@@ -1141,6 +1156,10 @@ class l1c_rate_test;
       $display("[rate] reads at the closing edge: %0d returned the closing interval, %0d the one before",
                close_reads_new, close_reads_old);
       if (close_reads_new + close_reads_old == 0) fail(-1, "no read landed on a closing edge");
+      $display("[rate] reads telling the intervals apart %0d and %0d edges after a close: %0d and %0d",
+               ResultEdges - 1, ResultEdges, boundary_reads_old, boundary_reads_new);
+      if (boundary_reads_old == 0 || boundary_reads_new == 0)
+        fail(-1, "no read landed on each side of the copy");
     end
   endfunction
 endclass

@@ -148,7 +148,8 @@ module l1c_rate_counters
     hit[RateBusy] = busy_q[BusyDelay-1];
   end
 
-  // Close the interval on the BC0 that ends its last orbit
+  // Close the interval on the BC0 that ends its last orbit. This edge is the specified copy edge,
+  // CountEdges after the BC0 is sampled at the ports, so a change of any delay moves it.
   assign close = bc0_late && orbits_q == last_orbit_q;
   assign next_last_orbit = (settings_delay_q[SettingsDelay-1].interval == '0) ? '0 :
       settings_delay_q[SettingsDelay-1].interval - 1'b1;
