@@ -14,3 +14,5 @@ check/l1c_merge_sort_checker.sv
 check/l1c_readout_flow_checker.sv
 check/l1c_merge_rank_checker.sv
 check/l1c_bank_switch_checker.sv
+check/l1c_out_order_checker.sv
+check/l1c_deskew_align_checker.sv
