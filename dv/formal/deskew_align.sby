@@ -1,0 +1,26 @@
+# Lane alignment: lanes within 16 cycles of each other are all aligned, a larger skew leaves
+# some lane out of alignment, and the first aligned crossing k is read 2 + 10k edges after the
+# latest arrival of the window
+# Size: 4 lanes and 6-bit crossing numbers. Each lane's crossing-zero header arrives at its own
+# offset of 0 to 31 cycles after the start of an orbit, offsets, lock and mask are held from the
+# start, and orbits start freely but at least 160 cycles apart.
+# Unbounded: k-induction at depth 40, helped by invariants of the alignment state and of the
+# checker in the harness.
+
+[options]
+mode prove
+depth 40
+
+[engines]
+smtbmc yices
+
+[script]
+! sed -i -e 's/\(InputLanes = \)24;/\14;/' -e 's/\(CrossingWidth = \)12;/\16;/' -e 's/\(OrbitLengthDefault = \)3564;/\150;/' rtl/l1c_pkg.sv
+! test $(grep -c -e 'InputLanes = 4;' -e 'CrossingWidth = 6;' -e 'OrbitLengthDefault = 50;' rtl/l1c_pkg.sv) -eq 3
+read_slang --no-synthesis-define -D FORMAL -F rtl/l1c.f rtl/check/l1c_deskew_align_checker.sv l1c_deskew_align_formal.sv --top l1c_deskew_align_formal
+setundef -anyconst a:anyconst %ci1 t:$buf %i
+prep -top l1c_deskew_align_formal
+
+[files]
+rtl
+dv/formal/l1c_deskew_align_formal.sv

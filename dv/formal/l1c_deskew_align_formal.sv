@@ -1,0 +1,213 @@
+// Lane alignment proof harness
+
+module l1c_deskew_align_formal
+  import l1c_pkg::*;
+  import l1c_link_pkg::*;
+#(
+    parameter int unsigned MaxOffset = 31
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic      [InputLanes-1:0] stale_i,
+    input  timeout_t                   timeout_i,
+    input  logic                       realign_i,
+    input  logic                       switch_request_i,
+    input  crossing_t                  orbit_length_i,
+    input  logic                       orbit_start_i,
+    output tag_t                       tag_o
+);
+
+  localparam int unsigned OffsetWidth = $clog2(MaxOffset + 1);
+  localparam int unsigned MinOrbit = 16;
+  localparam int unsigned MinSpacing = MinOrbit * BeatsPerCrossing;
+  localparam int unsigned SinceWidth = $clog2(MinSpacing + 1);
+
+  typedef logic [OffsetWidth-1:0] offset_t;
+  typedef logic [SinceWidth-1:0] since_t;
+
+  // Lanes and skew, held from the start
+  (* anyconst *) logic [InputLanes-1:0] locked;
+  (* anyconst *) logic [InputLanes-1:0] mask;
+  (* anyconst *) offset_t [InputLanes-1:0] offset;
+
+  // Orbit length as the register rules allow
+  orbit_in_rules :
+  assume property (@(posedge clk_i) orbit_length_i >= crossing_t'(MinOrbit));
+
+  // Start an orbit's crossing-zero headers at most once per shortest orbit. Orbits are free
+  // beyond that, which covers every orbit length the register allows.
+  logic   orbit_seen_q;
+  since_t since_q;
+
+  orbits_apart :
+  assume property (@(posedge clk_i) !orbit_start_i || !orbit_seen_q ||
+      since_q == since_t'(MinSpacing));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      orbit_seen_q <= 1'b0;
+      since_q      <= '0;
+    end else if (orbit_start_i) begin
+      orbit_seen_q <= 1'b1;
+      since_q      <= '0;
+    end else if (since_q != since_t'(MinSpacing)) begin
+      since_q <= since_q + 1'b1;
+    end
+  end
+
+  // Send each locked lane's crossing-zero header after its own offset
+  logic [InputLanes-1:0] zero_header;
+
+  always_comb begin
+    for (int lane = 0; lane < InputLanes; lane++) begin
+      zero_header[lane] = locked[lane] && orbit_seen_q && since_q == since_t'(offset[lane]);
+    end
+  end
+
+  // Measure the skew of the locked lanes that are not masked
+  logic [InputLanes-1:0] lanes_in_use;
+  offset_t earliest;
+  offset_t latest;
+  logic within_limit;
+
+  assign lanes_in_use = locked & ~mask;
+
+  always_comb begin
+    earliest = '1;
+    latest   = '0;
+    for (int lane = 0; lane < InputLanes; lane++) begin
+      if (lanes_in_use[lane] && offset[lane] < earliest) earliest = offset[lane];
+      if (lanes_in_use[lane] && offset[lane] > latest) latest = offset[lane];
+    end
+  end
+
+  assign within_limit = {1'b0, latest} <= {1'b0, earliest} + (OffsetWidth + 1)'(WindowEdges);
+
+  logic lookup;
+  crossing_t lookup_crossing;
+  crossing_t start_crossing;
+  logic lookup_start;
+  logic lookup_aligned;
+  logic read;
+  beat_t read_beat;
+  logic flip;
+  logic close;
+  tag_t closed_tag;
+  logic closed_any;
+  logic align_done;
+  logic realign_needed;
+  logic [InputLanes-1:0] lane_aligned;
+  logic [InputLanes-1:0] out_of_alignment;
+
+  l1c_deskew u_deskew (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .zero_header_i     (zero_header),
+      .locked_i          (locked),
+      .mask_i            (mask),
+      .stale_i           (stale_i),
+      .timeout_i         (timeout_i),
+      .realign_i         (realign_i),
+      .switch_request_i  (switch_request_i),
+      .orbit_length_i    (orbit_length_i),
+      .lookup_o          (lookup),
+      .lookup_crossing_o (lookup_crossing),
+      .start_crossing_o  (start_crossing),
+      .lookup_start_o    (lookup_start),
+      .lookup_aligned_o  (lookup_aligned),
+      .read_o            (read),
+      .read_beat_o       (read_beat),
+      .tag_o             (tag_o),
+      .flip_o            (flip),
+      .close_o           (close),
+      .closed_tag_o      (closed_tag),
+      .closed_any_o      (closed_any),
+      .align_done_o      (align_done),
+      .realign_needed_o  (realign_needed),
+      .lane_aligned_o    (lane_aligned),
+      .out_of_alignment_o(out_of_alignment)
+  );
+
+  // Start in reset
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  start_in_reset :
+  assume property (@(posedge clk_i) started_q || !rst_ni);
+
+  // Note each published alignment result
+  logic published_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) published_q <= 1'b0;
+    else published_q <= u_deskew.window_last && !realign_i;
+  end
+
+  // Lanes within the skew limit are all aligned
+  skew_within_limit_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(published_q && within_limit) || (lane_aligned == lanes_in_use && out_of_alignment == '0));
+
+  // A larger skew leaves some lane out of alignment, and every lane in use is one or the other
+  skew_over_limit_flagged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(published_q && !within_limit) ||
+      (out_of_alignment != '0 && (lane_aligned | out_of_alignment) == lanes_in_use &&
+       (lane_aligned & out_of_alignment) == '0));
+
+  // Count cycles since the latest crossing-zero header of a lane in use
+  localparam int unsigned QuietWidth = $clog2(QuietCycles + 1);
+
+  logic [QuietWidth-1:0] quiet_age_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) quiet_age_q <= '0;
+    else if (|(zero_header & ~mask)) quiet_age_q <= '0;
+    else if (quiet_age_q != QuietWidth'(QuietCycles)) quiet_age_q <= quiet_age_q + 1'b1;
+  end
+
+  // Strengthen the induction with invariants of the alignment and of the checker
+  alignment_state_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_deskew.state_q <= 3'd4);
+
+  search_quiet_is_real :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_deskew.state_q != 3'd1 || u_deskew.quiet_q <= quiet_age_q);
+
+  checker_follows_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (u_deskew.state_q == 3'd2) == u_deskew.u_deskew_align_checker.window_q &&
+      (!u_deskew.u_deskew_align_checker.window_q ||
+       (u_deskew.u_deskew_align_checker.age_q == u_deskew.window_age_q &&
+        u_deskew.u_deskew_align_checker.set_q == u_deskew.window_set_q)));
+
+  checker_counts_from_latest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(u_deskew.state_q == 3'd2 || u_deskew.state_q == 3'd3) || u_deskew.p_decade_q == 3'd7 ||
+      u_deskew.u_deskew_align_checker.since_q ==
+      7'(u_deskew.p_phase_q) + 7'(u_deskew.p_decade_q) * 7'(BeatsPerCrossing));
+
+  phases_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_deskew.phase_q < 4'(BeatsPerCrossing) && u_deskew.p_phase_q < 4'(BeatsPerCrossing));
+
+  window_age_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_deskew.state_q != 3'd2 ||
+      (u_deskew.window_age_q >= 5'd1 && u_deskew.window_age_q <= 5'(WindowEdges) &&
+       u_deskew.u_deskew_align_checker.since_q <= 7'(u_deskew.window_age_q)));
+
+  start_pending_until_first_header :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_deskew.u_deskew_align_checker.start_pending_q ||
+      (u_deskew.state_q == 3'd3 && !u_deskew.aligned_q) ||
+      (u_deskew.state_q == 3'd4 && tag_o.valid && tag_o.beat == '0 && tag_o.aligned));
+
+  unaligned_until_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_deskew.state_q == 3'd4 || !u_deskew.aligned_q);
+
+endmodule
