@@ -1,0 +1,196 @@
+// Output frame order proof harness
+
+module l1c_out_order_formal
+  import l1c_pkg::*;
+  import l1c_link_pkg::*;
+(
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic      [InputLanes-1:0] zero_header_i,
+    input logic      [InputLanes-1:0] locked_i,
+    input logic      [InputLanes-1:0] mask_i,
+    input logic      [InputLanes-1:0] stale_i,
+    input timeout_t                   timeout_i,
+    input logic                       realign_i,
+    input logic                       switch_request_i,
+    input crossing_t                  orbit_length_i
+);
+
+  localparam int unsigned MinOrbit = 16;
+
+  // Orbit length as the register rules allow
+  orbit_in_rules :
+  assume property (@(posedge clk_i) orbit_length_i >= crossing_t'(MinOrbit));
+
+  // Frame words are left unused, so the proof keeps only the logic the checker reads
+  logic [OutputLanes-1:0] tx_valid;
+  logic [OutputLanes-1:0] tx_ctrl;
+  logic [OutputLanes-1:0][LaneWordWidth-1:0] tx_data;
+
+  logic lookup;
+  crossing_t lookup_crossing;
+  crossing_t start_crossing;
+  logic lookup_start;
+  logic lookup_aligned;
+  logic read;
+  beat_t read_beat;
+  tag_t read_tag;
+  logic flip;
+  logic close;
+  tag_t closed_tag;
+  logic closed_any;
+  logic align_done;
+  logic realign_needed;
+  logic [InputLanes-1:0] lane_aligned;
+  logic [InputLanes-1:0] out_of_alignment;
+
+  l1c_deskew u_deskew (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .zero_header_i     (zero_header_i),
+      .locked_i          (locked_i),
+      .mask_i            (mask_i),
+      .stale_i           (stale_i),
+      .timeout_i         (timeout_i),
+      .realign_i         (realign_i),
+      .switch_request_i  (switch_request_i),
+      .orbit_length_i    (orbit_length_i),
+      .lookup_o          (lookup),
+      .lookup_crossing_o (lookup_crossing),
+      .start_crossing_o  (start_crossing),
+      .lookup_start_o    (lookup_start),
+      .lookup_aligned_o  (lookup_aligned),
+      .read_o            (read),
+      .read_beat_o       (read_beat),
+      .tag_o             (read_tag),
+      .flip_o            (flip),
+      .close_o           (close),
+      .closed_tag_o      (closed_tag),
+      .closed_any_o      (closed_any),
+      .align_done_o      (align_done),
+      .realign_needed_o  (realign_needed),
+      .lane_aligned_o    (lane_aligned),
+      .out_of_alignment_o(out_of_alignment)
+  );
+
+  // Register the tag as the receiver does
+  l1c_raw_if raw ();
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) raw.tag <= '0;
+    else raw.tag <= read_tag;
+  end
+
+  assign raw.tower = '0;
+
+  // Objects, sums and status stay idle, the frame order does not depend on them
+  l1c_obj_if jets ();
+  l1c_obj_if egamma ();
+  l1c_obj_if tau ();
+  l1c_sums_if sums ();
+  l1c_link_status_if status ();
+  l1c_record_if record ();
+
+  assign jets.valid = 1'b0;
+  assign jets.serial = '0;
+  assign jets.obj = '0;
+  assign egamma.valid = 1'b0;
+  assign egamma.serial = '0;
+  assign egamma.obj = '0;
+  assign tau.valid = 1'b0;
+  assign tau.serial = '0;
+  assign tau.obj = '0;
+  assign sums.valid = 1'b0;
+  assign sums.serial = '0;
+  assign sums.word = '0;
+  assign status.valid = 1'b0;
+  assign status.serial = '0;
+  assign status.crossing = '0;
+  assign status.lane = '0;
+  assign status.aligned = 1'b0;
+  assign status.realign_needed = 1'b0;
+  assign status.bank = 1'b0;
+  assign status.bank_flip = 1'b0;
+
+  l1c_out_framer u_out_framer (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .timing    (raw.timing),
+      .jets      (jets.sink),
+      .egamma    (egamma.sink),
+      .tau       (tau.sink),
+      .sums      (sums.sink),
+      .status    (status.framer),
+      .tx_valid_o(tx_valid),
+      .tx_ctrl_o (tx_ctrl),
+      .tx_data_o (tx_data),
+      .record    (record.source)
+  );
+
+  // Start in reset
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  start_in_reset :
+  assume property (@(posedge clk_i) started_q || !rst_ni);
+
+  // Strengthen the induction with invariants of the read timebase
+  timebase_orbit_in_rules :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_deskew.orbit_q >= crossing_t'(MinOrbit) && u_deskew.crossing_q < u_deskew.orbit_q);
+
+  timebase_phase_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_deskew.phase_q < 4'(BeatsPerCrossing) && (!u_deskew.open_q || u_deskew.phase_q != '0));
+
+  timebase_state_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_deskew.state_q <= 3'd4);
+
+  timebase_unaligned_until_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_deskew.state_q == 3'd4 || !u_deskew.aligned_q);
+
+  // Note an alignment whose first frame has not reached the lanes yet
+  logic restart_on_way_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      restart_on_way_q <= 1'b0;
+    end else if (u_deskew.new_start) begin
+      restart_on_way_q <= 1'b1;
+    end else if (u_out_framer.u_out_order_checker.header &&
+                 u_out_framer.u_out_order_checker.restart) begin
+      restart_on_way_q <= 1'b0;
+    end
+  end
+
+  // Find an aligned header between the timebase and the lanes
+  logic aligned_header_on_way;
+
+  always_comb begin
+    aligned_header_on_way = (read_tag.valid && read_tag.beat == '0 && read_tag.aligned) ||
+        (raw.tag.valid && raw.tag.beat == '0 && raw.tag.aligned) ||
+        (u_out_framer.u_out_order_checker.header && u_out_framer.u_out_order_checker.tx_aligned_q);
+    for (int stage = 0; stage < FramerSlot - 1; stage++) begin
+      if (u_out_framer.tag_q[stage].valid && u_out_framer.tag_q[stage].beat == '0 &&
+          u_out_framer.tag_q[stage].aligned) begin
+        aligned_header_on_way = 1'b1;
+      end
+    end
+  end
+
+  restart_has_header :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !restart_on_way_q ||
+      (aligned_header_on_way && !u_out_framer.u_out_order_checker.header_aligned_q));
+
+  // The wrap the checker learned is the orbit of the timebase, unless an alignment is on its way
+  wrap_matches_orbit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_out_framer.u_out_order_checker.wrap_seen_q || restart_on_way_q ||
+      u_out_framer.u_out_order_checker.wrap_from_q + 1'b1 == u_deskew.orbit_q);
+
+endmodule

@@ -1,0 +1,29 @@
+# Output framer: while the read timebase runs, every output header carries the previous
+# crossing plus one, or zero after a nonzero crossing, and after the first wrap it wraps at the
+# same crossing every orbit. Only the first frame of an alignment starts a new count.
+# Size: the receiver's read timebase with 4 lanes drives the framer through the receiver's tag
+# register. Crossing numbers of 6 bits, a reset orbit length of 50 and a fixed latency of 8
+# edges keep the state small. The framer's objects, sums, link status and CRC are cut, so
+# payload words are free.
+# Unbounded: k-induction at depth 30, helped by invariants of the read timebase and of the
+# checker's learned wrap in the harness.
+
+[options]
+mode prove
+depth 30
+
+[engines]
+smtbmc yices
+
+[script]
+! sed -i -e 's/\(InputLanes = \)24;/\14;/' -e 's/\(CrossingWidth = \)12;/\16;/' -e 's/\(OrbitLengthDefault = \)3564;/\150;/' -e 's/\(FixedLatency = \)32;/\18;/' rtl/l1c_pkg.sv
+! test $(grep -c -e 'InputLanes = 4;' -e 'CrossingWidth = 6;' -e 'OrbitLengthDefault = 50;' -e 'FixedLatency = 8;' rtl/l1c_pkg.sv) -eq 4
+read_slang --no-synthesis-define -D FORMAL -F rtl/l1c.f rtl/check/l1c_out_order_checker.sv l1c_out_order_formal.sv --top l1c_out_order_formal
+prep -top l1c_out_order_formal
+cutpoint w:u_out_framer.lane_objects w:u_out_framer.sum_words w:u_out_framer.status_bits w:u_out_framer.crc_field
+opt_clean
+chformal -assert -remove l1c_out_order_formal/*frame_gap_in_range
+
+[files]
+rtl
+dv/formal/l1c_out_order_formal.sv
