@@ -8,24 +8,24 @@ module l1c_readout_formal
     input logic rst_ni,
 
     // Configuration writes
-    input logic                    cfg_valid_i,
-    input logic                    cfg_write_i,
-    input logic [CfgAddrWidth-1:0] cfg_addr_i,
-    input logic [CfgDataWidth-1:0] cfg_wdata_i,
-    input crossing_t               orbit_length_i,
+    input logic                         cfg_valid_i,
+    input logic                         cfg_write_i,
+    input logic      [CfgAddrWidth-1:0] cfg_addr_i,
+    input logic      [CfgDataWidth-1:0] cfg_wdata_i,
+    input crossing_t                    orbit_length_i,
 
     // Fast commands
-    input logic        l1a_i,
-    input crossing_t   l1a_crossing_i,
-    input logic [31:0] orbit_count_i,
-    input logic        counter_reset_i,
-    input logic        readout_enable_i,
+    input logic             l1a_i,
+    input crossing_t        l1a_crossing_i,
+    input logic      [31:0] orbit_count_i,
+    input logic             counter_reset_i,
+    input logic             readout_enable_i,
 
     // Crossing records
-    input logic                                     record_valid_i,
-    input serial_t                                  record_serial_i,
-    input crossing_t                                record_crossing_i,
-    input logic [RecordWords-1:0][LaneWordWidth-1:0] record_word_i,
+    input logic                                           record_valid_i,
+    input serial_t                                        record_serial_i,
+    input crossing_t                                      record_crossing_i,
+    input logic      [RecordWords-1:0][LaneWordWidth-1:0] record_word_i,
 
     // Stream
     input  logic       m_axis_tready_i,
@@ -84,5 +84,20 @@ module l1c_readout_formal
 
   start_in_reset :
   assume property (@(posedge clk_i) started_q || !rst_ni);
+
+  // Count events sent, to show that the order proof's depth reuses every slot
+  logic [2:0] events_sent_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      events_sent_q <= '0;
+    end else if (m_axis_tvalid_o && m_axis_tready_i && m_axis_tlast_o && events_sent_q != '1) begin
+      events_sent_q <= events_sent_q + 1'b1;
+    end
+  end
+
+  every_slot_reused :
+  cover property (@(posedge clk_i) rst_ni &&
+      events_sent_q == 3'(2 * DescriptorDepth) && events_sent_q == 3'(2 * DerandEvents));
 
 endmodule
