@@ -1,8 +1,8 @@
 # Readout: events leave in accept order with none lost, duplicated or made up
 # Bounded: 34 cycles from reset. The shortest run that sends four events, and so uses each of
 # the two descriptors and two derandomizer slots twice and wraps every slot pointer, sends its
-# last beat at cycle 33, as the readout reuse cover shows. A full five-record event takes 31 beats,
-# so runs with full windows do not reach a reuse at this depth.
+# last beat at cycle 33, as the readout reuse cover shows. A full five-record event takes 31
+# beats, so runs with full windows do not reach a reuse at this depth.
 # Size: 2 descriptors, 2 derandomizer events, 16 ring records, 4-bit event numbers, busy levels
 # reset to 2 and 1. The record stores and the window timing are cut, so record words, window
 # arrival, record checks and the ring lifetime guard are free.
