@@ -85,19 +85,150 @@ module l1c_readout_formal
   start_in_reset :
   assume property (@(posedge clk_i) started_q || !rst_ni);
 
-  // Count events sent, to show that the order proof's depth reuses every slot
-  logic [2:0] events_sent_q;
+`ifdef ORDER_INDUCTION
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      events_sent_q <= '0;
-    end else if (m_axis_tvalid_o && m_axis_tready_i && m_axis_tlast_o && events_sent_q != '1) begin
-      events_sent_q <= events_sent_q + 1'b1;
+  // Strengthen the order proof's induction with invariants of the queue, the copy engine, the
+  // stream and the checker. Event indices count kept accepts, as the checker does.
+  localparam int unsigned AcceptStages = 9;
+  localparam int unsigned CountWidth = $clog2(DescriptorDepth + DerandEvents + 1) + 1;
+
+  typedef logic [CountWidth-1:0] count_t;
+  typedef logic [SlotPointerWidth-1:0] pointer_t;
+
+  logic copy_busy;
+  logic last_response;
+  pointer_t allocated;
+  pointer_t done;
+  pointer_t loaded;
+  count_t stages_valid;
+  count_t sent_index;
+  count_t queue_index;
+  logic order_data_ok;
+
+  assign last_response = u_readout.u_copy.response_valid_q && u_readout.u_copy.response_last_q;
+  assign copy_busy = u_readout.u_copy.state_q != 2'd0 || last_response;
+  assign allocated = u_readout.u_copy.alloc_pointer_q - u_readout.u_stream.sent_pointer_q;
+  assign done = u_readout.u_copy.done_pointer_q - u_readout.u_stream.sent_pointer_q;
+  assign loaded = u_readout.u_stream.load_pointer_q - u_readout.u_stream.sent_pointer_q;
+  assign sent_index = u_readout.u_readout_flow_checker.sent_count_q -
+      count_t'(!u_readout.u_readout_flow_checker.at_header_q);
+  assign queue_index = sent_index + count_t'(allocated);
+
+  always_comb begin
+    stages_valid = '0;
+    for (int stage = 0; stage < AcceptStages; stage++) begin
+      stages_valid = stages_valid + count_t'(u_readout.u_accept.stage_q[stage].valid);
     end
   end
 
-  every_slot_reused :
-  cover property (@(posedge clk_i) rst_ni &&
-      events_sent_q == 3'(2 * DescriptorDepth) && events_sent_q == 3'(2 * DerandEvents));
+  // Check the event number held for the watched event wherever it is
+  function automatic logic holds_watch(count_t index, event_number_t number);
+    return index != u_readout.u_readout_flow_checker.watch_q ||
+        (u_readout.u_readout_flow_checker.watch_seen_q &&
+         number == u_readout.u_readout_flow_checker.watch_number_q);
+  endfunction
+
+  always_comb begin
+    count_t index;
+    descriptor_t entry;
+    order_data_ok = 1'b1;
+
+    // Output register
+    if (u_readout.u_stream.tvalid_q && u_readout.u_readout_flow_checker.at_header_q && !holds_watch(
+            sent_index, u_readout.u_stream.tdata_q[EventNumberWidth-1:0]
+        )) begin
+      order_data_ok = 1'b0;
+    end
+
+    // Derandomizer headers of completed slots
+    for (int offset = 0; offset < DerandEvents; offset++) begin
+      if (pointer_t'(offset) < done) begin
+        index = sent_index + count_t'(offset);
+        if (!holds_watch(
+                index,
+                u_readout.u_derand.headers_q[SlotWidth'(
+                u_readout.u_stream.sent_pointer_q + pointer_t'(offset))].info.event_number
+            )) begin
+          order_data_ok = 1'b0;
+        end
+      end
+    end
+
+    // Event being copied
+    if (copy_busy && !holds_watch(
+            queue_index - 1'b1, u_readout.u_copy.work_q.info.event_number
+        )) begin
+      order_data_ok = 1'b0;
+    end
+
+    // Descriptor queue
+    for (int offset = 0; offset < DescriptorDepth; offset++) begin
+      if (QueueCountWidth'(offset) < u_readout.u_queue.count_q) begin
+        entry = u_readout.u_queue.u_ram.g_flops.memory[QueueIndexWidth'(
+            u_readout.u_queue.read_index_q + QueueIndexWidth'(offset))];
+        if (!holds_watch(queue_index + count_t'(offset), entry.info.event_number)) begin
+          order_data_ok = 1'b0;
+        end
+      end
+    end
+
+    // Accept pipeline, oldest stage first
+    index = queue_index + count_t'(u_readout.u_queue.count_q);
+    for (int stage = AcceptStages - 1; stage >= 0; stage--) begin
+      if (u_readout.u_accept.stage_q[stage].valid) begin
+        if (!holds_watch(index, u_readout.u_accept.stage_q[stage].info.event_number)) begin
+          order_data_ok = 1'b0;
+        end
+        index = index + 1'b1;
+      end
+    end
+  end
+
+  queue_counts_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_readout.u_queue.count_q <= u_readout.u_queue.reserved_q &&
+      u_readout.u_queue.reserved_q <= QueueCountWidth'(DescriptorDepth) &&
+      u_readout.u_queue.write_index_q ==
+      u_readout.u_queue.read_index_q + QueueIndexWidth'(u_readout.u_queue.count_q) &&
+      count_t'(u_readout.u_queue.reserved_q) ==
+      count_t'(u_readout.u_queue.count_q) + stages_valid);
+
+  copy_holds_one_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_readout.u_copy.alloc_pointer_q - u_readout.u_copy.done_pointer_q ==
+      pointer_t'(copy_busy) &&
+      (!last_response || u_readout.u_copy.state_q == 2'd0) &&
+      (!copy_busy || u_readout.u_copy.slot_q ==
+       SlotWidth'(u_readout.u_copy.alloc_pointer_q - 1'b1)) &&
+      (!u_readout.u_copy.response_valid_q ||
+       u_readout.u_copy.response_row_q[DerandAddrWidth-1:RecordIndexWidth] ==
+       u_readout.u_copy.slot_q));
+
+  pointers_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      allocated <= pointer_t'(DerandEvents) && done <= allocated && loaded <= done);
+
+  stream_in_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      loaded == pointer_t'(u_readout.u_stream.tvalid_q && u_readout.u_stream.tlast_q) &&
+      (u_readout.u_stream.phase_q == 1'b0 || (loaded == '0 && done != '0)) &&
+      (!(u_readout.u_readout_flow_checker.at_header_q && u_readout.u_stream.phase_q == 1'b1) ||
+       (u_readout.u_stream.tvalid_q && !u_readout.u_stream.tlast_q)) &&
+      (u_readout.u_readout_flow_checker.at_header_q || u_readout.u_stream.phase_q == 1'b1 ||
+       (u_readout.u_stream.tvalid_q && u_readout.u_stream.tlast_q)) &&
+      (!(u_readout.u_readout_flow_checker.at_header_q && u_readout.u_stream.tvalid_q &&
+         u_readout.u_stream.phase_q == 1'b0) || u_readout.u_stream.tlast_q));
+
+  checker_counts_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_readout.u_readout_flow_checker.kept_count_q -
+      u_readout.u_readout_flow_checker.sent_count_q ==
+      count_t'(u_readout.u_queue.reserved_q) + count_t'(allocated) -
+      count_t'(!u_readout.u_readout_flow_checker.at_header_q));
+
+  event_numbers_in_place :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_data_ok);
+
+`endif
 
 endmodule

@@ -1,25 +1,24 @@
 # Readout: events leave in accept order with none lost, duplicated or made up
-# Bounded: 34 cycles from reset. The shortest run that sends four events, and so uses each of
-# the two descriptors and two derandomizer slots twice and wraps every slot pointer, sends its
-# last beat at cycle 33, as the readout reuse cover shows. A full five-record event takes 31
-# beats, so runs with full windows do not reach a reuse at this depth.
+# Unbounded: k-induction at depth 20, helped by invariants in the harness that tie the checker's
+# counts and the watched event number to the accept pipeline, the descriptor queue, the copy
+# engine, the derandomizer headers and the stream pointers.
 # Size: 2 descriptors, 2 derandomizer events, 16 ring records, 4-bit event numbers, busy levels
 # reset to 2 and 1. The record stores and the window timing are cut, so record words, window
 # arrival, record checks and the ring lifetime guard are free.
 
 [options]
-mode bmc
-depth 34
+mode prove
+depth 20
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 ! sed -i -e 's/\(DescriptorDepth = \)32;/\12;/' -e 's/\(DerandEvents = \)16;/\12;/' -e 's/\(RingDepth = \)512;/\116;/' -e 's/\(EventNumberWidth = \)24;/\14;/' rtl/l1c_pkg.sv
 ! sed -i -e "s/\(HighReset = \)6'd32;/\16'd2;/" -e "s/\(LowReset = \)6'd24;/\16'd1;/" rtl/readout/l1c_readout_pkg.sv
 ! test $(grep -c -e 'DescriptorDepth = 2;' -e 'DerandEvents = 2;' -e 'RingDepth = 16;' -e 'EventNumberWidth = 4;' rtl/l1c_pkg.sv) -eq 4
 ! test $(grep -c -e "HighReset = 6'd2;" -e "LowReset = 6'd1;" rtl/readout/l1c_readout_pkg.sv) -eq 2
-read_slang --no-synthesis-define -D FORMAL -F rtl/l1c.f rtl/check/l1c_readout_flow_checker.sv l1c_readout_formal.sv --top l1c_readout_formal
+read_slang --no-synthesis-define -D FORMAL -D ORDER_INDUCTION -F rtl/l1c.f rtl/check/l1c_readout_flow_checker.sv l1c_readout_formal.sv --top l1c_readout_formal
 setundef -anyconst a:anyconst %ci1 t:$buf %i
 prep -top l1c_readout_formal
 cutpoint w:u_readout.u_ring.u_ram.rdata_o w:u_readout.u_derand.u_ram.rdata_o

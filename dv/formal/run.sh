@@ -31,8 +31,6 @@ prove() {
   [ -n "$status" ] || status="TIMEOUT"
   if [ "$mode" = "bmc" ]; then
     scope="bounded, depth ${depth:-20}"
-  elif [ "$mode" = "cover" ]; then
-    scope="reached within depth ${depth:-20}"
   elif [ "$kind" = "abc pdr" ]; then
     scope="unbounded"
   else
