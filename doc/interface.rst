@@ -237,6 +237,12 @@ After reset, after a resync and after a write of ``CONTROL.resync``, the receive
    ``P + 4 + 10k``, for the first ``k ≥ 0`` that allows this. The orbit length written in
    ``ORBIT_LENGTH`` takes effect here.
 
+A realignment that starts after the window has closed and before crossing ``k`` is read cancels
+the switch, and alignment starts again at step 1. The read timebase keeps its old crossing
+count. If it is still reading, it goes on at its old slots. If it is already idle, it reads the
+next crossing of the old count at once and keeps ten edges between header beats from there.
+Either way it idles for less than one frame time.
+
 The latest aligned lane defines the latency. For crossing ``n`` its header arrives at
 ``P_n = P + 10n`` (in orbit-relative crossings) and its last payload word at ``X_n = P_n + 9``.
 
@@ -260,7 +266,7 @@ The schedule is fixed to the edge ``R0``, the first edge at which ``rst_ni`` is 
 
    * - Situation
      - Output header of the frame
-   * - before the first alignment
+   * - before the first alignment or cancelled switch
      - serial ``j`` at edge ``R0 + 47 + 10 j``, crossing number ``j`` modulo the orbit length
    * - at an alignment
      - the frame whose header is sent at or before ``w0 + 55`` is completed. The next header
@@ -268,6 +274,13 @@ The schedule is fixed to the edge ``R0``, the first edge at which ``rst_ni`` is 
        that header. It carries crossing ``k`` and the next serial
    * - after an alignment
      - every ten edges, crossing numbers counting up and wrapping at the orbit length
+   * - at a cancelled switch
+     - the next header is sent ten edges after the previous one, or later when the read timebase
+       was already idle, but never more than 19 edges after it. It carries the next crossing
+       number of the old count and the next serial. Headers then follow every ten edges
+
+Consecutive output headers are ten edges apart, except at an alignment or a cancelled switch,
+where they are 10 to 19 edges apart.
 
 Edges are counted at the ports. For the receiver this means the header beat of a crossing
 leaves it 37 edges before the frame's output header.

@@ -105,6 +105,7 @@ module l1c_deskew
 
   // Choose what the read stage loads
   logic      new_start;
+  logic      resume_start;
   logic      old_start;
   logic      begin_crossing;
   logic      emit;
@@ -115,7 +116,10 @@ module l1c_deskew
 
   assign new_start = switching && !realign_i && !p_reset && p_phase_now == PhaseWidth'(1) &&
       !open_q;
-  assign old_start = !switching && !open_q && phase_q == '0;
+  // A realignment in the switch wait starts the held crossing at once, because its slot may
+  // already have passed and waiting for the next one would idle the lanes for a whole frame
+  assign resume_start = switching && realign_i && !open_q;
+  assign old_start = (!switching && !open_q && phase_q == '0) || resume_start;
   assign begin_crossing = new_start || old_start;
   assign emit = open_q || begin_crossing;
   assign beat_now = open_q ? beat_t'(phase_q) : '0;
@@ -158,7 +162,7 @@ module l1c_deskew
       tag_o      <= '0;
       flip_o     <= 1'b0;
     end else begin
-      if (new_start) begin
+      if (new_start || resume_start) begin
         phase_q <= PhaseWidth'(1);
       end else if (phase_q == LastPhase) begin
         phase_q <= '0;
