@@ -211,6 +211,7 @@ module tb_l1c_link_rx;
   int                  al_p;
   logic    [Lanes-1:0] al_set;
   logic    [Lanes-1:0] m_lane_aligned;
+  logic    [Lanes-1:0] kept_lane_aligned;
   bit                  m_aligned;
   int                  orbit_eff;
   int                  align_count;
@@ -231,12 +232,14 @@ module tb_l1c_link_rx;
   int                  sel_p               [Lanes];
   bit                  have_crossing;
   bit                  sw_pending;
+  bit                  sw_realigned;
   int                  sw_r;
   int                  sw_k;
   bit                  m_bank;
   int                  lane_run            [Lanes];
   bit                  sticky;
   int                  crossings_read;
+  int                  late_resumes;
 
   // Expected status sent with the current header beat
   bit                  exp_status_valid;
@@ -272,10 +275,12 @@ module tb_l1c_link_rx;
     al_quiet = 0;
     al_set = '0;
     m_lane_aligned = '0;
+    kept_lane_aligned = '0;
     m_aligned = 0;
     orbit_eff = OrbitLengthDefault;
     have_crossing = 0;
     sw_pending = 0;
+    sw_realigned = 0;
     m_bank = 0;
     sticky = 0;
     cur_crossing = OrbitLengthDefault - 1;
@@ -445,15 +450,22 @@ module tb_l1c_link_rx;
     bit aligned;
     bit switched;
     switched = sw_pending && at == sw_r;
+    // Headers follow each other by one frame, or by less than two at an alignment
+    if (have_crossing && (at - cur_r < 10 || at - cur_r > 19)) begin
+      fail($sformatf("model: header beat at %0d, %0d edges after the previous", at, at - cur_r));
+    end
     if (have_crossing) close_crossing();
     else exp_status_valid = 0;
     if (switched) begin
-      crossing = sw_k;
-      aligned = 1;
+      crossing  = sw_k;
+      aligned   = 1;
       orbit_eff = Orbit;
-      m_aligned = 1;
-      al_state = AlDone;
+      if (!sw_realigned) begin
+        m_aligned = 1;
+        al_state  = AlDone;
+      end
       sw_pending = 0;
+      sw_realigned = 0;
       sticky = 0;
       for (int lane = 0; lane < Lanes; lane++) lane_run[lane] = 0;
       last_start = at;
@@ -536,11 +548,27 @@ module tb_l1c_link_rx;
 
     // Restart the alignment
     if (realign) begin
-      al_state   = AlWait;
-      al_count   = 0;
-      m_aligned  = 0;
-      sw_pending = 0;
+      al_state  = AlWait;
+      al_count  = 0;
+      m_aligned = 0;
     end
+
+    // The receiver closes the window one edge after the model, so a realignment then keeps the
+    // previous alignment results
+    if (realign && sw_pending && at == last_w0 + WindowEdges + 1) begin
+      m_lane_aligned = kept_lane_aligned;
+      while (ev_alignment.size() != 0 && ev_alignment[$] == at - 1) void'(ev_alignment.pop_back());
+    end
+
+    // Drop a switch still waiting, keeping the old count and starting at once if its slot passed
+    if (realign && sw_pending && at <= sw_r - 2) begin
+      sw_pending = 0;
+      if (next_r == sw_r) next_r = (cur_r + 10 > at + 2) ? cur_r + 10 : at + 2;
+      if (next_r > cur_r + 10) late_resumes++;
+    end
+
+    // Keep a switch that has already started, but clear aligned after its first crossing
+    if (realign && sw_pending && at > sw_r - 2) sw_realigned = 1;
 
     aligned_hist[at%History] = m_aligned;
     state_now = al_state;
@@ -585,6 +613,7 @@ module tb_l1c_link_rx;
       end
       if (at == al_w0 + WindowEdges) begin
         logic [Lanes-1:0] outside;
+        kept_lane_aligned = m_lane_aligned;
         m_lane_aligned = al_set;
         outside = '0;
         for (int lane = 0; lane < Lanes; lane++) begin
@@ -876,6 +905,25 @@ module tb_l1c_link_rx;
     if (align_count < count) fail($sformatf("no alignment within %0d edges", limit));
   endtask
 
+  // Stop at the edge before the window of the running alignment closes
+  task automatic wait_window_close(int limit);
+    int start;
+    start = now_edge;
+    while (!(al_state == AlWindow && now_edge == al_w0 + WindowEdges - 1) &&
+           now_edge - start < limit) begin
+      step();
+    end
+    if (now_edge - start >= limit) fail($sformatf("no window closing within %0d edges", limit));
+  endtask
+
+  // Wait until the model has aligned again
+  task automatic wait_aligned(int limit);
+    int start;
+    start = now_edge;
+    while (!(m_aligned && al_state == AlDone) && now_edge - start < limit) step();
+    if (now_edge - start >= limit) fail($sformatf("not aligned within %0d edges", limit));
+  endtask
+
   task automatic expect_phase();
     // Fixed phase: header beats of aligned crossings sit at P + 4 + 10 k
     if (m_aligned && ((cur_r - last_p - 4) % 10 != 0 || cur_r < last_p + 4)) begin
@@ -902,6 +950,10 @@ module tb_l1c_link_rx;
     int lane_glitch;
     int lane_too_early;
     int lane_behind;
+    int offset;
+    int last_old;
+    int target;
+    int count;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -934,6 +986,7 @@ module tb_l1c_link_rx;
     model_reset();
     in_reset = 1;
     crossings_read = 0;
+    late_resumes = 0;
     align_count = 0;
 
     // Reset, then a register access in the first cycle after it
@@ -1179,6 +1232,44 @@ module tb_l1c_link_rx;
     expect_counter(lane_lost, KindLockLoss, "LANE_LOCK_LOSS lost lane");
     expect_counter(lane_lost, KindLate, "LANE_LATE lost lane");
     check_lane_counters();
+
+    // Realign at the window close, in the idle time of the switch and just after it, for every
+    // offset between the old read grid and the new one
+    $display("== realign during the switch wait");
+    for (offset = 0; offset < 10; offset++) begin
+      for (int choice = 0; choice < 5; choice++) begin
+        base = cur_r + 20 + offset;
+        lanes_start(base, skew);
+        run(10);
+        drive_realign = 1;
+        step();
+        wait_window_close(3 * Orbit * 10);
+        step();
+        last_old = (next_r != sw_r) ? next_r : cur_r;
+        case (choice)
+          0: target = now_edge + 1;
+          1: target = last_old + 8;
+          2: target = (last_old + 8 + sw_r - 2) / 2;
+          3: target = sw_r - 2;
+          default: target = sw_r - 1;
+        endcase
+        if (target <= now_edge) target = now_edge + 1;
+        count = align_count + ((target > sw_r - 2) ? 2 : 1);
+        while (now_edge < target - 1) step();
+        drive_realign = 1;
+        step();
+        $display("[%0d] offset %0d: realign %0d edges after the window close, switch at %0d",
+                 now_edge, offset, now_edge - (al_w0 + WindowEdges), sw_r);
+        wait_aligned(3 * Orbit * 10);
+        if (align_count != count) begin
+          fail($sformatf("alignment count %0d, expected %0d", align_count, count));
+        end
+        run(3 * 10);
+        expect_phase();
+      end
+    end
+    if (late_resumes == 0) fail("model: no realignment landed in the idle time of a switch");
+    $display("%0d realignments restarted the old count late", late_resumes);
 
     $display("tb_l1c_link_rx: %0d edges, %0d crossings read, %0d alignments, %0d errors", now_edge,
              crossings_read, align_count, errors);
