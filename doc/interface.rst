@@ -237,12 +237,6 @@ After reset, after a resync and after a write of ``CONTROL.resync``, the receive
    ``P + 4 + 10k``, for the first ``k ≥ 0`` that allows this. The orbit length written in
    ``ORBIT_LENGTH`` takes effect here.
 
-A realignment that starts after the window has closed and before crossing ``k`` is read cancels
-the switch, and alignment starts again at step 1. The read timebase keeps its old crossing
-count. If it is still reading, it goes on at its old slots. If it is already idle, it reads the
-next crossing of the old count at once and keeps ten edges between header beats from there.
-Either way it idles for less than one frame time.
-
 The latest aligned lane defines the latency. For crossing ``n`` its header arrives at
 ``P_n = P + 10n`` (in orbit-relative crossings) and its last payload word at ``X_n = P_n + 9``.
 
@@ -254,6 +248,12 @@ Before the first alignment the read timebase runs freely from crossing 0 at rese
 the reset value of the orbit length. A realignment clears ``aligned`` from its start until its
 window closes, and the lanes keep their lock meanwhile. While ``aligned`` is clear every lane
 reads as missing, and the output frames carry zero objects and zero sums.
+
+A realignment that starts after the window has closed and before crossing ``k`` of step 4 is
+read cancels that switch, and alignment starts again at step 1. The read timebase keeps its old
+crossing count. If it is still reading, it goes on at its old slots. If it is already idle, it
+reads the next crossing of the old count at once and keeps ten edges between header beats from
+there. Either way it idles for less than one frame time.
 
 Read schedule
 ~~~~~~~~~~~~~
