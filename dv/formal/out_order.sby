@@ -23,6 +23,7 @@ prep -top l1c_out_order_formal
 cutpoint w:u_out_framer.lane_objects w:u_out_framer.sum_words w:u_out_framer.status_bits w:u_out_framer.crc_field
 opt_clean
 chformal -assert -remove l1c_out_order_formal/*frame_gap_in_range
+chformal -assert -remove l1c_out_order_formal/*frame_at_fixed_slot
 
 [files]
 rtl

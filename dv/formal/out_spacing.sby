@@ -15,6 +15,7 @@ read_slang --no-synthesis-define -D FORMAL -F rtl/l1c.f rtl/check/l1c_out_order_
 prep -top l1c_out_order_formal
 cutpoint w:u_out_framer.lane_objects w:u_out_framer.sum_words w:u_out_framer.status_bits w:u_out_framer.crc_field
 opt_clean
+chformal -assert -remove l1c_out_order_formal/*frame_at_fixed_slot
 chformal -assert -remove l1c_out_order_formal/*crossing_follows
 chformal -assert -remove l1c_out_order_formal/*orbit_wraps_alike
 chformal -assert -remove l1c_out_order_formal/*wrap_matches_orbit

@@ -5,6 +5,7 @@ module l1c_out_order_checker
 (
     input logic      clk_i,
     input logic      rst_ni,
+    input tag_t      tag_in_i,
     input logic      word_aligned_i,
     input logic      tx_valid_i,
     input logic      tx_ctrl_i,
@@ -16,6 +17,9 @@ module l1c_out_order_checker
   localparam logic [GapWidth-1:0] RestartGapLimit = GapWidth'(2 * BeatsPerCrossing - 1);
 
   logic header;
+  logic [FramerSlot-1:0] slot_header_q;
+  crossing_t slot_crossing_q[FramerSlot];
+  logic slot_ok;
   logic tx_aligned_q;
   logic header_seen_q;
   logic header_aligned_q;
@@ -30,6 +34,25 @@ module l1c_out_order_checker
   logic gap_ok;
 
   assign header = tx_valid_i && tx_ctrl_i;
+
+  // Delay the incoming headers to the fixed slot
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      slot_header_q <= '0;
+    end else begin
+      slot_header_q <= {slot_header_q[FramerSlot-2:0], tag_in_i.valid && tag_in_i.beat == '0};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    slot_crossing_q[0] <= tag_in_i.crossing;
+    for (int stage = 1; stage < FramerSlot; stage++) begin
+      slot_crossing_q[stage] <= slot_crossing_q[stage-1];
+    end
+  end
+
+  assign slot_ok = header == slot_header_q[FramerSlot-1] &&
+      (!header || tx_crossing_i == slot_crossing_q[FramerSlot-1]);
 
   // An alignment restarts the crossing count. It shows as an idle gap, or as the first aligned
   // frame when the new count starts exactly ten cycles after the last frame.
@@ -74,6 +97,9 @@ module l1c_out_order_checker
 `ifdef FORMAL
 
   // Proof forms, one expression each
+  frame_at_fixed_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_ok);
+
   frame_gap_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(header && header_seen_q) || gap_ok);
 
@@ -88,6 +114,16 @@ module l1c_out_order_checker
 `else
 
   // Simulation forms
+  frame_at_fixed_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_ok)
+  else
+    $error(
+        "output header %0b, expected %0b with crossing %0d",
+        header,
+        slot_header_q[FramerSlot-1],
+        slot_crossing_q[FramerSlot-1]
+    );
+
   frame_gap_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) header && header_seen_q |-> gap_ok)
   else $error("output header %0d cycles after the previous one", gap_q);
@@ -115,6 +151,7 @@ endmodule
 bind l1c_out_framer l1c_out_order_checker u_out_order_checker (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
+    .tag_in_i      (timing.tag),
     .word_aligned_i(word_tag.aligned),
     .tx_valid_i    (tx_valid_o[0]),
     .tx_ctrl_i     (tx_ctrl_o[0]),

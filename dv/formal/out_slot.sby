@@ -1,0 +1,29 @@
+# Output framer: every crossing the read timebase reads leaves as exactly one frame, its header
+# at the fixed slot after the header beat leaves the receiver, with the same crossing number
+# Size: as the output order proof
+# Unbounded: k-induction at depth 16, longer than the framer's delay at this size.
+
+[options]
+mode prove
+depth 16
+
+[engines]
+smtbmc yices
+
+[script]
+! sed -i -e 's/\(InputLanes = \)24;/\14;/' -e 's/\(CrossingWidth = \)12;/\16;/' -e 's/\(OrbitLengthDefault = \)3564;/\150;/' -e 's/\(FixedLatency = \)32;/\18;/' rtl/l1c_pkg.sv
+! test $(grep -c -e 'InputLanes = 4;' -e 'CrossingWidth = 6;' -e 'OrbitLengthDefault = 50;' -e 'FixedLatency = 8;' rtl/l1c_pkg.sv) -eq 4
+read_slang --no-synthesis-define -D FORMAL -F rtl/l1c.f rtl/check/l1c_out_order_checker.sv l1c_out_order_formal.sv --top l1c_out_order_formal
+prep -top l1c_out_order_formal
+cutpoint w:u_out_framer.lane_objects w:u_out_framer.sum_words w:u_out_framer.status_bits w:u_out_framer.crc_field
+opt_clean
+chformal -assert -remove l1c_out_order_formal/*frame_gap_in_range
+chformal -assert -remove l1c_out_order_formal/*crossing_follows
+chformal -assert -remove l1c_out_order_formal/*orbit_wraps_alike
+chformal -assert -remove l1c_out_order_formal/*timebase_*
+chformal -assert -remove l1c_out_order_formal/*restart_has_header
+chformal -assert -remove l1c_out_order_formal/*wrap_matches_orbit
+
+[files]
+rtl
+dv/formal/l1c_out_order_formal.sv
