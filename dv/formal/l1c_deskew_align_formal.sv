@@ -170,23 +170,29 @@ module l1c_deskew_align_formal
   end
 
   // Strengthen the induction with invariants of the alignment and of the checker
+  localparam logic [2:0] AlignSearch = 3'd1;
+  localparam logic [2:0] AlignWindow = 3'd2;
+  localparam logic [2:0] AlignSwitch = 3'd3;
+  localparam logic [2:0] AlignDone = 3'd4;
+
   alignment_state_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) u_deskew.state_q <= 3'd4);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_deskew.state_q <= AlignDone);
 
   search_quiet_is_real :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_deskew.state_q != 3'd1 || u_deskew.quiet_q <= quiet_age_q);
+      u_deskew.state_q != AlignSearch || u_deskew.quiet_q <= quiet_age_q);
 
   checker_follows_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (u_deskew.state_q == 3'd2) == u_deskew.u_deskew_align_checker.window_q &&
+      (u_deskew.state_q == AlignWindow) == u_deskew.u_deskew_align_checker.window_q &&
       (!u_deskew.u_deskew_align_checker.window_q ||
        (u_deskew.u_deskew_align_checker.age_q == u_deskew.window_age_q &&
         u_deskew.u_deskew_align_checker.set_q == u_deskew.window_set_q)));
 
   checker_counts_from_latest :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(u_deskew.state_q == 3'd2 || u_deskew.state_q == 3'd3) || u_deskew.p_decade_q == 3'd7 ||
+      !(u_deskew.state_q == AlignWindow || u_deskew.state_q == AlignSwitch) ||
+      u_deskew.p_decade_q == '1 ||
       u_deskew.u_deskew_align_checker.since_q ==
       7'(u_deskew.p_phase_q) + 7'(u_deskew.p_decade_q) * 7'(BeatsPerCrossing));
 
@@ -196,18 +202,18 @@ module l1c_deskew_align_formal
 
   window_age_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_deskew.state_q != 3'd2 ||
+      u_deskew.state_q != AlignWindow ||
       (u_deskew.window_age_q >= 5'd1 && u_deskew.window_age_q <= 5'(WindowEdges) &&
        u_deskew.u_deskew_align_checker.since_q <= 7'(u_deskew.window_age_q)));
 
   start_pending_until_first_header :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !u_deskew.u_deskew_align_checker.start_pending_q ||
-      (u_deskew.state_q == 3'd3 && !u_deskew.aligned_q) ||
-      (u_deskew.state_q == 3'd4 && tag_o.valid && tag_o.beat == '0 && tag_o.aligned));
+      (u_deskew.state_q == AlignSwitch && !u_deskew.aligned_q) ||
+      (u_deskew.state_q == AlignDone && tag_o.valid && tag_o.beat == '0 && tag_o.aligned));
 
   unaligned_until_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_deskew.state_q == 3'd4 || !u_deskew.aligned_q);
+      u_deskew.state_q == AlignDone || !u_deskew.aligned_q);
 
 endmodule

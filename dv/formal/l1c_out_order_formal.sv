@@ -138,6 +138,8 @@ module l1c_out_order_formal
   assume property (@(posedge clk_i) started_q || !rst_ni);
 
   // Strengthen the induction with invariants of the read timebase
+  localparam logic [2:0] AlignDone = 3'd4;
+
   timebase_orbit_in_rules :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       u_deskew.orbit_q >= crossing_t'(MinOrbit) && u_deskew.crossing_q < u_deskew.orbit_q);
@@ -147,11 +149,11 @@ module l1c_out_order_formal
       u_deskew.phase_q < 4'(BeatsPerCrossing) && (!u_deskew.open_q || u_deskew.phase_q != '0));
 
   timebase_state_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) u_deskew.state_q <= 3'd4);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_deskew.state_q <= AlignDone);
 
   timebase_unaligned_until_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_deskew.state_q == 3'd4 || !u_deskew.aligned_q);
+      u_deskew.state_q == AlignDone || !u_deskew.aligned_q);
 
   // Note an alignment whose first frame has not reached the lanes yet
   logic restart_on_way_q;

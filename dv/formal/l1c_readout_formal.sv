@@ -90,6 +90,8 @@ module l1c_readout_formal
   // Strengthen the order proof's induction with invariants of the queue, the copy engine, the
   // stream and the checker. Event indices count kept accepts, as the checker does.
   localparam int unsigned AcceptStages = 9;
+  localparam logic [1:0] CopyIdle = 2'd0;
+  localparam logic LoadRecords = 1'b1;
   localparam int unsigned CountWidth = $clog2(DescriptorDepth + DerandEvents + 1) + 1;
 
   typedef logic [CountWidth-1:0] count_t;
@@ -106,7 +108,7 @@ module l1c_readout_formal
   logic order_data_ok;
 
   assign last_response = u_readout.u_copy.response_valid_q && u_readout.u_copy.response_last_q;
-  assign copy_busy = u_readout.u_copy.state_q != 2'd0 || last_response;
+  assign copy_busy = u_readout.u_copy.state_q != CopyIdle || last_response;
   assign allocated = u_readout.u_copy.alloc_pointer_q - u_readout.u_stream.sent_pointer_q;
   assign done = u_readout.u_copy.done_pointer_q - u_readout.u_stream.sent_pointer_q;
   assign loaded = u_readout.u_stream.load_pointer_q - u_readout.u_stream.sent_pointer_q;
@@ -197,7 +199,7 @@ module l1c_readout_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       u_readout.u_copy.alloc_pointer_q - u_readout.u_copy.done_pointer_q ==
       pointer_t'(copy_busy) &&
-      (!last_response || u_readout.u_copy.state_q == 2'd0) &&
+      (!last_response || u_readout.u_copy.state_q == CopyIdle) &&
       (!copy_busy || u_readout.u_copy.slot_q ==
        SlotWidth'(u_readout.u_copy.alloc_pointer_q - 1'b1)) &&
       (!u_readout.u_copy.response_valid_q ||
@@ -208,16 +210,23 @@ module l1c_readout_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       allocated <= pointer_t'(DerandEvents) && done <= allocated && loaded <= done);
 
+  logic at_header;
+  logic out_valid;
+  logic out_last;
+  logic loading_records;
+
+  assign at_header = u_readout.u_readout_flow_checker.at_header_q;
+  assign out_valid = u_readout.u_stream.tvalid_q;
+  assign out_last = u_readout.u_stream.tlast_q;
+  assign loading_records = u_readout.u_stream.phase_q == LoadRecords;
+
   stream_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      loaded == pointer_t'(u_readout.u_stream.tvalid_q && u_readout.u_stream.tlast_q) &&
-      (u_readout.u_stream.phase_q == 1'b0 || (loaded == '0 && done != '0)) &&
-      (!(u_readout.u_readout_flow_checker.at_header_q && u_readout.u_stream.phase_q == 1'b1) ||
-       (u_readout.u_stream.tvalid_q && !u_readout.u_stream.tlast_q)) &&
-      (u_readout.u_readout_flow_checker.at_header_q || u_readout.u_stream.phase_q == 1'b1 ||
-       (u_readout.u_stream.tvalid_q && u_readout.u_stream.tlast_q)) &&
-      (!(u_readout.u_readout_flow_checker.at_header_q && u_readout.u_stream.tvalid_q &&
-         u_readout.u_stream.phase_q == 1'b0) || u_readout.u_stream.tlast_q));
+      loaded == pointer_t'(out_valid && out_last) &&
+      (!loading_records || (loaded == '0 && done != '0)) &&
+      (!(at_header && loading_records) || (out_valid && !out_last)) &&
+      (at_header || loading_records || (out_valid && out_last)) &&
+      (!(at_header && out_valid && !loading_records) || out_last));
 
   checker_counts_agree :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
