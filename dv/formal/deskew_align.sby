@@ -1,4 +1,5 @@
-# Lane alignment: lanes within 16 cycles of each other are all aligned, a larger skew leaves
+# Lane alignment: a window opens only 16 quiet cycles after any arrival, lanes within 16 cycles
+# of each other are all aligned, a larger skew leaves
 # some lane out of alignment, and the first aligned crossing k is read 2 + 10k edges after the
 # latest arrival of the window
 # Size: 4 lanes and 6-bit crossing numbers. Each lane's crossing-zero header arrives at its own

@@ -158,17 +158,6 @@ module l1c_deskew_align_formal
       (out_of_alignment != '0 && (lane_aligned | out_of_alignment) == lanes_in_use &&
        (lane_aligned & out_of_alignment) == '0));
 
-  // Count cycles since the latest crossing-zero header of a lane in use
-  localparam int unsigned QuietWidth = $clog2(QuietCycles + 1);
-
-  logic [QuietWidth-1:0] quiet_age_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) quiet_age_q <= '0;
-    else if (|(zero_header & ~mask)) quiet_age_q <= '0;
-    else if (quiet_age_q != QuietWidth'(QuietCycles)) quiet_age_q <= quiet_age_q + 1'b1;
-  end
-
   // Strengthen the induction with invariants of the alignment and of the checker
   localparam logic [2:0] AlignSearch = 3'd1;
   localparam logic [2:0] AlignWindow = 3'd2;
@@ -180,7 +169,8 @@ module l1c_deskew_align_formal
 
   search_quiet_is_real :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_deskew.state_q != AlignSearch || u_deskew.quiet_q <= quiet_age_q);
+      u_deskew.state_q != AlignSearch ||
+      u_deskew.quiet_q <= u_deskew.u_deskew_align_checker.quiet_q);
 
   checker_follows_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

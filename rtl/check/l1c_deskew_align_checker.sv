@@ -27,9 +27,11 @@ module l1c_deskew_align_checker
       StartDelay + BeatsPerCrossing * (MaxStartCrossing + 1) + 1
   );
   localparam int unsigned AgeWidth = $clog2(WindowEdges + 1);
+  localparam int unsigned QuietWidth = $clog2(QuietCycles + 1);
 
   typedef logic [SinceWidth-1:0] since_t;
 
+  logic [QuietWidth-1:0] quiet_q;
   logic window_q;
   logic [AgeWidth-1:0] age_q;
   logic [InputLanes-1:0] set_q;
@@ -49,6 +51,17 @@ module l1c_deskew_align_checker
   assign window_set = set_q | arrival_vector_i;
   assign window_end = window_q && age_q == AgeWidth'(WindowEdges);
   assign header = tag_valid_i && tag_beat_i == '0;
+
+  // Count edges since the latest arrival, whatever the alignment state
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      quiet_q <= '0;
+    end else if (arrival) begin
+      quiet_q <= '0;
+    end else if (quiet_q != QuietWidth'(QuietCycles)) begin
+      quiet_q <= quiet_q + 1'b1;
+    end
+  end
 
   // Collect the arrivals of the window, its opening edge and sixteen more
   always_ff @(posedge clk_i) begin
@@ -114,6 +127,10 @@ module l1c_deskew_align_checker
 `ifdef FORMAL
 
   // Proof forms, one expression each
+  window_after_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !open_window_i || quiet_q == QuietWidth'(QuietCycles));
+
   window_lanes_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !published_q || results_ok);
 
@@ -124,6 +141,11 @@ module l1c_deskew_align_checker
 `else
 
   // Simulation forms
+  window_after_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      open_window_i |-> quiet_q == QuietWidth'(QuietCycles))
+  else $error("alignment window opened %0d edges after an arrival", quiet_q);
+
   window_lanes_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) published_q |-> results_ok)
   else
