@@ -5,7 +5,8 @@ module l1c_out_order_checker
 (
     input logic      clk_i,
     input logic      rst_ni,
-    input tag_t      tag_in_i,
+    input logic      header_in_i,
+    input crossing_t crossing_in_i,
     input logic      word_aligned_i,
     input logic      tx_valid_i,
     input logic      tx_ctrl_i,
@@ -40,12 +41,12 @@ module l1c_out_order_checker
     if (!rst_ni) begin
       slot_header_q <= '0;
     end else begin
-      slot_header_q <= {slot_header_q[FramerSlot-2:0], tag_in_i.valid && tag_in_i.beat == '0};
+      slot_header_q <= {slot_header_q[FramerSlot-2:0], header_in_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    slot_crossing_q[0] <= tag_in_i.crossing;
+    slot_crossing_q[0] <= crossing_in_i;
     for (int stage = 1; stage < FramerSlot; stage++) begin
       slot_crossing_q[stage] <= slot_crossing_q[stage-1];
     end
@@ -151,7 +152,8 @@ endmodule
 bind l1c_out_framer l1c_out_order_checker u_out_order_checker (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .tag_in_i      (timing.tag),
+    .header_in_i   (timing.tag.valid && timing.tag.beat == '0),
+    .crossing_in_i (timing.tag.crossing),
     .word_aligned_i(word_tag.aligned),
     .tx_valid_i    (tx_valid_o[0]),
     .tx_ctrl_i     (tx_ctrl_o[0]),
