@@ -5,12 +5,12 @@
 # register. Crossing numbers of 6 bits, a reset orbit length of 50 and a fixed latency of 8
 # edges keep the state small. The framer's objects, sums, link status and CRC are cut, so
 # payload words are free.
-# Unbounded: k-induction at depth 30, helped by invariants of the read timebase and of the
+# Unbounded: k-induction at depth 40, helped by invariants of the read timebase and of the
 # checker's learned wrap in the harness.
 
 [options]
 mode prove
-depth 30
+depth 40
 
 [engines]
 smtbmc yices

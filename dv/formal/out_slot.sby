@@ -1,11 +1,11 @@
 # Output framer: every crossing the read timebase reads leaves as exactly one frame, its header
 # at the fixed slot after the header beat leaves the receiver, with the same crossing number
 # Size: as the output order proof
-# Unbounded: k-induction at depth 16, longer than the framer's delay at this size.
+# Unbounded: k-induction at depth 30, long enough for the first frame to reach the lanes.
 
 [options]
 mode prove
-depth 16
+depth 30
 
 [engines]
 smtbmc yices
