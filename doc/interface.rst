@@ -1309,7 +1309,9 @@ Requests that meet
    * - resync during an event
      - the event and every queued event are sent in full
    * - resync while aligning
-     - alignment restarts
+     - alignment restarts. A resync after the window has closed and before the first aligned
+       crossing cancels the switch, and the read timebase keeps its old crossing slots (see
+       Alignment)
    * - counter reset and L1 accept in one command word
      - the accept takes the old event number, then the counters clear
    * - APB access in the first cycle after reset
