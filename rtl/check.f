@@ -4,6 +4,7 @@ check/l1c_jet_sort_checker.sv
 check/l1c_out_framer_checker.sv
 check/l1c_ctrl_checker.sv
 check/l1c_link_rx_checker.sv
+check/l1c_lane_rx_checker.sv
 check/l1c_tower_cal_checker.sv
 check/l1c_pileup_checker.sv
 check/l1c_window_checker.sv

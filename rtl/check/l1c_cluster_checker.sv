@@ -144,6 +144,138 @@ module l1c_cluster_checker
   tau_cand_in_own_bin :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !tau_slot_misplaced);
 
+  // Count seeds and candidates of each crossing
+  localparam int unsigned CountWidth = 8;
+  localparam beat_t FirstSiteBeat = beat_t'(3);
+  localparam beat_t LastSiteBeat = beat_t'(BeatsPerCrossing - 1);
+
+  typedef logic [CountWidth-1:0] count_t;
+
+  count_t eg_seeds_q;
+  count_t eg_seeds_done_q;
+  count_t eg_cands_q;
+  count_t tau_cands_q;
+  count_t eg_beat_cands;
+  count_t tau_beat_cands;
+  count_t eg_seed_beat;
+
+  assign eg_beat_cands  = count_t'($countones(slot_valid(eg_cand_i)));
+  assign tau_beat_cands = count_t'($countones(slot_valid(tau_cand_i)));
+  assign eg_seed_beat   = count_t'($countones(eg_seed_i));
+
+  function automatic logic [ClusterSlots-1:0] slot_valid(cluster_cand_t [ClusterSlots-1:0] cand);
+    for (int slot = 0; slot < int'(ClusterSlots); slot++) begin
+      slot_valid[slot] = cand[slot].valid;
+    end
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      eg_seeds_q      <= '0;
+      eg_seeds_done_q <= '0;
+      eg_cands_q      <= '0;
+      tau_cands_q     <= '0;
+    end else begin
+      if (site_tag_i.valid && site_tag_i.beat == '0) begin
+        eg_seeds_q <= '0;
+      end else if (site_tag_i.valid) begin
+        eg_seeds_q <= eg_seeds_q + eg_seed_beat;
+      end
+      if (site_tag_i.valid && site_tag_i.beat == LastSiteBeat) begin
+        eg_seeds_done_q <= eg_seeds_q + eg_seed_beat;
+      end
+      if (eg_tag_i.valid) begin
+        eg_cands_q <= eg_tag_i.beat == '0 ? '0 : eg_cands_q + eg_beat_cands;
+      end
+      if (tau_tag_i.valid) begin
+        tau_cands_q <= tau_tag_i.beat == '0 ? '0 : tau_cands_q + tau_beat_cands;
+      end
+    end
+  end
+
+  // Full beats and full crossings
+  eg_28_candidates_on_one_beat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      eg_tag_i.valid && eg_beat_cands == count_t'(ClusterSlots));
+
+  tau_28_candidates_on_one_beat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      tau_tag_i.valid && tau_beat_cands == count_t'(ClusterSlots));
+
+  eg_over_12_candidates_in_crossing :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      eg_tag_i.valid && eg_tag_i.beat == LastSiteBeat &&
+      eg_cands_q + eg_beat_cands > count_t'(ObjectsPerClass));
+
+  tau_over_12_candidates_in_crossing :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      tau_tag_i.valid && tau_tag_i.beat == LastSiteBeat &&
+      tau_cands_q + tau_beat_cands > count_t'(ObjectsPerClass));
+
+  // First and last beats that carry core sites (row groups 2 and 8)
+  eg_candidate_on_first_beat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      eg_tag_i.valid && eg_tag_i.beat == FirstSiteBeat && eg_slot_valid);
+
+  eg_candidate_on_last_beat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      eg_tag_i.valid && eg_tag_i.beat == LastSiteBeat && eg_slot_valid);
+
+  tau_candidate_on_first_beat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      tau_tag_i.valid && tau_tag_i.beat == FirstSiteBeat && tau_slot_valid);
+
+  tau_candidate_on_last_beat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      tau_tag_i.valid && tau_tag_i.beat == LastSiteBeat && tau_slot_valid);
+
+  // An e/γ seed that gives no candidate, which only the H/E test can cause
+  eg_hoe_veto :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      eg_tag_i.valid && eg_tag_i.beat == LastSiteBeat &&
+      eg_cands_q + eg_beat_cands < eg_seeds_done_q);
+
+  // Candidate flags
+  eg_shape_passed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) eg_tag_i.valid && |(slot_valid(
+      eg_cand_i
+  ) & slot_shape(
+      eg_cand_i
+  )));
+
+  eg_shape_failed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) eg_tag_i.valid && |(slot_valid(
+      eg_cand_i
+  ) & ~slot_shape(
+      eg_cand_i
+  )));
+
+  eg_saturated_candidate :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) eg_tag_i.valid && |(slot_valid(
+      eg_cand_i
+  ) & slot_sat(
+      eg_cand_i
+  )));
+
+  tau_saturated_candidate :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tau_tag_i.valid && |(slot_valid(
+      tau_cand_i
+  ) & slot_sat(
+      tau_cand_i
+  )));
+
+  function automatic logic [ClusterSlots-1:0] slot_shape(cluster_cand_t [ClusterSlots-1:0] cand);
+    for (int slot = 0; slot < int'(ClusterSlots); slot++) begin
+      slot_shape[slot] = cand[slot].shape;
+    end
+  endfunction
+
+  function automatic logic [ClusterSlots-1:0] slot_sat(cluster_cand_t [ClusterSlots-1:0] cand);
+    for (int slot = 0; slot < int'(ClusterSlots); slot++) begin
+      slot_sat[slot] = cand[slot].sat;
+    end
+  endfunction
+
 endmodule
 
 bind l1c_cluster l1c_cluster_checker u_cluster_checker (

@@ -3,22 +3,27 @@
 module l1c_ctrl_checker
   import l1c_ctrl_pkg::*;
 (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input logic                    psel_i,
-    input logic                    penable_i,
-    input logic                    pwrite_i,
-    input logic [ApbAddrWidth-1:0] paddr_i,
-    input logic [ApbDataWidth-1:0] pwdata_i,
-    input logic [ApbStrbWidth-1:0] pstrb_i,
-    input logic                    pready_i,
-    input logic                    pslverr_i,
-    input logic                    busy_i,
-    input logic                    cfg_valid_i,
-    input logic                    switch_request_i,
-    input logic                    bank_flip_i,
-    input logic                    l1a_i,
-    input logic                    readout_enable_i
+    input logic                                                clk_i,
+    input logic                                                rst_ni,
+    input logic                                                psel_i,
+    input logic                                                penable_i,
+    input logic                                                pwrite_i,
+    input logic      [ApbAddrWidth-1:0]                        paddr_i,
+    input logic      [ApbDataWidth-1:0]                        pwdata_i,
+    input logic      [ApbStrbWidth-1:0]                        pstrb_i,
+    input logic                                                pready_i,
+    input logic                                                pslverr_i,
+    input logic                                                busy_i,
+    input logic                                                cfg_valid_i,
+    input logic                                                switch_request_i,
+    input logic                                                bank_flip_i,
+    input logic                                                l1a_i,
+    input logic                                                readout_enable_i,
+    input fc_event_t                                           fc_event_i,
+    input logic                                                refused_i,
+    input logic                                                drained_i,
+    input logic                                                rate_close_i,
+    input logic      [CtrlCounters-1:0][ErrorCounterWidth-1:0] counter_i
 );
 
   // APB master protocol
@@ -87,6 +92,84 @@ module l1c_ctrl_checker
   busy_while_disabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !readout_enable_i |=> busy_i);
 
+  // Fast commands, decoded and taken
+  logic fc_taken;
+
+  assign fc_taken = fc_event_i.strobe && !fc_event_i.double_error && !fc_event_i.phase_ignored;
+
+  fc_bc0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fc_taken && fc_event_i.cmd.bc0);
+
+  fc_l1a :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fc_taken && fc_event_i.cmd.l1a);
+
+  fc_resync :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fc_taken && fc_event_i.cmd.resync);
+
+  fc_counter_reset :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fc_taken && fc_event_i.cmd.counter_reset);
+
+  fc_two_commands_in_one_word :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fc_taken && $countones(
+      fc_event_i.cmd
+  ) > 1);
+
+  // Fast-command faults, where a double error is the one code that cannot be decoded
+  fc_single_error_corrected :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      fc_event_i.strobe && fc_event_i.single_error);
+
+  fc_unknown_code_ignored :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      fc_event_i.strobe && fc_event_i.double_error);
+
+  fc_strobe_off_phase :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fc_event_i.phase_ignored);
+
+  fc_phase_error_raised :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(fc_event_i.phase_error));
+
+  fc_phase_relearned :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fc_event_i.relearn);
+
+  fc_accept_refused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) refused_i);
+
+  // Bank switch while accepted events are still pending
+  bank_switch_with_accepts_in_flight :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) bank_flip_i && !drained_i);
+
+  resync_with_accepts_in_flight :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      fc_taken && fc_event_i.cmd.resync && !drained_i);
+
+  // Rate interval
+  rate_interval_closed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rate_close_i);
+
+  // APB error and the access right after reset
+  apb_error_response :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pready_i && pslverr_i);
+
+  apb_access_first_cycle_after_reset :
+  cover property (@(posedge clk_i) $past(!rst_ni) && rst_ni && psel_i && !penable_i);
+
+  reset_during_readout :
+  cover property (@(posedge clk_i) $past(rst_ni) && !rst_ni && $past(readout_enable_i));
+
+  // Control error counters at saturation, then cleared by a write
+  for (genvar counter = 0; counter < CtrlCounters; counter++) begin : g_counter
+    ctrl_counter_saturated :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) counter_i[counter] == '1 && $past(
+        counter_i[counter]
+    ) != '1);
+
+    ctrl_counter_cleared_at_saturation :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) $past(
+        counter_i[counter]
+    ) == '1 && counter_i[counter] == '0);
+  end
+
 endmodule
 
 bind l1c_ctrl l1c_ctrl_checker u_checker (
@@ -105,5 +188,10 @@ bind l1c_ctrl l1c_ctrl_checker u_checker (
     .switch_request_i(switch_request),
     .bank_flip_i     (bank_flip),
     .l1a_i           (l1a),
-    .readout_enable_i(readout_enable)
+    .readout_enable_i(readout_enable),
+    .fc_event_i      (fc_event),
+    .refused_i       (refused),
+    .drained_i       (fc.drained),
+    .rate_close_i    (u_rate_counters.close),
+    .counter_i       (u_regs.counter_q)
 );

@@ -86,6 +86,18 @@ module l1c_energy_sums_checker
       cfg_valid_i && !cfg_write_i
   ));
 
+  // Saturated sums
+  logic [SumWords-1:0] sum_saturated;
+
+  always_comb begin
+    for (int index = 0; index < int'(SumWords); index++) begin
+      sum_saturated[index] = sums_word_i[index][SumWidth-1];
+    end
+  end
+
+  sum_saturated_flag :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) sums_valid_i && |sum_saturated);
+
 endmodule
 
 bind l1c_energy_sums l1c_energy_sums_checker u_energy_sums_checker (

@@ -75,6 +75,30 @@ module l1c_jet_sort_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       jets_valid_i |-> jets_serial_i == serial_q[Latency-1]);
 
+  // Flags and ties of the sent jets
+  logic [ObjectsPerClass-1:0] sent;
+  logic [ObjectsPerClass-1:0] saturated;
+  logic [ObjectsPerClass-2:0] tie;
+
+  always_comb begin
+    for (int index = 0; index < int'(ObjectsPerClass); index++) begin
+      sent[index] = jets_obj_i[index].et != '0;
+      saturated[index] = jets_obj_i[index].quality[QualitySaturated];
+    end
+    for (int index = 0; index + 1 < int'(ObjectsPerClass); index++) begin
+      tie[index] = sent[index+1] && jets_obj_i[index].et == jets_obj_i[index+1].et;
+    end
+  end
+
+  jet_et_tie :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) jets_valid_i && |tie);
+
+  jet_saturated :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) jets_valid_i && |(sent & saturated));
+
+  jet_twelve_sent :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) jets_valid_i && &sent);
+
 endmodule
 
 bind l1c_jet_sort l1c_jet_sort_checker u_jet_sort_checker (

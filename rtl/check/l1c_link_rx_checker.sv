@@ -4,15 +4,22 @@ module l1c_link_rx_checker
   import l1c_pkg::*;
   import l1c_link_pkg::*;
 (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input tag_t                     raw_tag,
-    input logic                     status_valid,
-    input serial_t                  status_serial,
-    input logic                     status_bank_flip,
-    input stamp_t                   stamp,
-    input logic    [InputLanes-1:0] read_en,
-    input stamp_t  [InputLanes-1:0] read_stamp
+    input logic                                                             clk_i,
+    input logic                                                             rst_ni,
+    input tag_t                                                             raw_tag,
+    input logic                                                             status_valid,
+    input serial_t                                                          status_serial,
+    input logic                                                             status_bank_flip,
+    input stamp_t                                                           stamp,
+    input logic    [InputLanes-1:0]                                         read_en,
+    input stamp_t  [InputLanes-1:0]                                         read_stamp,
+    input logic    [InputLanes-1:0]                                         zero_header,
+    input logic    [InputLanes-1:0]                                         locked,
+    input logic    [InputLanes-1:0]                                         mask,
+    input logic                                                             align_done,
+    input logic                                                             realign_needed,
+    input logic    [InputLanes-1:0]                                         out_of_alignment,
+    input logic    [InputLanes-1:0][LaneCounters-1:0][LaneCounterWidth-1:0] lane_count
 );
 
   localparam beat_t LastBeat = beat_t'(BeatsPerCrossing - 1);
@@ -118,6 +125,82 @@ module l1c_link_rx_checker
     else $error("link_rx: lane %0d reads a word of age %0d", lane, read_age);
   end
 
+  // Measure the spread of the crossing-zero headers of one orbit
+  localparam int unsigned AgeWidth = $clog2(WindowEdges + 2);
+
+  logic                  group_open_q;
+  logic [  AgeWidth-1:0] group_age_q;
+  logic [  AgeWidth-1:0] group_spread_q;
+  logic [InputLanes-1:0] group_lanes_q;
+  logic                  group_done;
+
+  assign group_done = group_open_q && group_age_q == AgeWidth'(WindowEdges + 1);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      group_open_q   <= 1'b0;
+      group_age_q    <= '0;
+      group_spread_q <= '0;
+      group_lanes_q  <= '0;
+    end else if (!group_open_q) begin
+      if (|zero_header) begin
+        group_open_q   <= 1'b1;
+        group_age_q    <= AgeWidth'(1);
+        group_spread_q <= '0;
+        group_lanes_q  <= zero_header;
+      end
+    end else if (group_done) begin
+      group_open_q <= 1'b0;
+    end else begin
+      group_age_q <= group_age_q + 1'b1;
+      if (|zero_header) begin
+        group_spread_q <= group_age_q;
+        group_lanes_q  <= group_lanes_q | zero_header;
+      end
+    end
+  end
+
+  // Skew extremes, every locked unmasked lane present
+  skew_zero :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      group_done && group_spread_q == '0 && group_lanes_q == (locked & ~mask) &&
+      $countones(
+      group_lanes_q
+  ) == InputLanes);
+
+  skew_sixteen :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      group_done && group_spread_q == AgeWidth'(WindowEdges));
+
+  // Alignment outcomes
+  alignment_done :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) align_done);
+
+  lane_out_of_alignment :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |out_of_alignment);
+
+  realign_needed_raised :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(realign_needed));
+
+  lane_masked_while_locked :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |(mask & ~$past(mask) & locked));
+
+  // Lane counters at saturation, then cleared by a write
+  for (genvar lane = 0; lane < InputLanes; lane++) begin : g_counter_lane
+    for (genvar counter = 0; counter < LaneCounters; counter++) begin : g_counter
+      lane_counter_saturated :
+      cover property (@(posedge clk_i) disable iff (!rst_ni)
+          lane_count[lane][counter] == '1 && $past(
+          lane_count[lane][counter]
+      ) != '1);
+
+      lane_counter_cleared_at_saturation :
+      cover property (@(posedge clk_i) disable iff (!rst_ni) $past(
+          lane_count[lane][counter]
+      ) == '1 && lane_count[lane][counter] == '0);
+    end
+  end
+
 endmodule
 
 bind l1c_link_rx l1c_link_rx_checker u_link_rx_checker (
@@ -129,5 +212,12 @@ bind l1c_link_rx l1c_link_rx_checker u_link_rx_checker (
     .status_bank_flip(status.bank_flip),
     .stamp           (stamp_q),
     .read_en         (read_en),
-    .read_stamp      (read_stamp)
+    .read_stamp      (read_stamp),
+    .zero_header     (zero_header),
+    .locked          (locked),
+    .mask            (mask),
+    .align_done      (align_done),
+    .realign_needed  (realign_needed),
+    .out_of_alignment(out_of_alignment),
+    .lane_count      (u_regs.lane_count_q)
 );

@@ -202,6 +202,38 @@ module l1c_merge_sort_checker
   empty_words_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) objects_valid_i |-> !objects_empty_bad);
 
+  // Flags and ties of the sent objects
+  logic [ObjectsPerClass-1:0] sent;
+  logic [ObjectsPerClass-1:0] isolated;
+  logic [ObjectsPerClass-1:0] saturated;
+  logic [ObjectsPerClass-2:0] tie;
+
+  always_comb begin
+    for (int index = 0; index < int'(ObjectsPerClass); index++) begin
+      sent[index] = objects_obj_i[index].et != '0;
+      isolated[index] = objects_obj_i[index].quality[QualityIsolated];
+      saturated[index] = objects_obj_i[index].quality[QualitySaturated];
+    end
+    for (int index = 0; index + 1 < int'(ObjectsPerClass); index++) begin
+      tie[index] = sent[index+1] && objects_obj_i[index].et == objects_obj_i[index+1].et;
+    end
+  end
+
+  merge_object_isolated :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) objects_valid_i && |(sent & isolated));
+
+  merge_object_not_isolated :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) objects_valid_i && |(sent & ~isolated));
+
+  merge_object_saturated :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) objects_valid_i && |(sent & saturated));
+
+  merge_et_tie :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) objects_valid_i && |tie);
+
+  merge_twelve_sent :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) objects_valid_i && &sent);
+
 endmodule
 
 bind l1c_merge_sort l1c_merge_sort_checker #(

@@ -44,7 +44,12 @@ module l1c_readout_checker
 
     // Ring writes
     input logic    record_valid_i,
-    input serial_t record_serial_i
+    input serial_t record_serial_i,
+
+    // Accept windows and outcomes
+    input window_field_t length_i,
+    input logic          drop_i,
+    input logic          no_data_i
 );
 
   localparam int unsigned OrderDepth = 64;
@@ -202,6 +207,85 @@ module l1c_readout_checker
       record_valid_i && record_seen_q |-> record_serial_i == record_serial_q + 1'b1)
   else $error("crossing record serial skipped");
 
+  // Count the cycles since the last accept
+  localparam int unsigned SpacingWidth = 8;
+
+  logic [SpacingWidth-1:0] since_accept_q;
+  logic                    any_accept_q;
+  logic                    in_event_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      since_accept_q <= '0;
+      any_accept_q   <= 1'b0;
+      in_event_q     <= 1'b0;
+    end else begin
+      if (l1a_i) begin
+        since_accept_q <= '0;
+        any_accept_q   <= 1'b1;
+      end else if (since_accept_q != '1) begin
+        since_accept_q <= since_accept_q + 1'b1;
+      end
+      if (handshake) in_event_q <= !tlast_i;
+    end
+  end
+
+  // Every window length
+  l1a_window_1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) l1a_i && length_i == 3'd1);
+
+  l1a_window_2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) l1a_i && length_i == 3'd2);
+
+  l1a_window_3 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) l1a_i && length_i == 3'd3);
+
+  l1a_window_4 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) l1a_i && length_i == 3'd4);
+
+  l1a_window_5 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) l1a_i && length_i == 3'd5);
+
+  // Two windows that share a crossing
+  l1a_windows_overlap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      l1a_i && any_accept_q &&
+      32'(since_accept_q) < BeatsPerCrossing * 32'(length_i) - 1);
+
+  // Full queues and busy
+  descriptor_queue_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      queue_reserved_i == QueueCountWidth'(DescriptorDepth));
+
+  derandomizer_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      allocated == SlotPointerWidth'(DerandEvents));
+
+  busy_level_raised :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(level_busy_i));
+
+  busy_level_released :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $fell(level_busy_i));
+
+  busy_port_raised :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(busy_i));
+
+  busy_port_released :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $fell(busy_i));
+
+  // Stream stalls and event outcomes
+  tready_low_inside_event :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) in_event_q && tvalid_i && !tready_i);
+
+  accept_dropped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) drop_i);
+
+  event_sent_without_data :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) no_data_i);
+
+  crc_error_in_event :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) header_handshake && tdata_i[HeaderCrcBit]);
+
 endmodule
 
 bind l1c_readout l1c_readout_checker u_readout_checker (
@@ -233,5 +317,8 @@ bind l1c_readout l1c_readout_checker u_readout_checker (
     .busy_i          (fc.busy),
     .drained_i       (fc.drained),
     .record_valid_i  (record.valid),
-    .record_serial_i (record.serial)
+    .record_serial_i (record.serial),
+    .length_i        (length),
+    .drop_i          (drop),
+    .no_data_i       (no_data_sent)
 );

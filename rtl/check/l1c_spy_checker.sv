@@ -19,7 +19,8 @@ module l1c_spy_checker
     input logic  [LaneIndexWidth-1:0] lane_i,
     input beat_t                      beat_i,
     input logic                       data_read_i,
-    input logic                       refused_read_i
+    input logic                       refused_read_i,
+    input logic                       arm_i
 );
 
   localparam logic [1:0] StateIdle = 2'd0;
@@ -91,6 +92,34 @@ module l1c_spy_checker
   no_data_read_while_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_read_i |-> !busy_i);
 
+  // Every state, the re-arm and the reads
+  spy_idle :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) state_i == StateIdle);
+
+  spy_armed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) state_i == StateArmed);
+
+  spy_capturing :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) state_i == StateCapturing);
+
+  spy_frozen :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) state_i == StateFrozen);
+
+  spy_rearm_while_armed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) arm_i && state_i == StateArmed);
+
+  spy_rearm_while_capturing :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) arm_i && state_i == StateCapturing);
+
+  spy_rearm_when_frozen :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) arm_i && state_i == StateFrozen);
+
+  spy_read_refused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) refused_read_i);
+
+  spy_reset_while_capturing :
+  cover property (@(posedge clk_i) $past(rst_ni) && !rst_ni && $past(state_i) == StateCapturing);
+
 endmodule
 
 bind l1c_spy l1c_spy_checker u_checker (
@@ -107,5 +136,6 @@ bind l1c_spy l1c_spy_checker u_checker (
     .lane_i        (position_q.lane),
     .beat_i        (position_q.beat),
     .data_read_i   (data_read),
-    .refused_read_i(read && word_addr == RegSpyData && busy)
+    .refused_read_i(read && word_addr == RegSpyData && busy),
+    .arm_i         (arm)
 );

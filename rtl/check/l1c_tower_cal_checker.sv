@@ -3,13 +3,14 @@
 module l1c_tower_cal_checker
   import l1c_pkg::*;
 (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input tag_t                    raw_tag_i,
-    input tag_t                    tower_tag_i,
-    input logic                    cfg_valid_i,
-    input logic                    cfg_write_i,
-    input logic [CfgDataWidth-1:0] cfg_rdata_i
+    input logic                                       clk_i,
+    input logic                                       rst_ni,
+    input tag_t                                       raw_tag_i,
+    input tag_t                                       tower_tag_i,
+    input logic                                       cfg_valid_i,
+    input logic                                       cfg_write_i,
+    input logic       [CfgDataWidth-1:0]              cfg_rdata_i,
+    input cal_tower_t [RowsPerGroup-1:0][Columns-1:0] tower_i
 );
 
   localparam int unsigned Latency = 3;
@@ -36,6 +37,26 @@ module l1c_tower_cal_checker
       cfg_valid_i && !cfg_write_i
   ));
 
+  // Saturated towers, one and a whole beat
+  localparam beat_t LastFullBeat = beat_t'(RowGroups - 1);
+
+  logic [RowsPerGroup-1:0][Columns-1:0] saturated;
+
+  always_comb begin
+    for (int row = 0; row < int'(RowsPerGroup); row++) begin
+      for (int column = 0; column < int'(Columns); column++) begin
+        saturated[row][column] = tower_i[row][column].ecal_sat || tower_i[row][column].hcal_sat;
+      end
+    end
+  end
+
+  tower_saturated :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tower_tag_i.valid && |saturated);
+
+  every_tower_of_beat_saturated :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      tower_tag_i.valid && tower_tag_i.beat != '0 && tower_tag_i.beat <= LastFullBeat && &saturated);
+
 endmodule
 
 bind l1c_tower_cal l1c_tower_cal_checker u_tower_cal_checker (
@@ -45,5 +66,6 @@ bind l1c_tower_cal l1c_tower_cal_checker u_tower_cal_checker (
     .tower_tag_i(tower.tag),
     .cfg_valid_i(cfg.valid),
     .cfg_write_i(cfg.write),
-    .cfg_rdata_i(cfg_rdata_o)
+    .cfg_rdata_i(cfg_rdata_o),
+    .tower_i    (tower.tower)
 );
