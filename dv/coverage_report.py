@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # Coverage report of the RTL
-# Usage: coverage_report.py <merged coverage.dat> <exclusions> <known issues> <report>
+# Usage: coverage_report.py <merged coverage.dat> <exclusions> <known issues> <report> [test plan]
 import fnmatch
 import functools
 import os
@@ -11,7 +11,10 @@ from collections import defaultdict
 THRESHOLD = 90.0
 ARMS = {"if", "else", "elsif", "case"}
 
+if len(sys.argv) not in (5, 6):
+    sys.exit("usage: coverage_report.py <coverage.dat> <exclusions> <known issues> <report> [test plan]")
 data_path, exclusions_path, known_path, report_path = sys.argv[1:5]
+plan_path = sys.argv[5] if len(sys.argv) > 5 else "doc/test_plan.rst"
 lines = []
 failed = False
 
@@ -67,6 +70,29 @@ if os.path.exists(known_path):
         fields = text.split(None, 1)
         if fields and fields[0].startswith("coverage-"):
             known[fields[0]] = fields[1].strip() if len(fields) > 1 else ""
+
+# Read the cover point waivers and every name the test plan mentions
+waivers = {}
+plan_names = set()
+if not os.path.exists(plan_path):
+    fail(f"test plan {plan_path} is missing, so no cover point can be waived or traced")
+else:
+    plan_text = open(plan_path).read()
+    plan_names = set(re.findall(r"``(\w+)``", plan_text))
+    section = re.search(r"^Cover point waivers\n-+\n(.*?)(?=^\S[^\n]*\n[-=~]+\n|\Z)", plan_text, re.M | re.S)
+    if not section:
+        fail(f"{plan_path} has no section 'Cover point waivers'")
+    else:
+        rows = re.split(r"^\s*\* - ", section.group(1), flags=re.M)[1:]
+        for row in rows:
+            cells = [re.sub(r"\s+", " ", cell).strip() for cell in re.split(r"^\s*- ", row, flags=re.M)]
+            name = cells[0].strip("`")
+            if name == "Cover point":
+                continue
+            if len(cells) < 2 or not cells[1]:
+                fail(f"waiver of {name} in {plan_path} gives no reason")
+                continue
+            waivers[name] = cells[1]
 
 # Sum the points over instances and parameter sets
 points = defaultdict(int)
@@ -170,15 +196,28 @@ if percent(branch_hit, branch_total) < THRESHOLD:
     misses.append(("coverage-branch", f"branch coverage is below {THRESHOLD:.0f}%"))
 
 hit = sum(1 for source in sources if covers.get(source, ("", 0))[1] > 0)
-say(f"[coverage] cover points: {hit} of {len(sources)} hit")
+say(f"[coverage] cover points: {hit} of {len(sources)} hit, {len(waivers)} waived in the test plan")
 if not sources:
     misses.append(("coverage-cover-points", "no cover property is written in rtl or dv"))
+seen_labels = {}
 for path, number in sources:
     count = covers.get((path, number), ("", None))[1]
     label = labels[(path, number)]
-    say(f"  {path}:{number} {label} " + ("not built" if count is None else f"{count} hits"))
-    if not count:
+    if label in seen_labels:
+        fail(f"cover point label {label} at {path}:{number} is also used at {seen_labels[label]}")
+    seen_labels[label] = f"{path}:{number}"
+    state = "not built" if count is None else f"{count} hits"
+    if not count and label in waivers:
+        state += ", waived: " + waivers[label]
+    say(f"  {label:44s} {state:>12s}  {path}:{number}")
+    if plan_names and label not in plan_names:
+        fail(f"cover point {label} is not named in the test plan")
+    if count and label in waivers:
+        fail(f"cover point {label} is waived in the test plan but hit {count} times")
+    elif not count and label not in waivers:
         misses.append((f"coverage-cover-{label}", f"cover point {label} at {path}:{number} is never hit"))
+for name in sorted(set(waivers) - set(seen_labels)):
+    fail(f"the test plan waives {name}, which is no cover point in the sources")
 for (path, number), (name, count) in sorted(covers.items()):
     if (path, number) not in sources:
         fail(f"cover point {name} at {path}:{number} is not found in the sources")
