@@ -187,15 +187,17 @@ static void add_plateau(l1c_global_grid grid, const l1c_scene *scene, int varian
   }
 }
 
-/* Seed lattice of one row group: two seeds per 3 x 2 bin, on the group's first and last rows */
+/* Seed lattice of one row group: two seeds per 3 x 2 bin, on the group's first and last rows.
+ * A row shift of 2 puts them on the first and last centre rows of one window beat instead, which
+ * fills all 28 candidate slots of that beat. */
 static void add_dense_group(l1c_global_grid grid, const l1c_scene *scene, uint64_t *state,
-                            int group, int bins, int vetoed) {
+                            int group, int bins, int vetoed, int row_shift) {
   int top_switch = (int)(l1c_splitmix64(state) % 15);
   int bottom_switch = (int)(l1c_splitmix64(state) % 15);
   for (int bin = 0; bin < bins; bin++)
     for (int member = 0; member < 2; member++) {
       /* Move a row's seeds to the right bin column only from one bin on, to keep them two apart */
-      int row = 3 * group + 2 * member;
+      int row = 3 * group + row_shift + 2 * member;
       int col = L1C_CORE_COL0 + 2 * bin + (bin >= (member ? bottom_switch : top_switch));
       double ecal = 100 + (double)(l1c_splitmix64(state) % 8), hcal = 0;
       if (vetoed && member == 0) {
@@ -214,21 +216,25 @@ static void add_dense_group(l1c_global_grid grid, const l1c_scene *scene, uint64
 
 static void add_dense(l1c_global_grid grid, const l1c_scene *scene, uint64_t *state,
                       uint64_t seq) {
-  int variant = seq % 16 == 15 ? 3 : (int)(seq % 16 % 3);
+  int variant = seq % 16 == 15 ? 3 : seq % 16 == 14 ? 4 : (int)(seq % 16 % 3);
   int group = 2 + (int)(l1c_splitmix64(state) % 5);
   if (variant != 3) add_pileup(grid, scene, state);
   switch (variant) {
     case 0:
-      add_dense_group(grid, scene, state, group, 14, 0);
+      add_dense_group(grid, scene, state, group, 14, 0, 0);
       break;
     case 1:
-      for (int g = 1; g <= 7; g += 2) add_dense_group(grid, scene, state, g, 14, 0);
+      for (int g = 1; g <= 7; g += 2) add_dense_group(grid, scene, state, g, 14, 0, 0);
       break;
     case 2:
-      for (int g = 2; g <= 6; g += 2) add_dense_group(grid, scene, state, g, 14, 1);
+      for (int g = 2; g <= 6; g += 2) add_dense_group(grid, scene, state, g, 14, 1, 0);
+      break;
+    case 4:
+      /* Chip rows 3 (group - 1) + 2 and 3 (group - 1) + 4 stay in the core for groups 2 to 6 */
+      add_dense_group(grid, scene, state, group - 1, 14, 0, 2);
       break;
     default:
-      add_dense_group(grid, scene, state, group, 5, 1);
+      add_dense_group(grid, scene, state, group, 5, 1, 0);
       break;
   }
 }

@@ -92,6 +92,17 @@ class l1c_env extends l1c_env_base;
       $display(
           "[tb] links: late lane %0d (skew %0d) starts at edge %0d, lane %0d numbers crossings 7 late",
           late, lanes[late].skew, lanes[late].first_edge, wrong);
+
+      // Cut the late lane at its third header, while it verifies, and bring it back mid-frame
+      if ($test$plusargs("VERIFY_CUT=1")) begin
+        longint first_header;
+        first_header = lanes[late].header_edge(
+            (lanes[late].first_edge - LaneStart - lanes[late].skew + 9) / 10);
+        lanes[late].loss_edge = first_header + 20;
+        lanes[late].return_edge = first_header + 20 + 95;
+        $display("[tb] links: late lane %0d cut while verifying, from edge %0d to %0d", late,
+                 lanes[late].loss_edge, lanes[late].return_edge);
+      end
       if (drop >= 0) begin
         longint g_drop;
         g_drop = g_zero + l1a_latency + 80;
@@ -463,6 +474,12 @@ class l1c_env extends l1c_env_base;
         end
         rates.step(e, busy, fc_ref.got_bc0, fc_ref.got_l1a, sink.event_done,
                    sb.events_dropped - dropped_before);
+
+        // Follow a clear of CNT_BC0 by the rate test in the decoder model
+        if (rates.bc0_clear != null && !rates.bc0_clear_applied && rates.bc0_clear.done_edge > 0) begin
+          fc_ref.bc0_errors = 0;
+          rates.bc0_clear_applied = 1;
+        end
         resync_step(busy);
         if (e > r0 + 100 && stage == 0 && resync_state == 0 && fc_ref.bc0_seen && busy && !busy_last) begin
           busy_rises++;

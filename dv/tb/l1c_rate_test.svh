@@ -160,6 +160,8 @@ class l1c_rate_test;
   longint accept_edges[$];
   bit event_seen[int];
   l1c_apb_txn drop_clear;
+  l1c_apb_txn bc0_clear;
+  bit bc0_clear_applied = 0;
   int clear_number = -1;
   longint sweep_accepts_from = -1;
   longint sweep_accepts_to = -1;
@@ -1025,6 +1027,7 @@ class l1c_rate_test;
     int late_addr;
     int crc_addr;
     longint g_first;
+    longint g_clear;
     drop = cfg.drop_lane >= 0 ? cfg.drop_lane % 24 : 7;
     crc = (drop + 5) % 24;
     crossings = cfg.crc_errors > 0 ? cfg.crc_errors : 65600;
@@ -1068,6 +1071,16 @@ class l1c_rate_test;
     for (longint g = g_first + 100; g < g_first + 65600; g++) fc.extra[g] = 4'b0001;
     for (longint g = g_first + 65800; g < g_first + 65900; g++) fc.extra[g] = 4'b0001;
     flood_end = strobe_edge(g_first + 65900);
+
+    // Every BC0 of a flood comes at a wrong count, so CNT_BC0 saturates in the second flood.
+    // Read it at the top and clear it there, away from any regular BC0.
+    g_clear = g_first + 65905;
+    while (store.crossing_of(g_clear) == 0 || store.crossing_of(g_clear + 1) == 0 ||
+           store.crossing_of(g_clear + 2) == 0 || store.crossing_of(g_clear + 3) == 0)
+      g_clear++;
+    plan_check(strobe_edge(g_clear) + 2, 'h007C, "CNT_BC0 at the top", ProbeExact, 65535);
+    bc0_clear = plan_write(strobe_edge(g_clear + 1) + 2, 'h007C, 0, "CNT_BC0 clear at the top");
+    plan_check(strobe_edge(g_clear + 1) + 2, 'h007C, "CNT_BC0 after the clear", ProbeExact, 0);
 
     // Stop accepts while the local crossing counter does not follow the lanes, because their
     // windows can fall on the edge at which the newest ring record decides the serials
