@@ -1,0 +1,507 @@
+Test plan
+=========
+
+Cassis-L1CT is verified in simulation against one C reference model, which was written from
+the specification. The top-level testbench drives the 24 lane PHY models, the fast-command
+source, the APB driver and a randomly ready AXI sink, and it checks every output frame and
+every readout event against the model over DPI, together with the fixed latency on every
+crossing and the three invariants of the requirements. The hardest units also have testbenches
+of their own. Assertions and cover points sit in the checkers of ``rtl/check``, which are bound
+into the units in every unit and top-level build. A few properties are also proved with
+SymbiYosys (``make formal``), and ``make mutants`` shows that the tests catch one-line faults.
+
+Expected values always come from the model or from an evaluation in the testbench, never from
+the design. Where the two disagree, the specification decides which one is fixed.
+
+
+Running the tests
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Command
+     - What it runs
+   * - ``make test``
+     - model self-test, every unit testbench and every top-level test of
+       ``dv/tests/top_tests.txt``
+   * - ``make coverage``
+     - the same tests in a build with line, branch and cover point counters, then the report
+       below
+   * - ``make BUILD=build/cov COVERAGE=1 build/cov/test/links/result``
+     - one top-level test with counters, leaving ``coverage.dat`` beside its log
+   * - ``make BUILD=build/cov COVERAGE=1 build/cov/unit/l1c_readout/result``
+     - one unit testbench with counters
+
+A top-level test is a line of ``dv/tests/top_tests.txt``: its name, then the plusargs of the
+testbench. Unit testbenches are named after their unit (``l1c_link_rx`` for
+``dv/unit/l1c_link_rx``). A test passes when its log ends in a ``PASS`` verdict and no
+assertion fired.
+
+``make coverage`` merges the counts of every run with ``verilator_coverage`` and calls
+``dv/coverage_report.py``. The report prints the line and branch figures of the RTL, then every
+cover point by name with its count. It fails when a figure is below 90%, when a cover point is
+never hit and the waiver table below does not name it, when a waived cover point is hit, and
+when a cover point is not named in this plan. A miss that is a known issue is printed as
+``KNOWN`` when ``dv/known_issues.txt`` lists it as ``coverage-cover-<name>``.
+
+
+Features and targets
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 38 32
+
+   * - Feature or target
+     - Tests
+     - Cover points
+   * - Lane lock, header check and lock loss
+     - ``l1c_link_rx``, ``links``, ``links_verify_cut``, every top-level test at start-up
+     - ``lock_hunt``, ``lock_verify``, ``lock_locked``, ``lock_hunt_to_verify``,
+       ``lock_verify_to_locked``, ``lock_verify_to_hunt``, ``lock_locked_to_hunt``,
+       ``lane_header_error``
+   * - Deskew up to 16 cycles and alignment to crossing zero
+     - ``l1c_link_rx``, ``links`` (``SKEW=16``), ``jet_skew0`` (``SKEW=0``)
+     - ``skew_zero``, ``skew_sixteen``, ``alignment_done``, ``lane_out_of_alignment``
+   * - Lane loss, relock and masking
+     - ``l1c_link_rx``, ``links``, ``spy_mask``
+     - ``lane_lost_and_relocked``, ``lane_lost_then_masked``, ``lane_masked_while_locked``,
+       ``lane_late_counted``, ``realign_needed_raised``
+   * - CRC-32 check and lane counters
+     - ``l1c_link_rx``, ``links``, ``rates_saturate``, ``rates_clear``
+     - ``lane_crc_error_counted``, ``lane_counter_saturated``,
+       ``lane_counter_cleared_at_saturation``
+   * - Calibration and saturation flags
+     - ``l1c_calo``, ``saturated``, ``saturated_q3s1``, ``saturated_q3s0``
+     - ``tower_saturated``, ``every_tower_of_beat_saturated``
+   * - Pileup density and window sums
+     - ``l1c_calo``, ``l1c_window``, ``pileup_short``, ``pileup_iso``
+     - ``plateau_across_phi_edge``, ``plateau_across_eta_edge``
+   * - Jet seeds, subtraction and sort
+     - ``l1c_jet_finder``, ``l1c_jet_sort``, ``jet_single``, ``pileup_short``, ``plateau``
+     - ``jet_et_tie``, ``jet_saturated``, ``jet_twelve_sent``
+   * - e/γ and τ clustering and merge sort
+     - ``l1c_cluster``, ``l1c_merge_sort``, ``egamma_single``, ``tau_single``, ``dense`` and
+       ``dense_q2s1`` (one crossing in 16 fills all 28 slots of one beat), ``pileup_iso``
+     - ``eg_28_candidates_on_one_beat``, ``tau_28_candidates_on_one_beat``,
+       ``eg_over_12_candidates_in_crossing``, ``tau_over_12_candidates_in_crossing``,
+       ``eg_candidate_on_first_beat``, ``eg_candidate_on_last_beat``,
+       ``tau_candidate_on_first_beat``, ``tau_candidate_on_last_beat``, ``eg_hoe_veto``,
+       ``eg_shape_passed``, ``eg_shape_failed``, ``eg_saturated_candidate``,
+       ``tau_saturated_candidate``, ``merge_object_isolated``, ``merge_object_not_isolated``,
+       ``merge_object_saturated``, ``merge_et_tie``, ``merge_twelve_sent``
+   * - Energy sums on every chip position
+     - ``l1c_energy_sums``, ``sums_q0s0`` to ``sums_q3s1``, ``saturated``
+     - ``sum_saturated_flag``
+   * - Output framing, CRC and link quality word
+     - ``l1c_out_framer``, every top-level test
+     - none, every frame is compared with the model
+   * - Fixed latency of 32 cycles, independent of skew and occupancy
+     - every top-level test (checked on every crossing), ``links``, ``saturated``
+     - ``skew_zero``, ``skew_sixteen``
+   * - No gap over 20,000 crossings at full occupancy
+     - ``make run SCENE=saturated N=20000``, outside CI, and ``saturated`` in CI
+     - ``every_tower_of_beat_saturated``
+   * - ET residuals against the double-precision evaluation
+     - ``pileup_short``, ``pileup_iso``, and ``make run SCENE=pileup N=20000 SEED=11``
+     - none, the testbench counts the residuals
+   * - Accept windows of one to five crossings
+     - ``l1c_readout``, ``readout_window1`` to ``readout_window4``, ``readout``
+     - ``l1a_window_1``, ``l1a_window_2``, ``l1a_window_3``, ``l1a_window_4``,
+       ``l1a_window_5``, ``l1a_windows_overlap``
+   * - Descriptor queue, derandomizer and busy
+     - ``l1c_readout``, ``readout_harsh``, ``readout``
+     - ``descriptor_queue_full``, ``derandomizer_full``, ``busy_level_raised``,
+       ``busy_level_released``, ``busy_port_raised``, ``busy_port_released``,
+       ``accept_dropped``, ``tready_low_inside_event``
+   * - Readout loses nothing and never raises busy under the accept model
+     - ``readout`` (4,000 crossings in CI) and ``make run SCENE=readout L1A_MEAN=40 BURST=8
+       WINDOW=5 SINK_READY=50``
+     - ``tready_low_inside_event``
+   * - Fast-command decoding and the local timebase
+     - ``l1c_ctrl``, ``commands``
+     - ``fc_bc0``, ``fc_l1a``, ``fc_resync``, ``fc_counter_reset``,
+       ``fc_two_commands_in_one_word``, ``fc_single_error_corrected``,
+       ``fc_unknown_code_ignored``, ``fc_strobe_off_phase``, ``fc_phase_error_raised``,
+       ``fc_phase_relearned``, ``fc_accept_refused``
+   * - Banked configuration and the switch at crossing zero
+     - ``l1c_ctrl``, ``reconfig``, ``reconfig_orbit200``, ``spy_bank``
+     - ``bank_switch_with_accepts_in_flight``
+   * - Spy buffer
+     - ``l1c_spy``, ``spy``, ``spy_rearm``, ``spy_reset`` and the other ``spy_*`` tests
+     - ``spy_idle``, ``spy_armed``, ``spy_capturing``, ``spy_frozen``, ``spy_rearm_while_armed``,
+       ``spy_rearm_while_capturing``, ``spy_rearm_when_frozen``, ``spy_read_refused``
+   * - Rate and error counters
+     - ``l1c_ctrl``, ``rates``, ``rates_interval``, ``rates_edge``, ``rates_saturate``,
+       ``rates_clear``
+     - ``rate_interval_closed``, ``ctrl_counter_saturated``,
+       ``ctrl_counter_cleared_at_saturation``, ``lane_counter_saturated``,
+       ``lane_counter_cleared_at_saturation``
+
+The invariants of the requirements are checked in every top-level test. The frame checker
+expects exactly one output frame per crossing with that crossing's number. The scoreboard
+checks one seed per plateau and the five-tower separation of jet seeds with its own evaluation
+of the towers (the seed check of the ``plateau``, ``saturated`` and ``dense`` tests). The
+readout scoreboard and the checker ``l1c_readout_flow_checker`` expect one event per accepted
+L1 accept, in order, unless busy was raised first.
+
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 36 32
+
+   * - Corner case
+     - Tests
+     - Cover points
+   * - Equal-ET plateaus straddling the core and halo boundary
+     - ``plateau``, ``plateau_q3s1``, ``plateau_q3s0``, ``plateau_q1s1``, ``l1c_window``,
+       ``l1c_cluster``
+     - ``plateau_across_phi_edge``, ``plateau_across_eta_edge``, ``eg_plateau_across_phi_edge``,
+       ``eg_plateau_across_eta_edge``
+   * - Every tower saturated
+     - ``saturated``, ``saturated_q3s1``, ``saturated_q3s0``
+     - ``every_tower_of_beat_saturated``, ``jet_saturated``, ``merge_object_saturated``,
+       ``sum_saturated_flag``
+   * - A lane lost and masked mid-orbit while the others sit at maximum skew
+     - ``links`` (lane 7 cut inside a frame and masked 30 crossings later, ``SKEW=16``)
+     - ``lane_lost_then_masked``, ``skew_sixteen``
+   * - A CRC error in a crossing that an L1 accept reads out
+     - ``links`` (an accept reads the first corrupted crossing), ``spy_faults``
+     - ``crc_error_in_event``
+   * - A configuration switch requested at crossing zero with a burst of accepts in flight
+     - ``reconfig`` (eight accepts three crossings apart around each flip),
+       ``reconfig_orbit200``
+     - ``bank_switch_with_accepts_in_flight``, ``l1a_windows_overlap``
+
+
+Error cases
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - Error case of the specification
+     - Tests
+     - Cover points
+   * - Lane not locked, late, out of alignment or masked
+     - ``links``, ``l1c_link_rx``
+     - ``lane_late_counted``, ``lane_out_of_alignment``, ``lane_lost_then_masked``
+   * - Header bad, wrong crossing number or control word off the expected cycle
+     - ``l1c_link_rx``, ``links``
+     - ``lane_header_error``
+   * - CRC mismatch, or frame unverified because header ``n + 1`` never came
+     - ``links``, ``l1c_link_rx``, ``spy_faults``
+     - ``lane_crc_error_counted``, ``crc_error_in_event``
+   * - Fast-command single and double errors
+     - ``commands``, ``l1c_ctrl``
+     - ``fc_single_error_corrected``, ``fc_unknown_code_ignored``
+   * - Fast-command strobe off its phase, and the relearn
+     - ``commands``, ``l1c_ctrl``
+     - ``fc_strobe_off_phase``, ``fc_phase_error_raised``, ``fc_phase_relearned``
+   * - BC0 at a wrong count, accept refused
+     - ``commands``, ``l1c_ctrl``
+     - ``fc_bc0``, ``fc_accept_refused``
+   * - Accept with the descriptor queue full
+     - ``readout_harsh``, ``l1c_readout``
+     - ``descriptor_queue_full``, ``accept_dropped``
+   * - Accept window no longer in the ring
+     - ``readout_harsh``, ``l1c_readout``
+     - ``event_sent_without_data``
+   * - APB access to an unmapped address, a read-only register, a banked register while the
+       switch is pending, a locked setting, or with a value out of range
+     - ``l1c_ctrl``, ``reconfig``, every top-level test at start-up
+     - ``apb_error_response``
+   * - Spy data read while armed or capturing, spy address out of range
+     - ``l1c_spy``, ``spy``
+     - ``spy_read_refused``
+   * - Error counter at 0xFFFF, then cleared by a write
+     - ``rates_saturate`` (``LANE_LATE``, ``LANE_CRC`` and ``CNT_BC0``), ``rates_clear``
+     - ``lane_counter_saturated``, ``lane_counter_cleared_at_saturation``,
+       ``ctrl_counter_saturated``, ``ctrl_counter_cleared_at_saturation``
+
+
+Resets
+------
+
+The block has one clock domain and one reset, so the chip reset is the only reset of a clock
+domain. A resync and a counter reset restart part of the state while the block keeps running,
+and they are tested in the same way: alone, in mid-traffic, followed by an access at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Reset
+     - Tests
+     - Cover points
+   * - ``rst_ni`` in mid-traffic, APB access in the first cycle after it
+     - ``reset_traffic``, ``spy_reset``, ``rates_reset``, and the unit testbenches
+       ``l1c_readout``, ``l1c_ctrl``, ``l1c_cluster``, ``l1c_merge_sort``, ``l1c_spy``
+     - ``reset_during_readout``, ``apb_access_first_cycle_after_reset``,
+       ``spy_reset_while_capturing``
+   * - Resync by fast command and by ``CONTROL.resync`` under traffic
+     - ``commands``, ``spy_resync``, ``l1c_readout``, ``l1c_ctrl``
+     - ``fc_resync``, ``resync_with_accepts_in_flight``
+   * - Counter reset, alone and with an accept in one word
+     - ``commands``, ``l1c_ctrl``, ``l1c_readout``
+     - ``fc_counter_reset``, ``fc_two_commands_in_one_word``
+
+
+Design review findings
+----------------------
+
+Each finding of the design review has a test that would fail if the fault came back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 34 26
+
+   * - No.
+     - Finding
+     - Tests
+     - Cover points
+   * - 1
+     - Late consumers of ρ and the sums read another crossing's value
+     - ``pileup_short``, ``pileup_iso``, ``sums_q0s0`` to ``sums_q3s1``, with the serial-match
+       assertions on
+     - ``merge_object_isolated``, ``merge_object_not_isolated``
+   * - 2
+     - No object at all with every tower saturated
+     - ``saturated``, ``saturated_q3s1``, ``plateau``, ``l1c_window``
+     - ``every_tower_of_beat_saturated``, ``jet_saturated``
+   * - 3
+     - Empty slots sorted ahead of a jet of ET 0
+     - ``pileup_short``, ``l1c_jet_sort``, ``dense``
+     - ``jet_et_tie``, ``merge_et_tie``
+   * - 4
+     - ρ reciprocal multiply too wide for one cycle
+     - ``make synth DESIGN=l1c_pileup``, outside simulation
+     - none
+   * - 5
+     - Two latencies of the merge sorter
+     - the latency check of every top-level test, ``dense``, ``pileup_iso``
+     - ``merge_twelve_sent``
+   * - 6
+     - A frame cut by a lost lane passed as good
+     - ``links``, ``l1c_link_rx``
+     - ``lane_crc_error_counted``, ``lock_locked_to_hunt``
+   * - 7
+     - Resync flushed accepted events
+     - ``l1c_readout``, ``commands``
+     - ``resync_with_accepts_in_flight``
+   * - 8
+     - A late lane stays late unseen, or alignment waits forever
+     - ``l1c_link_rx``, ``links``
+     - ``lane_out_of_alignment``, ``realign_needed_raised``, ``skew_sixteen``
+   * - 9
+     - Commands ignored for good after a phase change of the source
+     - ``l1c_ctrl``, ``commands``
+     - ``fc_phase_relearned``
+   * - 10
+     - Orbit length written while running
+     - ``l1c_ctrl``, ``reconfig_orbit200``
+     - ``apb_error_response``
+   * - 11
+     - Alignment window opened on a late lane
+     - ``l1c_link_rx``
+     - ``alignment_done``, ``lane_out_of_alignment``
+   * - 12
+     - Accepts read the wrong crossing before the first BC0
+     - ``l1c_ctrl``, ``commands``
+     - ``fc_accept_refused``
+   * - 13
+     - Busy under the specification's own accept model
+     - ``l1c_readout``, ``readout``
+     - ``busy_level_raised``, ``busy_level_released``
+   * - 14
+     - A lane that drops valid leaves an older crossing's words in the buffer
+     - ``l1c_link_rx``
+     - ``lane_lost_and_relocked``
+
+
+Cover points
+------------
+
+Every cover point is a ``cover property`` in a bound checker, and its label is the name that
+the report prints. Counts are summed over every instance of the checker (24 lane receivers, two
+merge sorters) and over every test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Cover point
+     - Checker
+     - Hit when
+   * - ``lock_hunt``, ``lock_verify``, ``lock_locked``
+     - ``l1c_lane_rx_checker``
+     - a lane is in the state
+   * - ``lock_hunt_to_verify``, ``lock_verify_to_locked``, ``lock_verify_to_hunt``,
+       ``lock_locked_to_hunt``
+     - ``l1c_lane_rx_checker``
+     - a lane takes the transition
+   * - ``lane_lost_and_relocked``
+     - ``l1c_lane_rx_checker``
+     - a lane locks again after a lock loss
+   * - ``lane_header_error``, ``lane_crc_error_counted``, ``lane_late_counted``
+     - ``l1c_lane_rx_checker``
+     - a lane counts the error
+   * - ``lane_lost_then_masked``
+     - ``l1c_lane_rx_checker``
+     - a lane that lost its lock becomes masked before it relocks
+   * - ``skew_zero``
+     - ``l1c_link_rx_checker``
+     - the crossing-zero headers of all 24 lanes, locked and unmasked, arrive on one edge
+   * - ``skew_sixteen``
+     - ``l1c_link_rx_checker``
+     - the last crossing-zero header of an orbit arrives 16 edges after the first
+   * - ``alignment_done``, ``lane_out_of_alignment``, ``realign_needed_raised``
+     - ``l1c_link_rx_checker``
+     - an alignment ends, a lane falls outside its window, ``realign_needed`` rises
+   * - ``lane_masked_while_locked``
+     - ``l1c_link_rx_checker``
+     - ``LANE_MASK`` masks a locked lane
+   * - ``lane_counter_saturated``, ``lane_counter_cleared_at_saturation``
+     - ``l1c_link_rx_checker``
+     - a lane counter reaches 0xFFFF, and a write clears it from there
+   * - ``tower_saturated``, ``every_tower_of_beat_saturated``
+     - ``l1c_tower_cal_checker``
+     - a calibrated tower carries a saturation flag, and every tower of a full beat does
+   * - ``plateau_across_phi_edge``, ``plateau_across_eta_edge``
+     - ``l1c_tower_cal_checker``
+     - a core tower and a touching halo tower have equal T of at least 5 GeV, across the φ edge
+       (rows 3 and 4, or 21 and 22) or across η = 0 (columns 3 and 4)
+   * - ``eg_plateau_across_phi_edge``, ``eg_plateau_across_eta_edge``
+     - ``l1c_tower_cal_checker``
+     - the same with equal E
+   * - ``eg_28_candidates_on_one_beat``, ``tau_28_candidates_on_one_beat``
+     - ``l1c_cluster_checker``
+     - all 28 candidate slots of a class are valid on one beat
+   * - ``eg_over_12_candidates_in_crossing``, ``tau_over_12_candidates_in_crossing``
+     - ``l1c_cluster_checker``
+     - a crossing gives more than twelve candidates of the class
+   * - ``eg_candidate_on_first_beat``, ``eg_candidate_on_last_beat``,
+       ``tau_candidate_on_first_beat``, ``tau_candidate_on_last_beat``
+     - ``l1c_cluster_checker``
+     - a candidate comes on beat 3 (row group 2) or beat 9 (row group 8)
+   * - ``eg_hoe_veto``
+     - ``l1c_cluster_checker``
+     - a crossing has fewer e/γ candidates than e/γ seeds
+   * - ``eg_shape_passed``, ``eg_shape_failed``
+     - ``l1c_cluster_checker``
+     - an e/γ candidate passes or fails the shower shape
+   * - ``eg_saturated_candidate``, ``tau_saturated_candidate``
+     - ``l1c_cluster_checker``
+     - a candidate carries the saturation flag
+   * - ``merge_object_isolated``, ``merge_object_not_isolated``, ``merge_object_saturated``
+     - ``l1c_merge_sort_checker``
+     - a sent e/γ or τ object has the flag set, or clear
+   * - ``merge_et_tie``, ``merge_twelve_sent``
+     - ``l1c_merge_sort_checker``
+     - two sent objects have equal ET, or all twelve objects are sent
+   * - ``jet_et_tie``, ``jet_saturated``, ``jet_twelve_sent``
+     - ``l1c_jet_sort_checker``
+     - the same for jets
+   * - ``sum_saturated_flag``
+     - ``l1c_energy_sums_checker``
+     - a sum word carries its saturation flag
+   * - ``l1a_window_1``, ``l1a_window_2``, ``l1a_window_3``, ``l1a_window_4``,
+       ``l1a_window_5``
+     - ``l1c_readout_checker``
+     - an accept is taken with ``WINDOW.length`` of 1 to 5
+   * - ``l1a_windows_overlap``
+     - ``l1c_readout_checker``
+     - an accept comes fewer crossings after the previous one than the window length
+   * - ``descriptor_queue_full``, ``derandomizer_full``
+     - ``l1c_readout_checker``
+     - 32 descriptors are reserved, or 16 derandomizer events are allocated
+   * - ``busy_level_raised``, ``busy_level_released``
+     - ``l1c_readout_checker``
+     - the pending count crosses the high or the low level
+   * - ``busy_port_raised``, ``busy_port_released``
+     - ``l1c_readout_checker``
+     - ``busy_o`` rises or falls, for any reason
+   * - ``tready_low_inside_event``
+     - ``l1c_readout_checker``
+     - the sink holds ``m_axis_tready_i`` low on a valid beat after the header of an event
+   * - ``accept_dropped``, ``event_sent_without_data``
+     - ``l1c_readout_checker``
+     - an accept is dropped, or an event is sent with the no-data flag
+   * - ``crc_error_in_event``
+     - ``l1c_readout_checker``
+     - an event header with the lane CRC error bit is taken by the sink
+   * - ``fc_bc0``, ``fc_l1a``, ``fc_resync``, ``fc_counter_reset``
+     - ``l1c_ctrl_checker``
+     - a strobe on the learned phase decodes to the command
+   * - ``fc_two_commands_in_one_word``
+     - ``l1c_ctrl_checker``
+     - a decoded word carries two or more commands
+   * - ``fc_single_error_corrected``, ``fc_unknown_code_ignored``
+     - ``l1c_ctrl_checker``
+     - a word is corrected, or a word with a double error, which decodes to no code, is
+       ignored
+   * - ``fc_strobe_off_phase``, ``fc_phase_error_raised``, ``fc_phase_relearned``
+     - ``l1c_ctrl_checker``
+     - a strobe is ignored off its phase, the phase error flag rises, the phase is learned
+       again
+   * - ``fc_accept_refused``
+     - ``l1c_ctrl_checker``
+     - an accept is refused
+   * - ``bank_switch_with_accepts_in_flight``
+     - ``l1c_ctrl_checker``
+     - the active bank flips while accepted events are pending
+   * - ``resync_with_accepts_in_flight``
+     - ``l1c_ctrl_checker``
+     - a resync, by fast command or by ``CONTROL.resync``, is under way while accepted events
+       are pending
+   * - ``rate_interval_closed``
+     - ``l1c_ctrl_checker``
+     - a rate interval ends
+   * - ``apb_error_response``
+     - ``l1c_ctrl_checker``
+     - a transfer ends with PSLVERR
+   * - ``apb_access_first_cycle_after_reset``
+     - ``l1c_ctrl_checker``
+     - an APB setup phase falls in the first cycle after reset
+   * - ``reset_during_readout``
+     - ``l1c_ctrl_checker``
+     - reset is asserted while readout is enabled
+   * - ``ctrl_counter_saturated``, ``ctrl_counter_cleared_at_saturation``
+     - ``l1c_ctrl_checker``
+     - a control error counter reaches 0xFFFF, and a write clears it from there
+   * - ``spy_idle``, ``spy_armed``, ``spy_capturing``, ``spy_frozen``
+     - ``l1c_spy_checker``
+     - the spy buffer is in the state
+   * - ``spy_rearm_while_armed``, ``spy_rearm_while_capturing``, ``spy_rearm_when_frozen``
+     - ``l1c_spy_checker``
+     - ``SPY_CONTROL.arm`` is written in the state
+   * - ``spy_read_refused``
+     - ``l1c_spy_checker``
+     - a ``SPY_DATA`` read is refused while the buffer is busy
+   * - ``spy_reset_while_capturing``
+     - ``l1c_spy_checker``
+     - reset is asserted during a capture
+
+
+Cover point waivers
+-------------------
+
+A cover point that no test can reach is waived in a table in this section, with one row per
+cover point: its name in the first cell and the reason in the second. The report reads the
+table, fails on a waived point that is hit, and fails on a name that is no cover point. No cover
+point is waived, so the section holds no table.
+
+
+Line and branch coverage
+------------------------
+
+Line and branch points are counted in the RTL only. ``dv/coverage.vlt`` switches them off in the
+testbenches and in ``rtl/check``, which leaves the cover points counted, and
+``dv/coverage_exclusions.txt`` lists the files and constant functions left out of the figures,
+each with its reason. Both figures must stay at or above 90%.
