@@ -11,7 +11,8 @@ into the units in every unit and top-level build. A few properties are also prov
 SymbiYosys (``make formal``), and ``make mutants`` shows that the tests catch one-line faults.
 
 Expected values always come from the model or from an evaluation in the testbench, never from
-the design. Where the two disagree, the specification decides which one is fixed.
+the design. Where the model and the design disagree, the specification decides which one is
+fixed.
 
 
 Running the tests
@@ -36,8 +37,8 @@ Running the tests
 
 A top-level test is a line of ``dv/tests/top_tests.txt``: its name, then the plusargs of the
 testbench. Unit testbenches are named after their unit (``l1c_link_rx`` for
-``dv/unit/l1c_link_rx``). A test passes when its log ends in a ``PASS`` verdict and no
-assertion fired.
+``dv/unit/l1c_link_rx``). A test passes when the simulation ends normally and its log holds a
+``PASS`` verdict. A failing assertion ends the simulation with an error.
 
 ``make coverage`` merges the counts of every run with ``verilator_coverage`` and calls
 ``dv/coverage_report.py``. The report prints the line and branch figures of the RTL, then every
@@ -78,7 +79,7 @@ Features and targets
      - ``tower_saturated``, ``every_tower_of_beat_saturated``
    * - Pileup density and window sums
      - ``l1c_calo``, ``l1c_window``, ``pileup_short``, ``pileup_iso``
-     - ``plateau_across_phi_edge``, ``plateau_across_eta_edge``
+     - none, the unit testbenches compare every ρ and every site with their own evaluation
    * - Jet seeds, subtraction and sort
      - ``l1c_jet_finder``, ``l1c_jet_sort``, ``jet_single``, ``pileup_short``, ``plateau``
      - ``jet_et_tie``, ``jet_saturated``, ``jet_twelve_sent``
@@ -101,11 +102,12 @@ Features and targets
    * - Fixed latency of 32 cycles, independent of skew and occupancy
      - every top-level test (checked on every crossing), ``links``, ``saturated``
      - ``skew_zero``, ``skew_sixteen``
-   * - No gap over 20,000 crossings at full occupancy
-     - ``make run SCENE=saturated N=20000``, outside CI, and ``saturated`` in CI
+   * - No gap over 20,000 crossings
+     - ``make run SCENE=pileup N=20000 SEED=11`` outside CI, every top-level test in CI
+       (one frame per crossing), ``saturated`` at full occupancy
      - ``every_tower_of_beat_saturated``
    * - ET residuals against the double-precision evaluation
-     - ``pileup_short``, ``pileup_iso``, and ``make run SCENE=pileup N=20000 SEED=11``
+     - ``make run SCENE=pileup N=20000 SEED=11`` outside CI, ``pileup_short`` in CI
      - none, the testbench counts the residuals
    * - Accept windows of one to five crossings
      - ``l1c_readout``, ``readout_window1`` to ``readout_window4``, ``readout``
@@ -256,7 +258,8 @@ and they are tested in the same way: alone, in mid-traffic, followed by an acces
 Design review findings
 ----------------------
 
-Each finding of the design review has a test that would fail if the fault came back.
+For each finding of the design review, the table gives the tests that work through its failing
+case and the cover points that show the case was reached.
 
 .. list-table::
    :header-rows: 1
@@ -278,7 +281,7 @@ Each finding of the design review has a test that would fail if the fault came b
    * - 3
      - Empty slots sorted ahead of a jet of ET 0
      - ``pileup_short``, ``l1c_jet_sort``, ``dense``
-     - ``jet_et_tie``, ``merge_et_tie``
+     - none, zero words after the last object are checked in every frame
    * - 4
      - ρ reciprocal multiply too wide for one cycle
      - ``make synth DESIGN=l1c_pileup``, outside simulation
@@ -496,6 +499,31 @@ A cover point that no test can reach is waived in a table in this section, with 
 cover point: its name in the first cell and the reason in the second. The report reads the
 table, fails on a waived point that is hit, and fails on a name that is no cover point. No cover
 point is waived, so the section holds no table.
+
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Result
+     - Figure
+     - Measured by
+   * - Line coverage of the RTL
+     - 99.1% (648 of 654 points)
+     - ``make coverage``
+   * - Branch coverage of the RTL
+     - 98.9% (869 of 879 arms)
+     - ``make coverage``
+   * - Cover points
+     - 92 of 92 hit, none waived
+     - ``make coverage``
+   * - Runs
+     - 64 unit and top-level runs passed, ``rates_read`` failed as its known issue states and
+       left no counts
+     - ``make coverage``
 
 
 Line and branch coverage

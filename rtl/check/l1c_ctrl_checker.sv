@@ -22,6 +22,7 @@ module l1c_ctrl_checker
     input fc_event_t                                           fc_event_i,
     input logic                                                refused_i,
     input logic                                                drained_i,
+    input logic                                                resync_i,
     input logic                                                rate_close_i,
     input logic      [CtrlCounters-1:0][ErrorCounterWidth-1:0] counter_i
 );
@@ -139,9 +140,9 @@ module l1c_ctrl_checker
   bank_switch_with_accepts_in_flight :
   cover property (@(posedge clk_i) disable iff (!rst_ni) bank_flip_i && !drained_i);
 
+  // Resync by command or register while accepted events are still pending
   resync_with_accepts_in_flight :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      fc_taken && fc_event_i.cmd.resync && !drained_i);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) resync_i && !drained_i);
 
   // Rate interval
   rate_interval_closed :
@@ -192,6 +193,7 @@ bind l1c_ctrl l1c_ctrl_checker u_checker (
     .fc_event_i      (fc_event),
     .refused_i       (refused),
     .drained_i       (fc.drained),
+    .resync_i        (fc.resync),
     .rate_close_i    (u_rate_counters.close),
     .counter_i       (u_regs.counter_q)
 );

@@ -57,6 +57,88 @@ module l1c_tower_cal_checker
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       tower_tag_i.valid && tower_tag_i.beat != '0 && tower_tag_i.beat <= LastFullBeat && &saturated);
 
+  // Equal neighbours on either side of the core edge. Beat 2 carries halo row 3 under core row
+  // 4, beat 8 carries core row 21 under halo row 22, and every beat has halo column 3 next to
+  // core column 4. Equal pileup towers below 5 GeV are ignored.
+  localparam int unsigned PlateauFloor = 10 << CalFraction;
+  localparam beat_t LowEdgeBeat = beat_t'(2);
+  localparam beat_t HighEdgeBeat = beat_t'(RowGroups - 1);
+  localparam int unsigned HaloColumn = CoreColumnFirst - 1;
+
+  typedef logic [TowerSumWidth-1:0] total_t;
+
+  total_t [RowsPerGroup-1:0][Columns-1:0] total;
+  logic [RowsPerGroup-1:0] row_in_core;
+  logic phi_edge_total;
+  logic phi_edge_ecal;
+  logic eta_edge_total;
+  logic eta_edge_ecal;
+
+  function automatic logic equal_pair(logic [TowerSumWidth-1:0] first,
+                                      logic [TowerSumWidth-1:0] second);
+    return first == second && first >= TowerSumWidth'(PlateauFloor);
+  endfunction
+
+  always_comb begin
+    for (int row = 0; row < int'(RowsPerGroup); row++) begin
+      for (int column = 0; column < int'(Columns); column++) begin
+        total[row][column] = total_t'(tower_i[row][column].ecal) +
+            total_t'(tower_i[row][column].hcal);
+      end
+      row_in_core[row] = RowsPerGroup * (int'(tower_tag_i.beat) - 1) + row >= CoreRowFirst &&
+          RowsPerGroup * (int'(tower_tag_i.beat) - 1) + row <= CoreRowLast;
+    end
+
+    phi_edge_total = 1'b0;
+    phi_edge_ecal  = 1'b0;
+    for (int column = CoreColumnFirst; column < int'(Columns); column++) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        if (column + offset >= 0 && column + offset < int'(Columns)) begin
+          if (tower_tag_i.beat == LowEdgeBeat) begin
+            phi_edge_total |= equal_pair(total[1][column], total[0][column+offset]);
+            phi_edge_ecal |= equal_pair(
+                TowerSumWidth'(tower_i[1][column].ecal),
+                TowerSumWidth'(tower_i[0][column+offset].ecal)
+            );
+          end
+          if (tower_tag_i.beat == HighEdgeBeat) begin
+            phi_edge_total |= equal_pair(total[0][column], total[1][column+offset]);
+            phi_edge_ecal |= equal_pair(
+                TowerSumWidth'(tower_i[0][column].ecal),
+                TowerSumWidth'(tower_i[1][column+offset].ecal)
+            );
+          end
+        end
+      end
+    end
+
+    eta_edge_total = 1'b0;
+    eta_edge_ecal  = 1'b0;
+    for (int row = 0; row < int'(RowsPerGroup); row++) begin
+      for (int neighbour = 0; neighbour < int'(RowsPerGroup); neighbour++) begin
+        if (row_in_core[row] && (neighbour - row <= 1) && (row - neighbour <= 1)) begin
+          eta_edge_total |= equal_pair(total[row][CoreColumnFirst], total[neighbour][HaloColumn]);
+          eta_edge_ecal |= equal_pair(
+              TowerSumWidth'(tower_i[row][CoreColumnFirst].ecal),
+              TowerSumWidth'(tower_i[neighbour][HaloColumn].ecal)
+          );
+        end
+      end
+    end
+  end
+
+  plateau_across_phi_edge :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tower_tag_i.valid && phi_edge_total);
+
+  plateau_across_eta_edge :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tower_tag_i.valid && eta_edge_total);
+
+  eg_plateau_across_phi_edge :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tower_tag_i.valid && phi_edge_ecal);
+
+  eg_plateau_across_eta_edge :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tower_tag_i.valid && eta_edge_ecal);
+
 endmodule
 
 bind l1c_tower_cal l1c_tower_cal_checker u_tower_cal_checker (

@@ -98,44 +98,6 @@ module l1c_window_checker
   saturation_nested :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bad_flags == '0);
 
-  // Plateaus on the core edge: a site of core row 4, core row 21 or the column next to the
-  // η = 0 halo with a non-zero value and an equal neighbour. Row 4 is the last centre row of
-  // beat 3 and row 21 the middle centre row of beat 9.
-  localparam beat_t LowEdgeBeat = beat_t'(3);
-  localparam beat_t HighEdgeBeat = beat_t'(BeatsPerCrossing - 1);
-
-  logic [SitesPerBeat-1:0] core_edge;
-  logic [SitesPerBeat-1:0] jet_equal;
-  logic [SitesPerBeat-1:0] eg_equal;
-  logic [SitesPerBeat-1:0] tau_equal;
-
-  always_comb begin
-    for (int offset = 0; offset < int'(RowsPerGroup); offset++) begin
-      for (int column = 0; column < int'(CoreColumns); column++) begin
-        core_edge[offset*CoreColumns+column] = column == 0 ||
-            (site_tag_i.beat == LowEdgeBeat && offset == 2) ||
-            (site_tag_i.beat == HighEdgeBeat && offset == 1);
-      end
-    end
-    for (int site = 0; site < int'(SitesPerBeat); site++) begin
-      jet_equal[site] = t_centre_i[site] != '0 &&
-          (t_centre_i[site] == t9_max_strict_i[site] || t_centre_i[site] == t9_max_loose_i[site]);
-      eg_equal[site] = e_centre_i[site] != '0 &&
-          (e_centre_i[site] == e3_max_strict_i[site] || e_centre_i[site] == e3_max_loose_i[site]);
-      tau_equal[site] = t_centre_i[site] != '0 &&
-          (t_centre_i[site] == t3_max_strict_i[site] || t_centre_i[site] == t3_max_loose_i[site]);
-    end
-  end
-
-  jet_plateau_on_core_edge :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) site_tag_i.valid && |(core_edge & jet_equal));
-
-  eg_plateau_on_core_edge :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) site_tag_i.valid && |(core_edge & eg_equal));
-
-  tau_plateau_on_core_edge :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) site_tag_i.valid && |(core_edge & tau_equal));
-
 endmodule
 
 bind l1c_window l1c_window_checker u_window_checker (
