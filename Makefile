@@ -67,6 +67,9 @@ ifneq ($(COVERAGE),)
 VFLAGS += --coverage-line --coverage-user dv/coverage.vlt
 endif
 
+# Record wall and CPU seconds and peak memory of a step in a .time file
+TIMED = $(if $(wildcard /usr/bin/time),/usr/bin/time -q -f '%e %U %S %M' -o $(1))
+
 SIM_DIR := $(BUILD)/sim
 SIM := $(SIM_DIR)/tb_l1c_top
 MODEL_BIN := $(BUILD)/l1c_model
@@ -99,7 +102,7 @@ $(SIM): $(RTL_SRC) $(TB_SRC) $(MODEL_SRC) $(MODEL_HDR) Makefile
 	@test -f $(CHECK_F) || { echo "ERROR: $(CHECK_F) is missing, the bound checkers cannot run"; exit 1; }
 	@mkdir -p $(SIM_DIR)
 	@echo "[build] verilating tb_l1c_top"
-	$(VERILATOR) $(VFLAGS) --build-jobs $(SIM_VJOBS) --timescale 1ns/1ps -F $(RTL_F) -F $(CHECK_F) -F dv/tb/tb.f --top-module tb_l1c_top \
+	$(call TIMED,$(SIM_DIR)/build.time) $(VERILATOR) $(VFLAGS) --build-jobs $(SIM_VJOBS) --timescale 1ns/1ps -F $(RTL_F) -F $(CHECK_F) -F dv/tb/tb.f --top-module tb_l1c_top \
 		-CFLAGS "-I$(CURDIR)/dv/model" $(addprefix $(CURDIR)/,$(MODEL_DPI_SRC)) \
 		-Mdir $(SIM_DIR)/obj -o ../tb_l1c_top > $(SIM_DIR)/build.log 2>&1 \
 		|| { tail -40 $(SIM_DIR)/build.log; exit 1; }
@@ -141,12 +144,12 @@ $(BUILD)/unit/%/result: FORCE
 	else \
 		echo "[unit] $* build"; \
 		rm -f $$bin; \
-		$(VERILATOR) $(VFLAGS) $(UNIT_VEXTRA) -F $(RTL_F) -F $(CHECK_F) -F dv/unit/$*/tb.f --top-module tb_$* \
+		$(call TIMED,$(BUILD)/unit/$*/build.time) $(VERILATOR) $(VFLAGS) $(UNIT_VEXTRA) -F $(RTL_F) -F $(CHECK_F) -F dv/unit/$*/tb.f --top-module tb_$* \
 			-Mdir $(BUILD)/unit/$*/obj -o ../tb_$* > $(BUILD)/unit/$*/build.log 2>&1; \
 	fi; \
 	if [ ! -x $$bin ]; then \
 		echo "FAIL build" > $@; echo "[unit] $* FAIL (build, see $(BUILD)/unit/$*/build.log)"; \
-	elif ( cd $(BUILD)/unit/$* && timeout 600 ./tb_$* $(RUNTIME_FLAGS) > run.log 2>&1 ) \
+	elif ( cd $(BUILD)/unit/$* && $(call TIMED,run.time) timeout 600 ./tb_$* $(RUNTIME_FLAGS) > run.log 2>&1 ) \
 		&& grep -q '^PASS' $(BUILD)/unit/$*/run.log; then \
 		echo "PASS" > $@; echo "[unit] $* PASS"; \
 	else \
@@ -172,7 +175,7 @@ $(BUILD)/test/%/result: $(SIM) FORCE
 	@args=$$(awk -v name=$* '$$1 == name {$$1 = ""; print}' $(TOP_TESTS_LIST)); \
 	echo "[test] $* start:$$args"; \
 	start=$$(date +%s); \
-	if timeout 1200 $(SIM) $(RUNTIME_FLAGS) +TEST=$* $$args \
+	if $(call TIMED,$(BUILD)/test/$*/run.time) timeout 1200 $(SIM) $(RUNTIME_FLAGS) +TEST=$* $$args \
 		$(if $(COVERAGE),+verilator+coverage+file+$(BUILD)/test/$*/coverage.dat) > $(BUILD)/test/$*/run.log 2>&1 \
 		&& grep -q '^\[tb\] PASS' $(BUILD)/test/$*/run.log; then r=PASS; else r=FAIL; fi; \
 	echo "$$r" > $@; \
