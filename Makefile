@@ -52,20 +52,24 @@ export CCACHE_BASEDIR := $(CURDIR)
 export CCACHE_NOHASHDIR := 1
 endif
 
-# Simulation build: random initial state, assertions on
+# Simulation build: random initial state, assertions on, and by default line, branch and cover
+# point counters in the RTL, so that one run of the tests serves both make test and make coverage
+COVERAGE ?= 1
 VFLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique --threads 1 \
-	--output-split 5000 --build-jobs $(VJOBS) -Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR -Werror-USERFATAL
-RUNTIME_FLAGS := +verilator+rand+reset+2
-UNIT_VEXTRA ?=
-
-# Coverage build: line, branch and cover point counters, none in the testbench
-COVERAGE ?=
-COV_DIR := $(BUILD)/cov
-COV_RESULTS := $(addprefix $(COV_DIR)/unit/,$(addsuffix /result,$(UNITS))) \
-	$(addprefix $(COV_DIR)/test/,$(addsuffix /result,$(TOP_TESTS)))
+	--output-split 5000 -Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR -Werror-USERFATAL
 ifneq ($(COVERAGE),)
 VFLAGS += --coverage-line --coverage-user dv/coverage.vlt
 endif
+RUNTIME_FLAGS := +verilator+rand+reset+2
+UNIT_VEXTRA ?=
+
+# Rebuild the testbenches whenever their flags change
+VFLAGS_STAMP := $(BUILD)/vflags
+
+COV_DIR := $(BUILD)/cov
+RESULTS := $(BUILD)/test/model_selftest/result $(addprefix $(BUILD)/unit/,$(addsuffix /result,$(UNITS))) \
+	$(addprefix $(BUILD)/test/,$(addsuffix /result,$(TOP_TESTS)))
+COV_RESULTS := $(filter-out $(BUILD)/test/model_selftest/result,$(RESULTS))
 
 # Record wall and CPU seconds and peak memory of a step in a .time file
 TIMED = $(if $(wildcard /usr/bin/time),/usr/bin/time -q -f '%e %U %S %M' -o $(1))
@@ -95,10 +99,15 @@ $(MODEL_BIN): $(MODEL_SRC) $(MODEL_HDR)
 	@mkdir -p $(BUILD)
 	$(CC) -std=c99 -O2 -Wall -Wextra -o $@ $(MODEL_SRC) -lm
 
+# Flags of the last build, rewritten only when they change
+$(VFLAGS_STAMP): FORCE
+	@mkdir -p $(@D)
+	@echo '$(VFLAGS) $(UNIT_VEXTRA)' | cmp -s - $@ || echo '$(VFLAGS) $(UNIT_VEXTRA)' > $@
+
 # Top-level testbench
 sim: $(SIM)
 
-$(SIM): $(RTL_SRC) $(TB_SRC) $(MODEL_SRC) $(MODEL_HDR) Makefile
+$(SIM): $(RTL_SRC) $(TB_SRC) $(MODEL_SRC) $(MODEL_HDR) Makefile $(VFLAGS_STAMP)
 	@test -f $(CHECK_F) || { echo "ERROR: $(CHECK_F) is missing, the bound checkers cannot run"; exit 1; }
 	@mkdir -p $(SIM_DIR)
 	@echo "[build] verilating tb_l1c_top"
@@ -109,7 +118,8 @@ $(SIM): $(RTL_SRC) $(TB_SRC) $(MODEL_SRC) $(MODEL_HDR) Makefile
 
 run: $(SIM)
 	@mkdir -p $(BUILD)/run
-	@set -o pipefail; $(SIM) $(RUNTIME_FLAGS) +verilator+seed+$(SEED) $(RUN_ARGS) 2>&1 | tee $(BUILD)/run/$(SCENE).log
+	@set -o pipefail; $(SIM) $(RUNTIME_FLAGS) +verilator+seed+$(SEED) $(RUN_ARGS) \
+		$(if $(COVERAGE),+verilator+coverage+file+$(BUILD)/run/$(SCENE).coverage.dat) 2>&1 | tee $(BUILD)/run/$(SCENE).log
 
 # Lint of the shipped build and its checkers
 lint:
@@ -135,16 +145,16 @@ unit: test-unit
 test-unit: $(addprefix $(BUILD)/unit/,$(addsuffix /result,$(UNITS)))
 	@bash dv/tests/summary.sh "unit" $(KNOWN_ISSUES) $^
 
-$(BUILD)/unit/%/result: FORCE
+$(BUILD)/unit/%/result: $(VFLAGS_STAMP) FORCE
 	@mkdir -p $(BUILD)/unit/$*
 	@rm -f $(BUILD)/unit/$*/coverage.dat
 	@bin=$(BUILD)/unit/$*/tb_$*; \
-	if [ -x $$bin ] && [ -z "$$(find rtl dv/unit/$* Makefile -newer $$bin -print -quit)" ]; then \
+	if [ -x $$bin ] && [ -z "$$(find rtl dv/unit/$* Makefile $(VFLAGS_STAMP) -newer $$bin -print -quit)" ]; then \
 		echo "[unit] $* build is up to date"; \
 	else \
 		echo "[unit] $* build"; \
 		rm -f $$bin; \
-		$(call TIMED,$(BUILD)/unit/$*/build.time) $(VERILATOR) $(VFLAGS) $(UNIT_VEXTRA) -F $(RTL_F) -F $(CHECK_F) -F dv/unit/$*/tb.f --top-module tb_$* \
+		$(call TIMED,$(BUILD)/unit/$*/build.time) $(VERILATOR) $(VFLAGS) --build-jobs $(VJOBS) $(UNIT_VEXTRA) -F $(RTL_F) -F $(CHECK_F) -F dv/unit/$*/tb.f --top-module tb_$* \
 			-Mdir $(BUILD)/unit/$*/obj -o ../tb_$* > $(BUILD)/unit/$*/build.log 2>&1; \
 	fi; \
 	if [ ! -x $$bin ]; then \
@@ -183,20 +193,29 @@ $(BUILD)/test/%/result: $(SIM) FORCE
 
 test: test-model
 	@$(MAKE) --no-print-directory -j$(JOBS) test-top-results test-unit-results
-	@bash dv/tests/summary.sh "all" $(KNOWN_ISSUES) $(BUILD)/test/model_selftest/result \
-		$(addprefix $(BUILD)/unit/,$(addsuffix /result,$(UNITS))) \
-		$(addprefix $(BUILD)/test/,$(addsuffix /result,$(TOP_TESTS)))
+	@bash dv/tests/summary.sh "all" $(KNOWN_ISSUES) $(RESULTS)
 
 .PHONY: test-unit-results test-top-results
 test-unit-results: $(addprefix $(BUILD)/unit/,$(addsuffix /result,$(UNITS)))
 test-top-results: $(addprefix $(BUILD)/test/,$(addsuffix /result,$(TOP_TESTS)))
 
-# Coverage of the same tests, built apart in $(COV_DIR); every run must leave its counts
+# Coverage: merge the counts that make test left, or run the tests first when a result is missing
+# or older than the sources; every run must leave its counts
 coverage:
+	@test -n "$(COVERAGE)" || { echo "[coverage] FAIL: COVERAGE is empty, so no test leaves counts"; exit 1; }
 	@mkdir -p $(COV_DIR)
 	@rm -f $(COV_DIR)/coverage.dat $(COV_DIR)/report.txt
-	@echo "[coverage] unit and top-level tests with coverage in $(COV_DIR)"
-	@$(MAKE) --no-print-directory -j$(JOBS) BUILD=$(COV_DIR) COVERAGE=1 test-top-results test-unit-results
+	@stale=0; \
+	for result in $(COV_RESULTS); do \
+		if [ ! -f $$result ] || [ -n "$$(find rtl dv/tb dv/unit dv/model dv/coverage.vlt $(TOP_TESTS_LIST) Makefile \
+			$(VFLAGS_STAMP) -newer $$result -print -quit)" ]; then stale=1; break; fi; \
+	done; \
+	if [ $$stale -eq 0 ]; then \
+		echo "[coverage] merging the counts of the last make test"; \
+	else \
+		echo "[coverage] running the unit and top-level tests first"; \
+		$(MAKE) --no-print-directory -j$(JOBS) test-top-results test-unit-results; \
+	fi
 	@status=0; \
 	bash dv/tests/summary.sh "coverage runs" $(KNOWN_ISSUES) $(COV_RESULTS) || status=1; \
 	data=""; \
@@ -235,4 +254,4 @@ include syn/syn.mk
 FORCE:
 
 clean:
-	rm -rf $(BUILD)/sim $(BUILD)/unit $(BUILD)/test $(BUILD)/run $(BUILD)/elab $(MODEL_BIN)
+	rm -rf $(BUILD)/sim $(BUILD)/unit $(BUILD)/test $(BUILD)/run $(BUILD)/elab $(BUILD)/cov $(MODEL_BIN) $(VFLAGS_STAMP)
