@@ -63,6 +63,10 @@ endif
 RUNTIME_FLAGS := +verilator+rand+reset+2
 UNIT_VEXTRA ?=
 
+# Compile unit testbenches without optimization. They run for seconds, while -Os doubles their
+# build time, which every mutant pays again.
+UNIT_CXX_OPT := OPT_FAST=-O0
+
 # Rebuild the testbenches whenever their flags change
 VFLAGS_STAMP := $(BUILD)/vflags
 
@@ -154,7 +158,7 @@ $(BUILD)/unit/%/result: $(VFLAGS_STAMP) FORCE
 	else \
 		echo "[unit] $* build"; \
 		rm -f $$bin; \
-		$(call TIMED,$(BUILD)/unit/$*/build.time) $(VERILATOR) $(VFLAGS) --build-jobs $(VJOBS) $(UNIT_VEXTRA) -F $(RTL_F) -F $(CHECK_F) -F dv/unit/$*/tb.f --top-module tb_$* \
+		$(call TIMED,$(BUILD)/unit/$*/build.time) $(VERILATOR) $(VFLAGS) --build-jobs $(VJOBS) -MAKEFLAGS $(UNIT_CXX_OPT) $(UNIT_VEXTRA) -F $(RTL_F) -F $(CHECK_F) -F dv/unit/$*/tb.f --top-module tb_$* \
 			-Mdir $(BUILD)/unit/$*/obj -o ../tb_$* > $(BUILD)/unit/$*/build.log 2>&1; \
 	fi; \
 	if [ ! -x $$bin ]; then \
