@@ -3,5 +3,6 @@ l1c_window_pkg.sv
 l1c_tower_cal.sv
 l1c_pileup.sv
 l1c_window_row.sv
+l1c_window_shared.sv
 l1c_window_centre.sv
 l1c_window.sv

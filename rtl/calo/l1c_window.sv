@@ -85,6 +85,21 @@ module l1c_window
     row_upper_q <= row_upper;
   end
 
+  // Nine-wide partials of the arriving rows, for the line buffer and the column stages
+  row_done_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_wide;
+
+  always_comb begin
+    for (int row = 0; row < RowsPerGroup; row++) begin
+      for (int column = 0; column < CoreColumns; column++) begin
+        arriving_wide[row][column].max9 =
+            max_total(arriving[row][column].max8, arriving_far[row][column]);
+        arriving_wide[row][column].sum9 = Row9SumWidth'(arriving[row][column].sum8) +
+            Row9SumWidth'(arriving_far[row][column]);
+        arriving_wide[row][column].sat9 = arriving[row][column].sat9;
+      end
+    end
+  end
+
   // Line buffer by window row
   // A field is held only from the first row that a window reads it. The rows of the 3 x 3
   // windows are held as towers, because the column stages derive their sums and maxima.
@@ -110,13 +125,8 @@ module l1c_window
 
     // Load the arriving group as the newest rows
     for (int row = 0; row < RowsPerGroup; row++) begin
+      wide_q[NewestRow+row] <= arriving_wide[row];
       for (int column = 0; column < CoreColumns; column++) begin
-        wide_q[NewestRow+row][column].max9 <= max_total(
-            arriving[row][column].max8, arriving_far[row][column]
-        );
-        wide_q[NewestRow+row][column].sum9 <= Row9SumWidth'(arriving[row][column].sum8) +
-            Row9SumWidth'(arriving_far[row][column]);
-        wide_q[NewestRow+row][column].sat9 <= arriving[row][column].sat9;
         sum5_q[NewestRow+row][column] <= arriving[row][column].sum5;
       end
       for (int column = EdgeColumn; column < Columns; column++) begin
@@ -128,6 +138,49 @@ module l1c_window
     end
   end
 
+  // Window rows with the rows outside the crossing cleared
+  row_done_t [WindowRows-1:0][CoreColumns-1:0] wide_row;
+  row5_sum_t [WindowRows-1:Row5First][CoreColumns-1:0] sum5_row;
+  column_t [BufferRows-1:TowerRowFirst][Columns-1:EdgeColumn] tower_row;
+
+  always_comb begin
+    for (int row = 0; row < WindowRows; row++) begin
+      if (row < BufferRows) begin
+        wide_row[row] = row_valid_q[row] ? wide_q[row] : '0;
+      end else begin
+        wide_row[row] = row_valid_q[row] ? arriving_wide[row-BufferRows] : '0;
+      end
+    end
+    for (int row = Row5First; row < WindowRows; row++) begin
+      for (int column = 0; column < CoreColumns; column++) begin
+        if (row < BufferRows) begin
+          sum5_row[row][column] = row_valid_q[row] ? sum5_q[row][column] : '0;
+        end else begin
+          sum5_row[row][column] = row_valid_q[row] ? arriving[row-BufferRows][column].sum5 : '0;
+        end
+      end
+    end
+    for (int row = TowerRowFirst; row < BufferRows; row++) begin
+      tower_row[row] = row_valid_q[row] ? tower_q[row] : '0;
+    end
+  end
+
+  // Partials that several centre rows read
+  shared_site_t [CoreColumns-1:0] shared;
+  class_flip_t [RowsPerGroup-1:0] flip;
+  column_sum_t [RowsPerGroup-1:0][Columns-1:EdgeColumn] column_sum;
+
+  l1c_window_shared u_shared (
+      .clk_i       (clk_i),
+      .wide_i      (wide_row),
+      .sum5_i      (sum5_row),
+      .tower_i     (tower_row),
+      .row_upper_i (row_upper_q),
+      .shared_o    (shared),
+      .flip_o      (flip),
+      .column_sum_o(column_sum)
+  );
+
   // Column stages, one per centre row
   site_t [RowsPerGroup-1:0][CoreColumns-1:0] centre_site;
 
@@ -135,17 +188,18 @@ module l1c_window
     l1c_window_centre #(
         .CentreIndex(centre)
     ) u_centre (
-        .clk_i         (clk_i),
-        .wide_i        (wide_q),
-        .sum5_i        (sum5_q),
-        .tower_i       (tower_q),
-        .outer_total_i (outer_total_q),
-        .arriving_i    (arriving),
-        .arriving_far_i(arriving_far),
-        .row_valid_i   (row_valid_q),
-        .row_upper_i   (row_upper_q[centre]),
-        .eta_side_i    (eta_side_q[1]),
-        .site_o        (centre_site[centre])
+        .clk_i        (clk_i),
+        .wide_i       (wide_row),
+        .sum5_i       (sum5_row),
+        .tower_i      (tower_q),
+        .outer_total_i(outer_total_q),
+        .shared_i     (shared),
+        .flip_i       (flip[centre]),
+        .column_sum_i (column_sum[centre]),
+        .row_valid_i  (row_valid_q),
+        .row_upper_i  (row_upper_q[centre]),
+        .eta_side_i   (eta_side_q[1]),
+        .site_o       (centre_site[centre])
     );
   end
 

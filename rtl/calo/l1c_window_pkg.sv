@@ -51,6 +51,47 @@ package l1c_window_pkg;
     logic                    sat9;
   } row_done_t;
 
+  // Window rows shared between centres
+  // Every centre reads rows 2 to 8 of the window. Centres 0 and 1 also share rows 1 and 6, and
+  // centres 1 and 2 share rows 4 and 9.
+  localparam int unsigned Centres = RowsPerGroup;
+
+  typedef logic [Sum9Width-1:0] sum9_t;
+  typedef logic [Sum5Width-1:0] sum5_t;
+
+  // Strict and loose maxima of a row set, classed as seen from one reference centre
+  typedef struct packed {
+    total_t strict;
+    total_t loose;
+  } class_max_t;
+
+  // Shared 9 x 9 and 5 x 5 partials of one site
+  typedef struct packed {
+    class_max_t max_all;      // rows 2, 3 and 8, classed for centre 0
+    class_max_t max_low;      // rows 1, 6 and 7 of centres 0 and 1, classed for centre 0
+    class_max_t max_high;     // rows 4 and 9 of centres 1 and 2, classed for centre 1
+    sum9_t      sum9_low;     // rows 2 to 5
+    sum9_t      sum9_high;    // rows 6 to 8
+    sum5_t      sum5_middle;  // rows 4 to 6
+    logic       sat9;         // rows 2 to 8
+  } shared_site_t;
+
+  // Swap bits of the shared maxima for one centre
+  typedef struct packed {
+    logic all;
+    logic low;
+    logic high;
+  } class_flip_t;
+
+  // Column sums of one 3 x 3 window column
+  typedef struct packed {
+    logic [TowerSumWidth+1:0] t_sum;
+    logic [CalWidth+1:0]      e_sum;
+    logic [CalWidth+1:0]      h_sum;
+    logic                     sat;
+    logic                     ecal_sat;
+  } column_sum_t;
+
   // One site of the site bus
   typedef struct packed {
     total_t                t_centre;

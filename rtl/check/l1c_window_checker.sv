@@ -2,9 +2,11 @@
 
 module l1c_window_checker
   import l1c_pkg::*;
+  import l1c_window_pkg::*;
 (
     input logic                                       clk_i,
     input logic                                       rst_ni,
+    input logic [RowsPerGroup-1:0][   WindowRows-1:0] row_upper_i,
     input tag_t                                       tower_tag_i,
     input tag_t                                       site_tag_i,
     input logic [SitesPerBeat-1:0][TowerSumWidth-1:0] t_centre_i,
@@ -98,11 +100,42 @@ module l1c_window_checker
   saturation_nested :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bad_flags == '0);
 
+  // Rows of a shared maximum change class together between the centres that read it
+  logic [2:0] mixed_class;
+
+  always_comb begin
+    mixed_class = '0;
+    for (int centre = 0; centre < int'(RowsPerGroup); centre++) begin
+      for (int row = 2; row <= 8; row++) begin
+        if (row <= 3 || row == 8) begin
+          mixed_class[0] |= (row_upper_i[centre][row] ^ row_upper_i[0][row]) !=
+              (row_upper_i[centre][2] ^ row_upper_i[0][2]);
+        end
+      end
+      if (centre <= 1) begin
+        for (int row = 1; row <= 7; row++) begin
+          if (row == 1 || row >= 6) begin
+            mixed_class[1] |= (row_upper_i[centre][row] ^ row_upper_i[0][row]) !=
+                (row_upper_i[centre][1] ^ row_upper_i[0][1]);
+          end
+        end
+      end
+      if (centre >= 1) begin
+        mixed_class[2] |= (row_upper_i[centre][9] ^ row_upper_i[1][9]) !=
+            (row_upper_i[centre][4] ^ row_upper_i[1][4]);
+      end
+    end
+  end
+
+  shared_class_swap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mixed_class == '0);
+
 endmodule
 
 bind l1c_window l1c_window_checker u_window_checker (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
+    .row_upper_i    (row_upper_q),
     .tower_tag_i    (tower.tag),
     .site_tag_i     (site.tag),
     .t_centre_i     (site.t_centre),
