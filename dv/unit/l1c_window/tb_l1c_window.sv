@@ -312,7 +312,8 @@ module tb_l1c_window;
     for (int centre = 0; centre < RowsPerGroup; centre++) begin
       int row;
       row = RowsPerGroup * group - 4 + centre;
-      if (row < int'(CoreRowFirst) || row > int'(CoreRowLast)) continue;
+      // Check halo centre rows too, because their windows reach rows outside the crossing
+      if (row < 0 || row >= ChipRows) continue;
       for (int column = int'(CoreColumnFirst); column < ChipColumns; column++) begin
         expect_t want;
         int index;
@@ -440,9 +441,11 @@ module tb_l1c_window;
       region_count[4*s.eta_side+s.quadrant]++;
       drive_scene(s, serial);
       if (errors != errors_before) begin
-        $display("crossing %0d (mode %0d, quadrant %0d, side %0d): %0d errors so far", serial - 1,
-                 scenes[serial-1].mode, scenes[serial-1].quadrant, scenes[serial-1].eta_side,
-                 errors);
+        int shown;
+        // Name the crossing itself when the errors came before any earlier crossing
+        shown = scenes.exists(serial - 1) ? serial - 1 : serial;
+        $display("crossing %0d (mode %0d, quadrant %0d, side %0d): %0d errors so far", shown,
+                 scenes[shown].mode, scenes[shown].quadrant, scenes[shown].eta_side, errors);
         errors_before = errors;
       end
       if (serial >= 2) scenes.delete(serial - 2);
