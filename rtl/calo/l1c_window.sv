@@ -173,7 +173,7 @@ module l1c_window
   l1c_window_shared u_shared (
       .clk_i       (clk_i),
       .wide_i      (wide_row),
-      .sum5_i      (sum5_row),
+      .sum5_i      (sum5_row[CentreRowFirst+RowsPerGroup-1:CentreRowFirst]),
       .tower_i     (tower_row),
       .row_upper_i (row_upper_q),
       .shared_o    (shared),

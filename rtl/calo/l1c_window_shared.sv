@@ -4,14 +4,14 @@ module l1c_window_shared
   import l1c_pkg::*;
   import l1c_window_pkg::*;
 (
-    input  logic                                                            clk_i,
-    input  row_done_t    [            WindowRows-1:0][     CoreColumns-1:0] wide_i,
-    input  row5_sum_t    [    WindowRows-1:Row5First][     CoreColumns-1:0] sum5_i,
-    input  column_t      [BufferRows-1:TowerRowFirst][Columns-1:EdgeColumn] tower_i,
-    input  logic         [               Centres-1:0][      WindowRows-1:0] row_upper_i,
-    output shared_site_t [           CoreColumns-1:0]                       shared_o,
-    output class_flip_t  [               Centres-1:0]                       flip_o,
-    output column_sum_t  [               Centres-1:0][Columns-1:EdgeColumn] column_sum_o
+    input logic clk_i,
+    input row_done_t [WindowRows-1:0][CoreColumns-1:0] wide_i,
+    input row5_sum_t [CentreRowFirst+Centres-1:CentreRowFirst][CoreColumns-1:0] sum5_i,
+    input column_t [BufferRows-1:TowerRowFirst][Columns-1:EdgeColumn] tower_i,
+    input logic [Centres-1:0][WindowRows-1:0] row_upper_i,
+    output shared_site_t [CoreColumns-1:0] shared_o,
+    output class_flip_t [Centres-1:0] flip_o,
+    output column_sum_t [Centres-1:0][Columns-1:EdgeColumn] column_sum_o
 );
 
   localparam int unsigned ColumnSumWidth = TowerSumWidth + 2;
