@@ -3,7 +3,19 @@
 SHELL := /bin/bash
 .DEFAULT_GOAL := help
 
+# Geometry: full, or reduced for unit layouts, built in its own folder
+GEOMETRY ?= full
+ifeq ($(GEOMETRY),reduced)
+BUILD ?= build/reduced
+GEOMETRY_DEFINES := -DL1C_GEOMETRY_REDUCED
+else ifeq ($(GEOMETRY),full)
 BUILD ?= build
+GEOMETRY_DEFINES :=
+else
+$(error GEOMETRY is $(GEOMETRY), expected full or reduced)
+endif
+export GEOMETRY
+
 JOBS ?= 2
 VJOBS ?= 2
 SIM_VJOBS ?= $(VJOBS)
@@ -42,6 +54,12 @@ WAIVERS := dv/lint/waivers.vlt
 TOP_TESTS_LIST := dv/tests/top_tests.txt
 KNOWN_ISSUES := dv/known_issues.txt
 UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f))))
+
+# Units laid out at the reduced geometry, whose testbenches run there too
+REDUCED_UNITS := l1c_spy l1c_jet_sort l1c_energy_sums l1c_out_framer
+ifeq ($(GEOMETRY),reduced)
+UNITS := $(REDUCED_UNITS)
+endif
 TOP_TESTS := $(shell awk '!/^\#/ && NF {print $$1}' $(TOP_TESTS_LIST) 2>/dev/null)
 
 # Share compiled objects between builds, mutant copies included, when ccache is there
@@ -54,7 +72,8 @@ endif
 
 # Simulation build: random initial state, assertions on
 VFLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique --threads 1 \
-	--output-split 5000 --build-jobs $(VJOBS) -Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR -Werror-USERFATAL
+	--output-split 5000 --build-jobs $(VJOBS) -Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR -Werror-USERFATAL \
+	$(GEOMETRY_DEFINES)
 RUNTIME_FLAGS := +verilator+rand+reset+2
 UNIT_VEXTRA ?=
 
@@ -84,6 +103,7 @@ RUN_ARGS := +SCENE=$(SCENE) +SEED=$(SEED) \
 help:
 	@echo "make run SCENE=<pileup|jet|egamma|tau|plateau|saturated|links|readout|reconfig|reset|commands|sums|spy|rates> [N= SEED= ...]"
 	@echo "make model | lint | elab | unit | test | coverage | formal | mutants | synth | pnr | clean"
+	@echo "make lint | elab | unit | synth | pnr GEOMETRY=reduced  (unit layout geometry, results in build/reduced and build/syn/reduced)"
 
 # Reference model, alone
 model: $(MODEL_BIN)
@@ -97,6 +117,7 @@ sim: $(SIM)
 
 $(SIM): $(RTL_SRC) $(TB_SRC) $(MODEL_SRC) $(MODEL_HDR) Makefile
 	@test -f $(CHECK_F) || { echo "ERROR: $(CHECK_F) is missing, the bound checkers cannot run"; exit 1; }
+	@test "$(GEOMETRY)" = full || { echo "ERROR: the C model and the top-level testbench cover the full geometry only"; exit 1; }
 	@mkdir -p $(SIM_DIR)
 	@echo "[build] verilating tb_l1c_top"
 	$(VERILATOR) $(VFLAGS) --build-jobs $(SIM_VJOBS) --timescale 1ns/1ps -F $(RTL_F) -F $(CHECK_F) -F dv/tb/tb.f --top-module tb_l1c_top \
@@ -111,10 +132,10 @@ run: $(SIM)
 # Lint of the shipped build and its checkers
 lint:
 	@test -f $(CHECK_F) || { echo "ERROR: $(CHECK_F) is missing"; exit 1; }
-	@echo "[lint] verilator -Wall"
-	$(VERILATOR) --lint-only -Wall $(WAIVERS) -F $(RTL_F) -F $(CHECK_F) --top-module l1c_top
+	@echo "[lint] verilator -Wall, $(GEOMETRY) geometry"
+	$(VERILATOR) --lint-only -Wall $(GEOMETRY_DEFINES) $(WAIVERS) -F $(RTL_F) -F $(CHECK_F) --top-module l1c_top
 	@echo "[lint] slang"
-	$(SLANG) -q -F $(RTL_F) -F $(CHECK_F) --top l1c_top
+	$(SLANG) -q $(GEOMETRY_DEFINES) -F $(RTL_F) -F $(CHECK_F) --top l1c_top
 	@echo "[lint] PASS"
 
 # Elaboration: no latch, loop, undriven or multiply driven net
@@ -122,7 +143,7 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	@rm -f $(BUILD)/elab/yosys.log
 	@echo "[elab] yosys read_slang, hierarchy, proc, check"
-	@TMPDIR=/tmp $(YOSYS) -l $(BUILD)/elab/yosys.log -p "read_slang --no-synthesis-define -F $(RTL_F) --top l1c_top; \
+	@TMPDIR=/tmp $(YOSYS) -l $(BUILD)/elab/yosys.log -p "read_slang --no-synthesis-define $(GEOMETRY_DEFINES) -F $(RTL_F) --top l1c_top; \
 		hierarchy -check -top l1c_top; proc; opt_clean; check -nolatches" > /dev/null || true
 	@bash dv/lint/elab_report.sh $(BUILD)/elab
 

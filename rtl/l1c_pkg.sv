@@ -9,14 +9,25 @@ package l1c_pkg;
   localparam int unsigned SerialWidth = 16;
   localparam int unsigned OrbitLengthDefault = 3564;
 
+  // Build geometry
+  //
+  // The reduced geometry keeps the rows, beats and number formats and drops η columns, so every
+  // unit runs the same pipeline on fewer lanes and sites. It exists for unit layouts only.
+`ifdef L1C_GEOMETRY_REDUCED
+  localparam int unsigned Columns = 16;
+  localparam int unsigned SpyCrossings = 16;
+`else
+  localparam int unsigned Columns = 32;
+  localparam int unsigned SpyCrossings = 64;
+`endif
+
   // Tower grid
   localparam int unsigned Rows = 26;
-  localparam int unsigned Columns = 32;
   localparam int unsigned CoreRowFirst = 4;
   localparam int unsigned CoreRowLast = 21;
   localparam int unsigned CoreRows = 18;
   localparam int unsigned CoreColumnFirst = 4;
-  localparam int unsigned CoreColumns = 28;
+  localparam int unsigned CoreColumns = Columns - CoreColumnFirst;
   localparam int unsigned RowGroups = 9;
   localparam int unsigned RowsPerGroup = 3;
   localparam int unsigned TowersPerBeat = RowsPerGroup * Columns;
@@ -27,11 +38,11 @@ package l1c_pkg;
                                                       CoreColumns);
 
   // Lanes
-  localparam int unsigned InputLanes = 24;
+  localparam int unsigned TowersPerWord = 4;
+  localparam int unsigned LanesPerRow = Columns / TowersPerWord;
+  localparam int unsigned InputLanes = RowsPerGroup * LanesPerRow;
   localparam int unsigned OutputLanes = 3;
   localparam int unsigned LaneWordWidth = 64;
-  localparam int unsigned TowersPerWord = 4;
-  localparam int unsigned LanesPerRow = 8;
   localparam logic [7:0] FrameMarker = 8'hBC;
   localparam logic [31:0] CrcPolynomial = 32'h04C1_1DB7;
 
@@ -65,9 +76,10 @@ package l1c_pkg;
 
   // Objects
   localparam int unsigned ObjectsPerClass = 12;
-  localparam int unsigned JetSlots = 24;
-  localparam int unsigned JetBands = 4;
-  localparam int unsigned JetBins = 6;
+  localparam int unsigned JetBlock = 5;
+  localparam int unsigned JetBands = (CoreRows + JetBlock - 1) / JetBlock;
+  localparam int unsigned JetBins = (CoreColumns + JetBlock - 1) / JetBlock;
+  localparam int unsigned JetSlots = JetBands * JetBins;
   localparam int unsigned ClusterBinColumns = 2;
   localparam int unsigned ClusterSlotsPerBin = 2;
   localparam int unsigned ClusterSlots = ClusterSlotsPerBin * (CoreColumns / ClusterBinColumns);
@@ -94,7 +106,6 @@ package l1c_pkg;
   localparam int unsigned EventNumberWidth = 24;
 
   // Spy buffer
-  localparam int unsigned SpyCrossings = 64;
   localparam int unsigned SpyRows = SpyCrossings * BeatsPerCrossing;
 
   // Fixed latency

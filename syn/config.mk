@@ -60,3 +60,17 @@ export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(L1C_SYN_DIR)/reset_timing.tcl
 export PRE_CTS_TCL = $(L1C_SYN_DIR)/reset_timing.tcl
 
 export NUM_CORES ?= 2
+
+# Unit layouts at the reduced geometry
+#
+# GEOMETRY=reduced builds the reduced grid of the package. synth.sh keeps its
+# runs in a folder of their own, so the two sizes of a unit never share results.
+export GEOMETRY ?= full
+ifeq ($(GEOMETRY),reduced)
+  export VERILOG_DEFINES = -DL1C_GEOMETRY_REDUCED
+else ifneq ($(GEOMETRY),full)
+  $(error GEOMETRY is $(GEOMETRY), expected full or reduced)
+endif
+
+# Corner report for the layout table, written after the final report
+export POST_FINAL_REPORT_TCL = $(L1C_SYN_DIR)/corner_report.tcl

@@ -10,7 +10,15 @@ design=${2:?design name}
 target=${3:-route}
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-work=$root/build/syn/$design
+geometry=${GEOMETRY:-full}
+case $geometry in
+  full) work=$root/build/syn/$design ;;
+  reduced) work=$root/build/syn/reduced/$design ;;
+  *)
+    echo "synth.sh: FAIL, GEOMETRY is $geometry, expected full or reduced" >&2
+    exit 1
+    ;;
+esac
 mkdir -p "$work"
 
 if [[ -z ${FLOW_HOME:-} || ! -f $FLOW_HOME/Makefile ]]; then
@@ -27,6 +35,7 @@ fi
 flow=(make -f "$FLOW_HOME/Makefile" -C "$work"
   DESIGN_CONFIG="$root/syn/config.mk"
   DESIGN_NAME="$design"
+  GEOMETRY="$geometry"
   WORK_HOME="$work"
   NUM_CORES="${NUM_CORES:-2}")
 
@@ -37,7 +46,7 @@ case $step in
 
     # Synthesize from scratch
     if [[ $step == synth ]]; then
-      echo "synth.sh: synthesizing $design, log in $work/synth.log"
+      echo "synth.sh: synthesizing $design ($geometry geometry), log in $work/synth.log"
       "${flow[@]}" clean_synth >/dev/null
       if ! "${flow[@]}" synth >"$work/synth.log" 2>&1; then
         tail -n 30 "$work/synth.log" >&2
@@ -73,7 +82,7 @@ case $step in
     ;;
 
   pnr)
-    echo "synth.sh: layout of $design to $target, logs in $work/logs"
+    echo "synth.sh: layout of $design ($geometry geometry) to $target, logs in $work/logs"
     "${flow[@]}" "$target"
     echo "synth.sh: layout of $design reached $target"
     ;;

@@ -44,10 +44,46 @@ module l1c_jet_finder
 
   typedef int unsigned bin_table_t[JetBins];
   typedef int unsigned band_table_t[JetBands];
-  localparam bin_table_t BinFirstColumn = '{4, 9, 14, 19, 24, 29};
-  localparam bin_table_t BinWidth = '{5, 5, 5, 5, 5, 3};
-  localparam band_table_t BandFirstRow = '{4, 9, 14, 19};
-  localparam band_table_t BandLastRow = '{8, 13, 18, 21};
+
+  // Cut the core into 5 x 5 blocks, the last band and bin end at the core edge
+  function automatic bin_table_t make_bin_first_column();
+    bin_table_t table_out;
+    for (int bin = 0; bin < int'(JetBins); bin++) begin
+      table_out[bin] = CoreColumnFirst + JetBlock * bin;
+    end
+    return table_out;
+  endfunction
+
+  function automatic bin_table_t make_bin_width();
+    bin_table_t table_out;
+    for (int bin = 0; bin < int'(JetBins); bin++) begin
+      table_out[bin] = Columns - (CoreColumnFirst + JetBlock * bin);
+      if (table_out[bin] > JetBlock) table_out[bin] = JetBlock;
+    end
+    return table_out;
+  endfunction
+
+  function automatic band_table_t make_band_first_row();
+    band_table_t table_out;
+    for (int band = 0; band < int'(JetBands); band++) begin
+      table_out[band] = CoreRowFirst + JetBlock * band;
+    end
+    return table_out;
+  endfunction
+
+  function automatic band_table_t make_band_last_row();
+    band_table_t table_out;
+    for (int band = 0; band < int'(JetBands); band++) begin
+      table_out[band] = CoreRowFirst + JetBlock * band + JetBlock - 1;
+      if (table_out[band] > CoreRowLast) table_out[band] = CoreRowLast;
+    end
+    return table_out;
+  endfunction
+
+  localparam bin_table_t BinFirstColumn = make_bin_first_column();
+  localparam bin_table_t BinWidth = make_bin_width();
+  localparam band_table_t BandFirstRow = make_band_first_row();
+  localparam band_table_t BandLastRow = make_band_last_row();
 
   // Row of a site offset within a beat
   typedef struct packed {

@@ -9,13 +9,10 @@ module l1c_jet_sort
           l1c_obj_if.source    jets
 );
 
-  localparam int unsigned Width = 32;
-  localparam int unsigned Phases = 5;
+  localparam int unsigned Phases = $clog2(JetSlots);
+  localparam int unsigned Width = 1 << Phases;
   localparam int unsigned Levels = Phases * (Phases + 1) / 2;
   localparam int unsigned Stages = 8;
-
-  // Registers after every second level, the last stage forms the object words
-  localparam logic [Levels-1:0] RegisterAfter = 15'h1555;
 
   typedef struct packed {
     sort_key_t key;
@@ -50,6 +47,32 @@ module l1c_jet_sort
     end
     return 0;
   endfunction
+
+  // Register after every second level back from the last two, then after the first levels
+  // until the sorter takes Stages cycles on any grid. The last stage forms the object words.
+  function automatic logic [Levels-1:0] make_register_after();
+    logic [Levels-1:0] after;
+    int unsigned count;
+    after = '0;
+    count = 0;
+    for (int level = int'(Levels) - 3; level >= 0 && count < Stages - 1; level -= 2) begin
+      after[level] = 1'b1;
+      count++;
+    end
+    for (int level = 0; level < int'(Levels) && count < Stages - 1; level++) begin
+      if (!after[level]) begin
+        after[level] = 1'b1;
+        count++;
+      end
+    end
+    return after;
+  endfunction
+
+  localparam logic [Levels-1:0] RegisterAfter = make_register_after();
+
+  if (Levels < Stages - 1) begin : g_stage_check
+    $error("l1c_jet_sort: %0d network levels cannot fill %0d stages", Levels, Stages);
+  end
 
   entry_t [Width-1:0] network_in;
   entry_t [Width-1:0] network_out;

@@ -58,6 +58,13 @@ module l1c_energy_sums
   localparam int unsigned JetHalfWidth = EtWidth + 4;
   localparam int unsigned HtWidth = EtWidth + $clog2(JetSlots);
 
+  // Adder trees of groups of four, sized for the full grid. A reduced grid fills fewer groups
+  // and the rest read as zero.
+  localparam int unsigned Quarters = CoreColumns / 4;
+  localparam int unsigned QuarterSlots = 7;
+  localparam int unsigned JetQuarters = JetSlots / 4;
+  localparam int unsigned JetQuarterSlots = 6;
+
   // Per-crossing tower results, kept until the jets of the crossing arrive
   localparam int unsigned StoreBits = 1;
   localparam int unsigned StoreDepth = 1 << StoreBits;
@@ -93,6 +100,11 @@ module l1c_energy_sums
       HtLargest >= (longint'(1) << SumValueWidth) ||
       MissingLargest >= (longint'(1) << (SumValueWidth - 1))) begin : g_fit_check
     $error("l1c_energy_sums: a sum can exceed 24 bits, add the clamp");
+  end
+
+  if (CoreColumns % 4 != 0 || Quarters > QuarterSlots || JetSlots % 4 != 0 ||
+      JetQuarters > JetQuarterSlots) begin : g_tree_check
+    $error("l1c_energy_sums: the grid does not fit the adder trees");
   end
 
   if (StoreEdge >= CandidateEdge || SumsEdge > SumsLatestEdge) begin : g_edge_check
@@ -184,6 +196,7 @@ module l1c_energy_sums
 
   // Row sums
   logic [RowsPerGroup-1:0][CoreColumns/4-1:0][QuarterWidth-1:0] quarter_q;
+  logic [RowsPerGroup-1:0][QuarterSlots-1:0][QuarterWidth-1:0] quarter_padded;
   logic [RowsPerGroup-1:0][1:0][HalfWidth-1:0] half_q;
   row_sum_t [RowsPerGroup-1:0] row_q;
   logic [RowsPerGroup-1:0][TrigPhiWidth-1:0] quarter_phi_q;
@@ -250,6 +263,7 @@ module l1c_energy_sums
   jet_et_t [JetSlots-1:0] jet_value_q;
   logic [JetSlots-1:0] jet_sat_q;
   logic [JetSlots/4-1:0][JetQuarterWidth-1:0] jet_quarter_q;
+  logic [JetQuarterSlots-1:0][JetQuarterWidth-1:0] jet_quarter_padded;
   logic [1:0][JetHalfWidth-1:0] jet_half_q;
   logic jet_quarter_sat_q;
   logic jet_half_sat_q;
@@ -385,13 +399,25 @@ module l1c_energy_sums
     quarter_sat_q <= |select_sat_q;
   end
 
+  // Pad the groups
+  always_comb begin
+    quarter_padded = '0;
+    for (int offset = 0; offset < RowsPerGroup; offset++) begin
+      for (int group = 0; group < Quarters; group++) begin
+        quarter_padded[offset][group] = quarter_q[offset][group];
+      end
+    end
+  end
+
   // Sum the seven groups into two
   always_ff @(posedge clk_i) begin
     for (int offset = 0; offset < RowsPerGroup; offset++) begin
-      half_q[offset][0] <= (HalfWidth'(quarter_q[offset][0]) + HalfWidth'(quarter_q[offset][1])) +
-          (HalfWidth'(quarter_q[offset][2]) + HalfWidth'(quarter_q[offset][3]));
-      half_q[offset][1] <= (HalfWidth'(quarter_q[offset][4]) + HalfWidth'(quarter_q[offset][5])) +
-          HalfWidth'(quarter_q[offset][6]);
+      half_q[offset][0] <= (HalfWidth'(quarter_padded[offset][0]) +
+                            HalfWidth'(quarter_padded[offset][1])) +
+          (HalfWidth'(quarter_padded[offset][2]) + HalfWidth'(quarter_padded[offset][3]));
+      half_q[offset][1] <= (HalfWidth'(quarter_padded[offset][4]) +
+                            HalfWidth'(quarter_padded[offset][5])) +
+          HalfWidth'(quarter_padded[offset][6]);
     end
     half_phi_q <= quarter_phi_q;
     half_sat_q <= quarter_sat_q;
@@ -576,12 +602,20 @@ module l1c_energy_sums
     jet_quarter_sat_q <= |jet_sat_q;
   end
 
+  // Pad the groups
+  always_comb begin
+    jet_quarter_padded = '0;
+    for (int group = 0; group < JetQuarters; group++) begin
+      jet_quarter_padded[group] = jet_quarter_q[group];
+    end
+  end
+
   // Sum the six groups into two
   always_ff @(posedge clk_i) begin
     for (int half = 0; half < 2; half++) begin
-      jet_half_q[half] <= (JetHalfWidth'(jet_quarter_q[3*half]) +
-                           JetHalfWidth'(jet_quarter_q[3*half+1])) +
-          JetHalfWidth'(jet_quarter_q[3*half+2]);
+      jet_half_q[half] <= (JetHalfWidth'(jet_quarter_padded[3*half]) +
+                           JetHalfWidth'(jet_quarter_padded[3*half+1])) +
+          JetHalfWidth'(jet_quarter_padded[3*half+2]);
     end
     jet_half_sat_q <= jet_quarter_sat_q;
   end

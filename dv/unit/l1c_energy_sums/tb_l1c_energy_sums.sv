@@ -10,7 +10,8 @@ module tb_l1c_energy_sums;
 
   localparam int Banks = 2;
   localparam int GridRows = 27;
-  localparam int MaskWidth = 28;
+  localparam int MaskWidth = CoreColumns;
+  localparam int MaskAll = (1 << MaskWidth) - 1;
   localparam int PhiPositions = 72;
   localparam int ValueLimit = 1 << 24;
   localparam int SignedLimit = 1 << 23;
@@ -183,16 +184,16 @@ module tb_l1c_energy_sums;
     for (int bank = 0; bank < Banks; bank++) begin
       regs.sum_thr[bank] = 1;
       regs.ht_thr[bank]  = 60;
-      regs.et_mask[bank] = 32'h0FFF_FFFF;
-      regs.ht_mask[bank] = 32'h0FFF_FFFF;
+      regs.et_mask[bank] = MaskAll;
+      regs.ht_mask[bank] = MaskAll;
     end
   endfunction
 
   function automatic void write_regs(ref regs_t regs, cfg_op_t op);
     if (op.addr[15:2] == RegSumThr[15:2]) regs.sum_thr[op.bank] = int'(op.wdata[7:0]);
     if (op.addr[15:2] == RegHtThr[15:2]) regs.ht_thr[op.bank] = int'(op.wdata[11:0]);
-    if (op.addr[15:2] == RegEtMask[15:2]) regs.et_mask[op.bank] = int'(op.wdata[27:0]);
-    if (op.addr[15:2] == RegHtMask[15:2]) regs.ht_mask[op.bank] = int'(op.wdata[27:0]);
+    if (op.addr[15:2] == RegEtMask[15:2]) regs.et_mask[op.bank] = int'(op.wdata) & MaskAll;
+    if (op.addr[15:2] == RegHtMask[15:2]) regs.ht_mask[op.bank] = int'(op.wdata) & MaskAll;
   endfunction
 
   // Mirror reads return the bank on the bus
@@ -624,8 +625,8 @@ module tb_l1c_energy_sums;
     ops.push_back(make_op(1, RegSumThr, bank, int'({24'($urandom), 8'(sum_thr)})));
     ops.push_back(make_op(1, RegHtThr, bank, int'({20'($urandom), 12'(ht_thr)})));
     if (open) begin
-      ops.push_back(make_op(1, RegEtMask, bank, int'({4'($urandom), 28'hFFF_FFFF})));
-      ops.push_back(make_op(1, RegHtMask, bank, int'({4'($urandom), 28'hFFF_FFFF})));
+      ops.push_back(make_op(1, RegEtMask, bank, int'($urandom) | MaskAll));
+      ops.push_back(make_op(1, RegHtMask, bank, int'($urandom) | MaskAll));
     end else begin
       ops.push_back(make_op(1, RegEtMask, bank, int'($urandom | ($urandom & $urandom))));
       ops.push_back(make_op(1, RegHtMask, bank, int'($urandom | ($urandom & $urandom))));

@@ -252,9 +252,9 @@ module tb_l1c_out_framer;
         quality[2*lane]   = lanes_of[serial][lane].missing;
         quality[2*lane+1] = lanes_of[serial][lane].crc_error;
       end
-      quality[48] = aligned_of[serial];
-      quality[49] = realign_of[serial];
-      quality[50] = bank_of[serial];
+      quality[2*InputLanes]   = aligned_of[serial];
+      quality[2*InputLanes+1] = realign_of[serial];
+      quality[2*InputLanes+2] = bank_of[serial];
       for (int lane = 0; lane < OutputLanes; lane++) begin
         word_t header;
         header = '0;

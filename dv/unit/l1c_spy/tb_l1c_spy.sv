@@ -10,6 +10,20 @@ module tb_l1c_spy;
   localparam int WatchdogEdges = 1_500_000;
   localparam int HalfWords = Crossings * Beats * Lanes * 2;
 
+  // SPY_ADDR fields, as wide as the geometry needs
+  localparam int LaneBits = $clog2(Lanes);
+  localparam int CrossingBits = $clog2(Crossings);
+  localparam int LaneLsb = 1;
+  localparam int BeatLsb = LaneLsb + LaneBits;
+  localparam int CrossingLsb = BeatLsb + BeatWidth;
+  localparam int PositionBits = CrossingLsb + CrossingBits;
+  localparam logic [15:0] PositionMask = 16'((1 << PositionBits) - 1);
+
+  // Crossings into a capture for the re-arm and reset steps, scaled to the buffer depth
+  localparam int RearmFirst = Crossings * 23 / 64;
+  localparam int RearmSecond = Crossings * 40 / 64;
+  localparam int ResetAfter = Crossings * 31 / 64;
+
   // Access spacing at the unit for back-to-back APB transfers with two wait states
   localparam int ReadToRead = 4;
   localparam int WriteToRead = 2;
@@ -165,15 +179,28 @@ module tb_l1c_spy;
     return m_state == MArmed || m_state == MCapturing;
   endfunction
 
+  function automatic int position_field(logic [15:0] position, int lsb, int bits);
+    return int'((position >> lsb) & 16'((1 << bits) - 1));
+  endfunction
+
+  function automatic bit position_valid(logic [15:0] position);
+    return position_field(position, LaneLsb, LaneBits) < Lanes &&
+        position_field(position, BeatLsb, BeatWidth) < Beats;
+  endfunction
+
+  function automatic logic [15:0] make_position(int crossing, int beat, int lane, int upper);
+    return 16'((crossing << CrossingLsb) | (beat << BeatLsb) | (lane << LaneLsb) | upper);
+  endfunction
+
   function automatic logic [15:0] step_position(logic [15:0] position);
     int upper;
     int lane;
     int beat;
     int crossing;
     upper = position[0];
-    lane = position[5:1];
-    beat = position[9:6];
-    crossing = position[15:10];
+    lane = position_field(position, LaneLsb, LaneBits);
+    beat = position_field(position, BeatLsb, BeatWidth);
+    crossing = position_field(position, CrossingLsb, CrossingBits);
     if (upper == 0) return position | 16'h1;
     lane++;
     if (lane == Lanes) begin
@@ -184,7 +211,7 @@ module tb_l1c_spy;
         crossing = (crossing + 1) % Crossings;
       end
     end
-    return {6'(crossing), 4'(beat), 5'(lane), 1'b0};
+    return make_position(crossing, beat, lane, 0);
   endfunction
 
   // Model one edge: answer a read from the old state, then capture, then take writes
@@ -213,7 +240,13 @@ module tb_l1c_spy;
         RegSpyData: begin
           if (!busy_before) begin
             logic [63:0] word;
-            word = m_words[m_position[15:10]][m_position[9:6]][m_position[5:1]];
+            int crossing;
+            int beat;
+            int lane;
+            crossing = position_field(m_position, CrossingLsb, CrossingBits);
+            beat = position_field(m_position, BeatLsb, BeatWidth);
+            lane = position_field(m_position, LaneLsb, LaneBits);
+            word = m_words[crossing][beat][lane];
             read_expected = m_position[0] ? word[63:32] : word[31:0];
             read_compare = m_contents;
             m_position = step_position(m_position);
@@ -250,7 +283,7 @@ module tb_l1c_spy;
         RegSpyControl: m_at_crossing = cfg.wdata[1];
         RegSpyStart: m_start = int'(cfg.wdata[11:0]);
         RegSpyAddr:
-        if (cfg.wdata[5:1] < Lanes && cfg.wdata[9:6] < Beats) m_position = cfg.wdata[15:0];
+        if (position_valid(cfg.wdata[15:0])) m_position = cfg.wdata[15:0] & PositionMask;
         default: ;
       endcase
     end
@@ -368,17 +401,21 @@ module tb_l1c_spy;
   task automatic read_random(int positions);
     for (int count = 0; count < positions; count++) begin
       logic [15:0] position;
-      position = {
-        6'($urandom_range(Crossings - 1)),
-        4'($urandom_range(Beats - 1)),
-        5'($urandom_range(Lanes - 1)),
-        1'($urandom_range(1))
-      };
+      int crossing;
+      int beat;
+      int lane;
+      int upper;
+      crossing = int'($urandom_range(Crossings - 1));
+      beat = int'($urandom_range(Beats - 1));
+      lane = int'($urandom_range(Lanes - 1));
+      upper = int'($urandom_range(1));
+      position = make_position(crossing, beat, lane, upper);
       if (count % 11 == 5) begin
         logic [15:0] outside;
-        outside = position;
-        if ($urandom_range(1) == 0) outside[5:1] = 5'(Lanes + $urandom_range(31 - Lanes));
-        else outside[9:6] = 4'(Beats + $urandom_range(15 - Beats));
+        if ($urandom_range(1) == 0)
+          lane = Lanes + int'($urandom_range((1 << LaneBits) - 1 - Lanes));
+        else beat = Beats + int'($urandom_range((1 << BeatWidth) - 1 - Beats));
+        outside = make_position(crossing, beat, lane, upper);
         cfg_write(RegSpyAddr, {16'b0, outside}, WriteToRead);
         cfg_read(RegSpyAddr);
       end
@@ -454,11 +491,11 @@ module tb_l1c_spy;
     run(60);
     arm(0, 0);
     while (m_state != MCapturing) step();
-    run(10 * 23 + $urandom_range(9));
+    run(10 * RearmFirst + $urandom_range(9));
     cfg_read(RegSpyStatus);
     arm(1, (src_crossing + 3) % Orbit);
     while (m_state != MCapturing) step();
-    run(10 * 40);
+    run(10 * RearmSecond);
     arm(0, 0);
     wait_frozen(4000);
     show("frozen");
@@ -469,7 +506,7 @@ module tb_l1c_spy;
     $display("[%0d] reset in mid-capture", now_edge);
     arm(0, 0);
     while (m_state != MCapturing) step();
-    run(10 * 31 + 4);
+    run(10 * ResetAfter + 4);
     reset_block(3);
     cfg_read(RegSpyStatus, 1);
     cfg_read(RegSpyData, 1);

@@ -1,0 +1,193 @@
+#!/usr/bin/env python3
+"""Layout results table."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+PERIOD_PS = 2500.0
+PLATFORM = "asap7"
+VARIANT = "base"
+
+NUMBER = r"(-?[0-9]+(?:\.[0-9]+)?)"
+CORNER_LINES = {
+    "setup": re.compile(rf"^corner (\w+) worst setup slack: {NUMBER} ps$"),
+    "hold": re.compile(rf"^corner (\w+) worst hold slack: {NUMBER} ps$"),
+    "setup_tns": re.compile(rf"^corner (\w+) total negative setup slack: {NUMBER} ps$"),
+    "hold_tns": re.compile(rf"^corner (\w+) total negative hold slack: {NUMBER} ps$"),
+}
+PLAIN_LINES = {
+    "design": re.compile(r"^design (\S+)$"),
+    "geometry": re.compile(r"^geometry (\S+)$"),
+    "period": re.compile(rf"^clock period {NUMBER} ps$"),
+    "signal_nets": re.compile(r"^signal nets: ([0-9]+)$"),
+    "unrouted": re.compile(r"^unrouted nets: ([0-9]+)$"),
+    "cells": re.compile(r"^cells: ([0-9]+)$"),
+    "cell_area": re.compile(rf"^cell area: {NUMBER} um\^2$"),
+    "macros": re.compile(r"^macros: ([0-9]+)$"),
+    "macro_area": re.compile(rf"^macro area: {NUMBER} um\^2$"),
+    "die_area": re.compile(rf"^die area: {NUMBER} um\^2$"),
+}
+VIOLATIONS = re.compile(r"Number of violations = ([0-9]+)")
+
+
+class LayoutError(Exception):
+    pass
+
+
+def read_units(list_path):
+    units = []
+    for number, line in enumerate(list_path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split(None, 2)
+        if len(fields) < 3 or fields[1] not in ("full", "reduced"):
+            raise LayoutError(f"{list_path}:{number}: expected unit, full or reduced, and a reason")
+        units.append(tuple(fields))
+    if not units:
+        raise LayoutError(f"{list_path} lists no unit")
+    return units
+
+
+def run_folder(build, unit, geometry):
+    if geometry == "reduced":
+        return build / "syn" / "reduced" / unit
+    return build / "syn" / unit
+
+
+def read_corner_report(path, unit, geometry):
+    if not path.is_file():
+        raise LayoutError(f"{path} is missing")
+    values = {}
+    corners = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip():
+            continue
+        for key, pattern in CORNER_LINES.items():
+            match = pattern.match(line)
+            if match:
+                corners.setdefault(match.group(1), {})[key] = float(match.group(2))
+                break
+        else:
+            for key, pattern in PLAIN_LINES.items():
+                match = pattern.match(line)
+                if match:
+                    values[key] = match.group(1)
+                    break
+            else:
+                raise LayoutError(f"{path}:{number}: unparsed line: {line}")
+    missing = [key for key in PLAIN_LINES if key not in values]
+    for corner in CORNERS:
+        missing += [f"{corner} {key}" for key in CORNER_LINES
+                    if key not in corners.get(corner, {})]
+    if missing:
+        raise LayoutError(f"{path}: no {', '.join(missing)}")
+    if values["design"] != unit or values["geometry"] != geometry:
+        raise LayoutError(f"{path}: holds {values['design']} at the {values['geometry']} geometry")
+    if float(values["period"]) != PERIOD_PS:
+        raise LayoutError(f"{path}: clock period {values['period']} ps, expected {PERIOD_PS:.0f}")
+    values["corners"] = corners
+    return values
+
+
+def read_drc_count(path):
+    if not path.is_file():
+        raise LayoutError(f"{path} is missing")
+    counts = VIOLATIONS.findall(path.read_text(errors="replace"))
+    if not counts:
+        raise LayoutError(f"{path}: no violation count from the detailed router")
+    return int(counts[-1])
+
+
+def layout_row(build, unit, geometry, reason):
+    folder = run_folder(build, unit, geometry)
+    reports = folder / "reports" / PLATFORM / unit / VARIANT
+    logs = folder / "logs" / PLATFORM / unit / VARIANT
+    for log in ("5_2_route.log", "6_report.log"):
+        if not (logs / log).is_file():
+            raise LayoutError(f"{logs / log} is missing, the layout did not finish")
+    values = read_corner_report(reports / "6_corners.rpt", unit, geometry)
+    drc = read_drc_count(logs / "5_2_route.log")
+
+    # Collect the violations
+    problems = []
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            slack = values["corners"][corner][kind]
+            if slack < 0:
+                problems.append(f"{kind} slack {slack:.1f} ps at {corner}")
+    if drc:
+        problems.append(f"{drc} router DRC violations")
+    unrouted = int(values["unrouted"])
+    if unrouted:
+        problems.append(f"{unrouted} unrouted nets")
+
+    corners = values["corners"]
+    area = f"{float(values['cell_area']):,.0f}"
+    if int(values["macros"]):
+        area += f" + {int(values['macros'])} macros {float(values['macro_area']):,.0f}"
+    routing = "routed" if not unrouted else f"{unrouted} of {values['signal_nets']} nets open"
+    target = f"make pnr DESIGN={unit}" + (" GEOMETRY=reduced" if geometry == "reduced" else "")
+    cells = [
+        unit,
+        reason,
+        f"{int(values['cells']):,}",
+        area,
+        f"{corners['WC']['setup']:+.0f}",
+        f"{corners['WC']['hold']:+.0f}",
+        f"{corners['BC']['setup']:+.0f}",
+        f"{corners['BC']['hold']:+.0f}",
+        str(drc),
+        routing,
+        f"`{target}`",
+    ]
+    return "| " + " | ".join(cells) + " |", problems
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--units", type=Path, default=Path(__file__).with_name("pnr_units.txt"))
+    parser.add_argument("--build", type=Path, default=Path(__file__).resolve().parent.parent / "build")
+    parser.add_argument("--output", type=Path)
+    arguments = parser.parse_args()
+
+    header = ("| unit | size laid out and why | cells | area µm² | WC setup ps | WC hold ps "
+              "| BC setup ps | BC hold ps | DRC | routing | make target |")
+    rule = "|" + "---|" * 11
+    rows = [header, rule]
+    failed = False
+    try:
+        units = read_units(arguments.units)
+    except LayoutError as error:
+        print(f"pnr_table: FAIL, {error}", file=sys.stderr)
+        return 1
+    for unit, geometry, reason in units:
+        print(f"pnr_table: reading {unit} at the {geometry} geometry", file=sys.stderr)
+        try:
+            row, problems = layout_row(arguments.build, unit, geometry, reason)
+        except LayoutError as error:
+            print(f"pnr_table: FAIL {unit}, {error}", file=sys.stderr)
+            failed = True
+            continue
+        rows.append(row)
+        if problems:
+            print(f"pnr_table: FAIL {unit}, {'; '.join(problems)}", file=sys.stderr)
+            failed = True
+        else:
+            print(f"pnr_table: {unit} clean", file=sys.stderr)
+
+    table = "\n".join(rows) + "\n"
+    print(table, end="")
+    if arguments.output:
+        arguments.output.parent.mkdir(parents=True, exist_ok=True)
+        arguments.output.write_text(table)
+    print(f"pnr_table: {'FAIL' if failed else 'PASS'}, {len(rows) - 2} of {len(units)} layouts read",
+          file=sys.stderr)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
