@@ -8,6 +8,7 @@ GEOMETRY ?= full
 ifeq ($(GEOMETRY),reduced)
 BUILD ?= build/reduced
 GEOMETRY_DEFINES := -DL1C_GEOMETRY_REDUCED
+export SUMMARY_TAG := -reduced
 else ifeq ($(GEOMETRY),full)
 BUILD ?= build
 GEOMETRY_DEFINES :=

@@ -10,7 +10,7 @@ failed=0
 known_failed=0
 echo "[summary] $label"
 for result in "$@"; do
-  name=$(basename "$(dirname "$result")")
+  name=$(basename "$(dirname "$result")")${SUMMARY_TAG:-}
   status=MISSING
   [ -f "$result" ] && status=$(head -n1 "$result" | awk '{print $1}')
   reason=""
