@@ -6,7 +6,7 @@ set_cmd_units -time ps
 set out [open $report_file w]
 puts $out "design $::env(DESIGN_NAME)"
 puts $out "geometry $::env(GEOMETRY)"
-puts $out "clock period [get_property [get_clocks core_clock] period] ps"
+puts $out [format "clock period %.0f ps" [get_property [get_clocks core_clock] period]]
 
 # Time each corner
 foreach corner $::env(CORNERS) {
