@@ -26,14 +26,16 @@ Running the tests
      - What it runs
    * - ``make test``
      - model self-test, every unit testbench and every top-level test of
-       ``dv/tests/top_tests.txt``
+       ``dv/tests/top_tests.txt``, in a build with line, branch and cover point counters
    * - ``make coverage``
-     - the same tests in a build with line, branch and cover point counters, then the report
-       below
-   * - ``make BUILD=build/cov COVERAGE=1 build/cov/test/links/result``
-     - one top-level test with counters, leaving ``coverage.dat`` beside its log
-   * - ``make BUILD=build/cov COVERAGE=1 build/cov/unit/l1c_readout/result``
-     - one unit testbench with counters
+     - the report below, from the counts that the last ``make test`` left (it runs the tests
+       first when their results are missing or older than the sources)
+   * - ``make build/test/links/result``
+     - one top-level test, leaving ``coverage.dat`` beside its log
+   * - ``make build/unit/l1c_readout/result``
+     - one unit testbench, likewise
+   * - ``make test COVERAGE=``
+     - the same tests in a build without counters
 
 A top-level test is a line of ``dv/tests/top_tests.txt``: its name, then the plusargs of the
 testbench. Unit testbenches are named after their unit (``l1c_link_rx`` for
