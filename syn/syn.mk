@@ -1,8 +1,13 @@
 # Synthesis and layout targets
 #
 # Usage: make synth|pnr [DESIGN=l1c_top|<unit>] [PNR_TARGET=route|grt]
+#
+# make synth of l1c_top synthesizes every stale unit, links the unit netlists
+# under the top and times the whole. SYN_REUSE_FROM=<checkout> takes unit
+# results from another checkout whose inputs are the same.
 
 SYN_SCRIPT := $(dir $(lastword $(MAKEFILE_LIST)))synth.sh
+SYN_TOP_SCRIPT := $(dir $(lastword $(MAKEFILE_LIST)))top.sh
 DESIGN ?= l1c_top
 PNR_TARGET ?= route
 SYN_UNITS := l1c_link_rx l1c_tower_cal l1c_pileup l1c_window l1c_jet_finder \
@@ -12,7 +17,11 @@ SYN_UNITS := l1c_link_rx l1c_tower_cal l1c_pileup l1c_window l1c_jet_finder \
 .PHONY: synth synth-units pnr pnr-units
 
 synth:
+ifeq ($(DESIGN),l1c_top)
+	$(SYN_TOP_SCRIPT) $(SYN_UNITS)
+else
 	$(SYN_SCRIPT) synth $(DESIGN)
+endif
 
 synth-units:
 	@failed=""; \

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Synthesis and layout runs
 #
-# Usage: synth.sh synth|report|pnr DESIGN [FLOW_TARGET]
+# Usage: synth.sh synth|report|pnr|hash DESIGN [FLOW_TARGET]
 
 set -euo pipefail
 
@@ -11,12 +11,36 @@ target=${3:-route}
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 work=$root/build/syn/$design
+
+# Print one hash of a unit's sources, config and SDC in the tree at $1
+inputs_hash() {
+  local tree=$1
+  local files
+  files=$("$root/syn/flist.sh" "$tree/rtl/l1c.f" "$design")
+  {
+    for file in $files "$tree/syn/config.mk" "$tree/syn/constraints.sdc"; do
+      sha256sum <"$file"
+    done
+  } | sha256sum | cut -d' ' -f1
+}
+
+if [[ $step == hash ]]; then
+  inputs_hash "${3:-$root}"
+  exit 0
+fi
+
 mkdir -p "$work"
 
 if [[ -z ${FLOW_HOME:-} || ! -f $FLOW_HOME/Makefile ]]; then
   echo "synth.sh: FAIL, FLOW_HOME does not hold the OpenROAD flow" >&2
   exit 1
 fi
+
+if [[ ! -x /usr/bin/time ]]; then
+  echo "synth.sh: FAIL, /usr/bin/time is missing" >&2
+  exit 1
+fi
+measure=(/usr/bin/time -f "%e s, %M KB")
 
 # Set a short TMPDIR and a real TERM, because abc hangs otherwise
 export TMPDIR=/tmp
@@ -38,17 +62,21 @@ case $step in
     # Synthesize from scratch
     if [[ $step == synth ]]; then
       echo "synth.sh: synthesizing $design, log in $work/synth.log"
+      rm -f "$work/inputs.sha256"
       "${flow[@]}" clean_synth >/dev/null
-      if ! "${flow[@]}" synth >"$work/synth.log" 2>&1; then
+      if ! "${measure[@]}" -o "$work/synth.time" "${flow[@]}" synth >"$work/synth.log" 2>&1; then
         tail -n 30 "$work/synth.log" >&2
         echo "synth.sh: FAIL, synthesis of $design stopped" >&2
         exit 1
       fi
+      inputs_hash "$root" >"$work/inputs.sha256"
+      echo "synth.sh: synthesis of $design took $(cat "$work/synth.time")"
     fi
 
     # Time the netlist
     echo "synth.sh: timing $design, log in $work/timing.log"
-    if ! "${flow[@]}" run RUN_SCRIPT="$root/syn/report.tcl" L1C_REPORT="$report" \
+    if ! "${measure[@]}" -o "$work/timing.time" \
+      "${flow[@]}" run RUN_SCRIPT="$root/syn/report.tcl" L1C_REPORT="$report" \
       >"$work/timing.log" 2>&1; then
       tail -n 30 "$work/timing.log" >&2
       echo "synth.sh: FAIL, timing of $design stopped" >&2
