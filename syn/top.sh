@@ -118,6 +118,7 @@ for module in $(grep -oE '^  l1c_[a-z0-9_]+ ' "$work/glue.v" | sort -u); do
   done
 done
 echo "top.sh: glue netlist links ${#netlists[@]} unit netlists"
+printf '%s\n' "${netlists[@]}" "$work/glue.v" >"$work/netlists.txt"
 
 # Time the linked top at both corners
 report=$work/report.txt
