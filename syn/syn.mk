@@ -38,3 +38,11 @@ pnr-units:
 	@for unit in $(SYN_UNITS); do \
 	  $(SYN_SCRIPT) pnr $$unit $(PNR_TARGET) || exit 1; \
 	done
+
+# Gate-level runs of the netlist that make synth left
+GLS_MODE ?= all
+
+.PHONY: gls
+gls:
+	@GLS_VFLAGS="$(VFLAGS)" GLS_MODEL_SRC="$(MODEL_DPI_SRC)" GLS_RUNTIME_FLAGS="$(RUNTIME_FLAGS)" \
+		bash dv/gls/gls.sh $(GLS_MODE)

@@ -81,11 +81,17 @@ measured glue yosys -l "$work/glue.log" -q -p "
   read_liberty -lib $platform/lib/NLDM/fakeram7_256x256.lib $platform/lib/NLDM/fakeram7_64x256.lib
   read_slang --top l1c_top --keep-hierarchy $files
   hierarchy -top l1c_top
+  proc
+  bmuxmap
+  demuxmap
+  bwmuxmap
   opt_clean
   select -assert-none l1c_top/t:\$*
   write_verilog -noattr $work/elab.v"
 
 # Keep only the top and give each instance its unit's module name
+#
+# The gate-level runs can take a unit from elab.v in place of its netlist.
 sed -n '/^module l1c_top(/,/^endmodule/p' "$work/elab.v" |
   sed -E 's/^(  )\\(l1c_[a-z0-9_]+)\$l1c_top\.u_[a-z0-9_]+ +/\1\2 /' >"$work/glue.v"
 if grep -q '\$l1c_top' "$work/glue.v"; then
@@ -118,7 +124,6 @@ for module in $(grep -oE '^  l1c_[a-z0-9_]+ ' "$work/glue.v" | sort -u); do
   done
 done
 echo "top.sh: glue netlist links ${#netlists[@]} unit netlists"
-printf '%s\n' "${netlists[@]}" "$work/glue.v" >"$work/netlists.txt"
 
 # Time the linked top at both corners
 report=$work/report.txt
