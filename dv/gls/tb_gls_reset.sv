@@ -6,32 +6,32 @@ module tb_gls_reset;
   localparam int unsigned ResetCycles = 16;
   localparam int unsigned RunCycles = 200;
 
-  logic                                     clk_i;
-  logic                                     rst_ni;
-  logic [InputLanes-1:0]                    rx_valid_i;
-  logic [InputLanes-1:0]                    rx_ctrl_i;
-  logic [InputLanes-1:0][LaneWordWidth-1:0] rx_data_i;
-  logic [OutputLanes-1:0]                   tx_valid_o;
-  logic [OutputLanes-1:0]                   tx_ctrl_o;
-  logic [OutputLanes-1:0][LaneWordWidth-1:0] tx_data_o;
-  logic                                     fc_valid_i;
-  logic [7:0]                               fc_word_i;
-  logic                                     busy_o;
-  logic                                     m_axis_tvalid_o;
-  logic                                     m_axis_tready_i;
-  logic [AxisWidth-1:0]                     m_axis_tdata_o;
-  logic                                     m_axis_tlast_o;
-  logic                                     psel_i;
-  logic                                     penable_i;
-  logic                                     pwrite_i;
-  logic [CfgAddrWidth-1:0]                  paddr_i;
-  logic [CfgDataWidth-1:0]                  pwdata_i;
-  logic [3:0]                               pstrb_i;
-  logic [CfgDataWidth-1:0]                  prdata_o;
-  logic                                     pready_o;
-  logic                                     pslverr_o;
+  logic                                       clk_i;
+  logic                                       rst_ni;
+  logic [  InputLanes-1:0]                    rx_valid_i;
+  logic [  InputLanes-1:0]                    rx_ctrl_i;
+  logic [  InputLanes-1:0][LaneWordWidth-1:0] rx_data_i;
+  logic [ OutputLanes-1:0]                    tx_valid_o;
+  logic [ OutputLanes-1:0]                    tx_ctrl_o;
+  logic [ OutputLanes-1:0][LaneWordWidth-1:0] tx_data_o;
+  logic                                       fc_valid_i;
+  logic [             7:0]                    fc_word_i;
+  logic                                       busy_o;
+  logic                                       m_axis_tvalid_o;
+  logic                                       m_axis_tready_i;
+  logic [   AxisWidth-1:0]                    m_axis_tdata_o;
+  logic                                       m_axis_tlast_o;
+  logic                                       psel_i;
+  logic                                       penable_i;
+  logic                                       pwrite_i;
+  logic [CfgAddrWidth-1:0]                    paddr_i;
+  logic [CfgDataWidth-1:0]                    pwdata_i;
+  logic [             3:0]                    pstrb_i;
+  logic [CfgDataWidth-1:0]                    prdata_o;
+  logic                                       pready_o;
+  logic                                       pslverr_o;
 
-  int errors = 0;
+  int                                         errors = 0;
 
   l1c_top dut (
       .clk_i          (clk_i),
@@ -67,9 +67,10 @@ module tb_gls_reset;
     if ($isunknown(controls) || $isunknown(tx_valid_o) || $isunknown(tx_ctrl_o)) begin
       errors++;
       if (errors <= 10) begin
-        $display("[gls] FAIL: %s cycle %0d: busy %b pready %b pslverr %b tvalid %b tlast %b tx_valid %b tx_ctrl %b",
-                 phase, cycle, busy_o, pready_o, pslverr_o, m_axis_tvalid_o, m_axis_tlast_o,
-                 tx_valid_o, tx_ctrl_o);
+        $display(
+            "[gls] FAIL: %s cycle %0d: busy %b pready %b pslverr %b tvalid %b tlast %b tx_valid %b tx_ctrl %b",
+            phase, cycle, busy_o, pready_o, pslverr_o, m_axis_tvalid_o, m_axis_tlast_o, tx_valid_o,
+            tx_ctrl_o);
       end
     end
   endtask
