@@ -100,8 +100,11 @@ if grep -q '\$l1c_top' "$work/glue.v"; then
 fi
 
 # Check that every instance has exactly the ports of its unit netlist
+#
+# Skip function bodies, whose arguments are also declared as inputs.
 ports() {
-  grep -E '^ *(input|output|inout) ' | tr -s ' ' | sed 's/^ //' | sort
+  awk '/^ *function / { inside = 1 } /^ *endfunction/ { inside = 0; next }
+    !inside && /^ *(input|output|inout) /' | tr -s ' ' | sed 's/^ //' | sort
 }
 netlists=()
 for module in $(grep -oE '^  l1c_[a-z0-9_]+ ' "$work/glue.v" | sort -u); do
