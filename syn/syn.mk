@@ -1,9 +1,14 @@
 # Synthesis and layout targets
 #
 # Usage: make synth|pnr [DESIGN=l1c_top|<unit>] [GEOMETRY=reduced] [PNR_TARGET=finish|route|grt]
-#        make pnr-table
+#        make pnr-table | gls
+#
+# make synth of l1c_top synthesizes every stale unit, links the unit netlists
+# under the top and times the whole. SYN_REUSE_FROM=<checkout> takes unit
+# results from another checkout whose inputs are the same.
 
 SYN_SCRIPT := $(dir $(lastword $(MAKEFILE_LIST)))synth.sh
+SYN_TOP_SCRIPT := $(dir $(lastword $(MAKEFILE_LIST)))top.sh
 DESIGN ?= l1c_top
 PNR_TARGET ?= finish
 SYN_UNITS := l1c_link_rx l1c_tower_cal l1c_pileup l1c_window l1c_jet_finder \
@@ -13,7 +18,11 @@ SYN_UNITS := l1c_link_rx l1c_tower_cal l1c_pileup l1c_window l1c_jet_finder \
 .PHONY: synth synth-units pnr pnr-units pnr-table
 
 synth:
+ifeq ($(DESIGN),l1c_top)
+	$(SYN_TOP_SCRIPT) $(SYN_UNITS)
+else
 	$(SYN_SCRIPT) synth $(DESIGN)
+endif
 
 synth-units:
 	@failed=""; \
@@ -34,3 +43,11 @@ pnr-units:
 # Table of the finished layouts in syn/pnr_units.txt, failing on any violation
 pnr-table:
 	python3 $(dir $(SYN_SCRIPT))pnr_table.py --output build/syn/pnr_table.md
+
+# Gate-level runs of the netlist that make synth left
+GLS_MODE ?= all
+
+.PHONY: gls
+gls:
+	@GLS_VFLAGS="$(VFLAGS)" GLS_MODEL_SRC="$(MODEL_DPI_SRC)" GLS_RUNTIME_FLAGS="$(RUNTIME_FLAGS)" \
+		bash dv/gls/gls.sh $(GLS_MODE)
