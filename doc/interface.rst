@@ -1114,6 +1114,12 @@ starts at the next crossing read whose number equals ``SPY_START``. After 64 cro
 freezes and keeps its contents until it is armed again. ``SPY_STATUS.first_crossing`` gives the
 number of the first captured crossing.
 
+The buffer still reads as capturing for one clock cycle after the last word of the 64th crossing
+is stored, because that cycle fetches the word at ``SPY_ADDR`` from the buffer memory. From the
+next cycle on ``SPY_STATUS.frozen`` is set and reads of ``SPY_DATA`` are accepted. Every accepted
+read returns the word that the last capture stored at ``SPY_ADDR``, so you can read as soon as
+``SPY_STATUS`` shows the buffer frozen.
+
 Stored words are read through ``SPY_DATA``, 32 bits at a time, at the position held in
 ``SPY_ADDR``. Each read of ``SPY_DATA`` advances ``SPY_ADDR`` to the next half word, then the next
 lane, then the next beat, then the next crossing, and from crossing 63 back to crossing 0.

@@ -10,6 +10,8 @@ module l1c_spy_checker
     input logic                       rst_ni,
     input logic  [               1:0] state_i,
     input logic                       busy_i,
+    input logic                       settling_i,
+    input logic                       refill_i,
     input logic                       store_i,
     input logic                       ram_read_i,
     input logic                       header_i,
@@ -70,9 +72,24 @@ module l1c_spy_checker
       last_word_i && state_i == StateCapturing |=> state_i == StateFrozen || state_i == StateArmed);
 
   // State and busy
-  busy_while_armed_or_capturing :
+  busy_while_armed_capturing_or_settling :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      busy_i == (state_i == StateArmed || state_i == StateCapturing));
+      busy_i == (state_i == StateArmed || state_i == StateCapturing || settling_i));
+
+  // One settling cycle after the last word, spent refilling the read word
+  settling_after_last_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      last_word_i && !arm_i |=> settling_i && state_i == StateFrozen);
+
+  settling_only_after_last_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(last_word_i && !arm_i) |=> !settling_i);
+
+  refill_while_settling :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) settling_i |-> ram_read_i);
+
+  // Every data read that is answered finds the read word refilled
+  data_read_word_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_read_i |-> !refill_i);
 
   idle_after_reset :
   assert property (@(posedge clk_i) !rst_ni |=> state_i == StateIdle && !busy_i);
@@ -117,6 +134,9 @@ module l1c_spy_checker
   spy_read_refused :
   cover property (@(posedge clk_i) disable iff (!rst_ni) refused_read_i);
 
+  spy_read_refused_while_settling :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) refused_read_i && settling_i);
+
   spy_reset_while_capturing :
   cover property (@(posedge clk_i) $past(rst_ni) && !rst_ni && $past(state_i) == StateCapturing);
 
@@ -127,6 +147,8 @@ bind l1c_spy l1c_spy_checker u_checker (
     .rst_ni        (rst_ni),
     .state_i       (state_q),
     .busy_i        (busy_o),
+    .settling_i    (settling_q),
+    .refill_i      (refill_q),
     .store_i       (store),
     .ram_read_i    (ram_read),
     .header_i      (header),

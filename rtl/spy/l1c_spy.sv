@@ -80,6 +80,7 @@ module l1c_spy
   logic       [      RowWidth-1:0]                    base_q;
   position_t                                          position_q;
   logic                                               refill_q;
+  logic                                               settling_q;
   logic                                               ram_ready_q;
   logic       [LaneIndexWidth-1:0]                    ram_lane_q;
   logic       [ LaneWordWidth-1:0]                    word_q;
@@ -88,6 +89,7 @@ module l1c_spy
   logic                                               write;
   logic                                               read;
   logic                                               busy;
+  logic                                               port_free;
   logic                                               arm;
   logic                                               data_read;
   position_t                                          new_position;
@@ -109,7 +111,8 @@ module l1c_spy
   assign word_addr = {cfg.addr[CfgAddrWidth-1:2], 2'b00};
   assign write = cfg.valid && cfg.write;
   assign read = cfg.valid && !cfg.write;
-  assign busy = state_q == SpyArmed || state_q == SpyCapturing;
+  assign port_free = state_q == SpyIdle || state_q == SpyFrozen;
+  assign busy = !port_free || settling_q;
   assign arm = write && word_addr == RegSpyControl && cfg.wdata[ControlArm];
   assign data_read = read && word_addr == RegSpyData && !busy;
   assign new_position = cfg.wdata[PositionWidth-1:0];
@@ -138,11 +141,16 @@ module l1c_spy
   // Step the capture
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      state_q <= SpyIdle;
-      index_q <= '0;
-      base_q  <= '0;
-      first_q <= '0;
+      state_q    <= SpyIdle;
+      settling_q <= 1'b0;
+      index_q    <= '0;
+      base_q     <= '0;
+      first_q    <= '0;
     end else begin
+      // Keep the buffer busy in the first frozen cycle, while the read word is refilled, so that
+      // no read of SPY_DATA is answered with the word read before the capture.
+      settling_q <= last_word && !arm;
+
       if (arm) begin
         state_q <= SpyArmed;
       end else if (start) begin
@@ -181,7 +189,7 @@ module l1c_spy
 
   // Refill the read word after every move of the position and when a capture ends. The port
   // belongs to the capture while armed or capturing, so the refill waits for it.
-  assign ram_read = refill_q && !busy;
+  assign ram_read = refill_q && port_free;
   assign read_row = RowWidth'({position_q.crossing, 3'b000}) +
       RowWidth'({position_q.crossing, 1'b0}) + RowWidth'(position_q.beat);
 
@@ -234,8 +242,8 @@ module l1c_spy
       RegSpyStart: read_value[CrossingWidth-1:0] = start_q;
       RegSpyStatus: begin
         read_value[StatusArmed] = state_q == SpyArmed;
-        read_value[StatusCapturing] = state_q == SpyCapturing;
-        read_value[StatusFrozen] = state_q == SpyFrozen;
+        read_value[StatusCapturing] = state_q == SpyCapturing || settling_q;
+        read_value[StatusFrozen] = state_q == SpyFrozen && !settling_q;
         read_value[StatusFirstLsb+:CrossingWidth] = first_q;
       end
       RegSpyAddr: read_value[PositionWidth-1:0] = position_q;

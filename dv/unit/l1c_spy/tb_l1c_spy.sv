@@ -24,6 +24,10 @@ module tb_l1c_spy;
   localparam int RearmSecond = Crossings * 40 / 64;
   localparam int ResetAfter = Crossings * 31 / 64;
 
+  // Edges on each side of the settling edge that the freeze sweep reads on
+  localparam int SweepBefore = 4;
+  localparam int SweepAfter = 4;
+
   // Access spacing at the unit for back-to-back APB transfers with two wait states
   localparam int ReadToRead = 4;
   localparam int WriteToRead = 2;
@@ -151,6 +155,7 @@ module tb_l1c_spy;
   logic     [15:0] m_position;
   int              m_index;
   bit              m_contents;
+  bit              m_settling;
   int              m_freeze_edge;
   int              m_start_edge;
   logic     [63:0] m_words             [Crossings][Beats][Lanes];
@@ -171,6 +176,7 @@ module tb_l1c_spy;
     m_position = '0;
     m_index = 0;
     m_contents = 0;
+    m_settling = 0;
     m_freeze_edge = -1;
     m_start_edge = -1;
   endfunction
@@ -260,6 +266,12 @@ module tb_l1c_spy;
     if (arm) begin
       m_state = MArmed;
       m_contents = 0;
+      m_settling = 0;
+    end else if (m_settling) begin
+      m_settling = 0;
+      m_state = MFrozen;
+      m_contents = 1;
+      m_freeze_edge = now_edge;
     end else if (m_state == MArmed && header &&
                  (!m_at_crossing || int'(spy.tag.crossing) == m_start)) begin
       m_state = MCapturing;
@@ -271,11 +283,7 @@ module tb_l1c_spy;
       if (header) m_index++;
       for (int lane = 0; lane < Lanes; lane++)
       m_words[m_index][spy.tag.beat][lane] = spy.word[lane];
-      if (spy.tag.beat == beat_t'(Beats - 1) && m_index == Crossings - 1) begin
-        m_state = MFrozen;
-        m_contents = 1;
-        m_freeze_edge = now_edge;
-      end
+      if (spy.tag.beat == beat_t'(Beats - 1) && m_index == Crossings - 1) m_settling = 1;
     end
 
     if (cfg.valid && cfg.write) begin
@@ -383,10 +391,51 @@ module tb_l1c_spy;
   // Read the first word at the earliest edge after the capture ends
   task automatic read_at_freeze();
     while (m_state != MFrozen) step();
-    while (now_edge + 1 < m_freeze_edge + 2) step();
-    if (now_edge + 1 != m_freeze_edge + 2)
-      fail("missed the first edge for a read after the freeze");
+    if (now_edge != m_freeze_edge) fail("missed the first edge for a read after the freeze");
     cfg_read(RegSpyData, ReadToWrite);
+  endtask
+
+  // Land one read on the given edge relative to the settling edge of a new capture. The last
+  // crossing has no gaps, so its header fixes the edge of the last word.
+  task automatic read_near_freeze(logic [15:0] addr, int offset);
+    int last_edge;
+    int target;
+    cfg_write(RegSpyAddr, {
+              16'b0,
+              make_position(
+                  int'($urandom_range(
+                      Crossings - 1
+                  )),
+                  int'($urandom_range(
+                      Beats - 1
+                  )),
+                  int'($urandom_range(
+                      Lanes - 1
+                  )),
+                  int'($urandom_range(
+                      1))
+              )
+              });
+    arm(0, 0);
+    while (!(m_state == MCapturing && m_index == Crossings - 1)) step();
+    last_edge = now_edge + Beats - 1;
+    target = last_edge + 1 + offset;
+    while (now_edge + 1 < target) step();
+    if (now_edge + 1 != target)
+      fail($sformatf("missed edge %0d for a read near the freeze", target));
+    cfg_read(addr);
+    cfg_read(RegSpyAddr);
+    wait_frozen(100);
+    cfg_read(RegSpyData);
+    cfg_read(RegSpyData);
+  endtask
+
+  // Read SPY_STATUS and SPY_DATA on every edge around the freeze, one capture each
+  task automatic sweep_freeze();
+    for (int offset = -SweepBefore; offset <= SweepAfter; offset++) begin
+      read_near_freeze(RegSpyStatus, offset);
+      read_near_freeze(RegSpyData, offset);
+    end
   endtask
 
   // Read every stored word back to back from position 0
@@ -473,6 +522,12 @@ module tb_l1c_spy;
     show("frozen");
     read_all();
     show("full read back");
+
+    // Read on every edge around the freeze
+    $display("[%0d] reads around the freeze, %0d edges before to %0d after", now_edge, SweepBefore,
+             SweepAfter);
+    sweep_freeze();
+    show("freeze sweep");
 
     // Arm at a crossing and read from random positions
     start = (src_crossing + 17) % Orbit;
