@@ -136,7 +136,8 @@ Features and targets
    * - Spy buffer
      - ``l1c_spy``, ``spy``, ``spy_rearm``, ``spy_reset`` and the other ``spy_*`` tests
      - ``spy_idle``, ``spy_armed``, ``spy_capturing``, ``spy_frozen``, ``spy_rearm_while_armed``,
-       ``spy_rearm_while_capturing``, ``spy_rearm_when_frozen``, ``spy_read_refused``
+       ``spy_rearm_while_capturing``, ``spy_rearm_when_frozen``, ``spy_read_refused``,
+       ``spy_read_refused_while_settling``
    * - Rate and error counters
      - ``l1c_ctrl``, ``rates``, ``rates_interval``, ``rates_edge``, ``rates_saturate``,
        ``rates_clear``
@@ -223,7 +224,7 @@ Error cases
      - ``apb_error_response``
    * - Spy data read while armed or capturing, spy address out of range
      - ``l1c_spy``, ``spy``
-     - ``spy_read_refused``
+     - ``spy_read_refused``, ``spy_read_refused_while_settling``
    * - Error counter at 0xFFFF, then cleared by a write
      - ``rates_saturate`` (``LANE_LATE``, ``LANE_CRC`` and ``CNT_BC0``), ``rates_clear``
      - ``lane_counter_saturated``, ``lane_counter_cleared_at_saturation``,
@@ -489,6 +490,10 @@ merge sorters) and over every test.
    * - ``spy_read_refused``
      - ``l1c_spy_checker``
      - a ``SPY_DATA`` read is refused while the buffer is busy
+   * - ``spy_read_refused_while_settling``
+     - ``l1c_spy_checker``
+     - a ``SPY_DATA`` read is refused in the cycle after the last word is stored, while the read
+       word is refilled
    * - ``spy_reset_while_capturing``
      - ``l1c_spy_checker``
      - reset is asserted during a capture
@@ -514,17 +519,16 @@ Results
      - Figure
      - Measured by
    * - Line coverage of the RTL
-     - 99.1% (648 of 654 points)
+     - 97.5% (671 of 688 points)
      - ``make coverage``
    * - Branch coverage of the RTL
-     - 98.9% (869 of 879 arms)
+     - 98.2% (867 of 883 arms)
      - ``make coverage``
    * - Cover points
-     - 92 of 92 hit, none waived
+     - 93 of 93 hit, none waived
      - ``make coverage``
    * - Runs
-     - 64 unit and top-level runs passed, ``rates_read`` failed as its known issue states and
-       left no counts
+     - 65 unit and top-level runs passed
      - ``make coverage``
 
 
