@@ -42,19 +42,27 @@ master. Configuration is through APB4. The specification is `doc/interface.rst`.
 Memories sit behind two wrappers in `rtl/mem`: `l1c_ram_sp` (one port, ASAP7 fakeram macros)
 and `l1c_ram_dp` (one write and one read port, flops up to 4,096 bits and fakeregfile macros
 above). The derandomizer's 16-entry header table is read by two ports in the same cycle, so it
-stays a flop array outside the wrappers.
+stays a flop array outside the wrappers. Per-crossing results that are read more than ten cycles
+after they are made (the ρ of the jet finder and of the merge sorters, the towers of the energy
+sums) sit in `l1c_serial_store`, which indexes an `l1c_ram_dp` by the low bits of the crossing
+serial and carries a bound serial-match assertion.
 
 The C register header is `sw/l1c_regs.h`.
 
 ## Running
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, gcc and GNU make.
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, gcc and GNU make. The
+synthesis, layout and gate-level targets also need the OpenROAD flow scripts (`FLOW_HOME`) with
+the ASAP7 platform and Icarus Verilog.
 
 | Command | What it does |
 |---|---|
-| `make test` | model self-test, unit testbenches and the top-level test list |
+| `make test` | model self-test, unit testbenches and the top-level test list, built once with line, branch and cover point counters |
+| `make coverage` | the coverage report from the counts that the last `make test` left (it runs the tests first when those are missing or stale) |
 | `make lint` | Verilator `-Wall` and slang on the shipped build and its checkers |
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
+| `make formal` | SymbiYosys proofs of `dv/formal/*.sby` at reduced sizes |
+| `make mutants` | applies the mutant table to copies of the RTL and runs each unit test |
 | `make run SCENE=pileup N=20000 SEED=11` | pileup through the lane models, checked against the C model over DPI |
 | `make run SCENE=jet ETA=12 PHI=5 ET=240` | one jet placed by hand |
 | `make run SCENE=links SKEW=16 DROP_LANE=7 CRC_ERR=3` | lane deskew, loss and CRC errors |
@@ -63,74 +71,143 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, gcc and GNU make.
 | `make run SCENE=dense` | 28 e/γ and τ candidates in one row group, more than twelve per crossing |
 | `make run SCENE=sums ARGS="+CONFIG=dv/tests/cases/sums.cfg +QUADRANT=2 +ORBIT=200"` | known ET, HT, MEx and MEy, masks, thresholds and saturation |
 | `make model && ./build/l1c_model --scene plateau --config cfg/default.cfg --dump` | the C model alone |
-| `make mutants` | applies the mutant table to copies of the RTL and runs each unit test |
-| `make formal` | SymbiYosys proofs of `dv/formal/*.sby` at reduced sizes |
-| `make coverage` | the unit and top-level tests again with line and branch coverage |
-| `make synth DESIGN=<unit>` | stock OpenROAD flow synthesis and timing on ASAP7 |
-| `make pnr DESIGN=<unit>` | layout of one unit (outside CI) |
+| `make synth` | every stale unit synthesized by the stock OpenROAD flow on ASAP7, the unit netlists linked under the top and timed as a whole in OpenSTA |
+| `make synth DESIGN=<unit>` | one unit |
+| `make pnr DESIGN=<unit> [GEOMETRY=reduced]` | layout of one unit, outside CI |
+| `make pnr-table` | the layout table below from the flow's reports, failing on a missing report or any violation |
+| `make gls` | the top's netlist in Verilator with the top testbench (`jet_single`), and in Icarus from X through reset |
 
-CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test`, `make mutants`,
-`make formal` and `make coverage`.
+`COVERAGE=` gives a build without counters. `GEOMETRY=reduced` builds the reduced layout
+geometry of the package (`L1C_GEOMETRY_REDUCED`): 16 η columns, 12 input lanes, 12 jet and
+cluster slots and a 16-crossing spy buffer, with the rows, beats, pipelines and number formats
+unchanged. `make lint`, `make elab`, `make unit`, `make synth DESIGN=<unit>` and `make pnr` take
+it. The C model and the top-level testbench cover the full geometry only.
+
+The test plan, with every feature, corner case, error case and review finding mapped to its
+tests and cover points, is `doc/test_plan.rst`.
+
+CI runs `.ci/run`, which calls `make formal`, `make lint`, `make elab`, `make test`,
+`make mutants` and `make coverage`.
 
 ## Measured results
 
-Every figure below was measured on this repository with the command in its row.
+Every figure below was measured on this repository with the command in its row. The `make run`
+figures come from commit 504248d, whose RTL differs from this release only in the spy's settling
+cycle. The `make test`, `make mutants`, `make formal` and `make coverage` figures come from one
+`.ci/run` of commit a41b9e5 on a clean clone with an empty HOME.
 
 | Target | Requirement | Result | Measured by |
 |---|---|---|---|
 | Fixed latency | at most 48 cycles, the same on every crossing | 32 cycles on every crossing of every top-level test, skew 0 to 16 | `make run SCENE=pileup N=20000 SEED=11`, `make run SCENE=links SKEW=16 DROP_LANE=7 CRC_ERR=3`, `make test` |
-| Crossings without a gap | 20,000 at full occupancy | 20,313 crossings, one frame each, consecutive numbers | `make run SCENE=pileup N=20000 SEED=11` |
-| Jet ET residual | 99.5% within max(1 LSB, 1%) above 20 GeV | 29,553 of 29,553 jets (100%) | `make run SCENE=pileup N=20000 SEED=11` |
+| Crossings without a gap | 20,000 at full occupancy | 20,313 crossings, one frame each, consecutive numbers, no frame header, object, sums or timing mismatch | `make run SCENE=pileup N=20000 SEED=11` |
+| Jet ET residual | 99.5% within max(1 LSB, 1%) above 20 GeV | 29,553 of 29,553 jets (100%), no exclusion or order violation among 35,436 jets | `make run SCENE=pileup N=20000 SEED=11` |
 | e/γ ET residual | same, with exact positions | 7,631 of 7,631 candidates (100%), 11,913 e/γ and 226,952 τ objects with no field mismatch | `make run SCENE=pileup N=20000 SEED=11` |
-| Readout | nothing lost, busy never raised at one accept per 40 crossings | 400 events, nothing lost, busy never rose | `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50` |
+| Readout | nothing lost, busy never raised at one accept per 40 crossings | 400 events, nothing lost, busy never rose in traffic | `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50` |
 | Readout, three bursts within 39 crossings | busy never raised | 14 events pending, busy low | `make unit` (`l1c_readout`) |
-| Mutants | every one killed or proved equivalent, at most two waived | 43 rows: 39 killed, 19 proved equivalent, 11 and 29 waived as equivalent, 21 surviving | `make mutants` |
-| Line and branch coverage | 90% each | 98.9% of 654 line points and 98.6% of 879 branch arms in the RTL | `make coverage` |
-| Formal | ordering, nothing lost, progress, at small sizes | five proofs pass: bank switch at crossing zero (unbounded), merge sorter rank placement (k-induction), readout drops only under busy (unbounded), event order (bounded, 32 cycles), sink service (bounded, 50 cycles) | `make formal` |
-| CI time | ten minutes with lint, elab, test and mutants, half an hour with coverage and formal | 35.5 minutes (2,131 s) for all six targets on an 8-core machine, with `make test` done after 25.5 minutes while `make coverage` and the mutants ran beside it | `.ci/run` |
+| Tests | every test passes | 66 of 66 (model self-test, 14 unit testbenches, 51 top-level tests) | `make test` |
+| Mutants | every one killed or proved equivalent, at most two waived | 45 rows: 42 killed, 19 proved equivalent, 11 and 29 waived as equivalent, none surviving | `make mutants` |
+| Line and branch coverage | 90% each | 97.5% of 688 line points and 98.2% of 883 branch arms in the RTL | `make coverage` |
+| Cover points | every one hit or waived with a reason | 93 of 93 hit, none waived | `make coverage` |
+| Formal | ordering, nothing lost, progress, at small sizes | nine proofs pass, eight unbounded: readout event order and drops only under busy, output frame order, the frame at its fixed slot and header spacing, lane alignment against skew, bank switch at crossing zero, merge sorter rank placement; sink service is bounded at 50 cycles | `make formal` |
+| CI time | half an hour on 8 cores, under 180 CPU-minutes | 12 minutes 36 seconds on this 8-core machine beside one synthesis and one timing run, 57.5 CPU-minutes (3,199 s user, 253 s system), peak 2.5 GB. A run of commit 504248d with nothing else running took 12 minutes 1 second and 59.6 CPU-minutes | `.ci/run` on a clean clone with an empty HOME |
 
-The readout proofs and the merge sorter proof run at reduced sizes, which each `dv/formal/*.sby`
-file states.
+Every proof runs at a reduced size, which its `dv/formal/*.sby` file states.
 
 ## Synthesis
 
-Each unit was synthesized with the stock OpenROAD flow on ASAP7 at 2,500 ps at the slow corner
-(`make synth DESIGN=<unit>`). No path fails. Each unit was synthesized when it landed. The jet
-finder, the merge sorter and the energy sums have since moved their small stores behind the RAM
-wrapper, which maps them to the same flops, and were not synthesized again.
+Each unit is synthesized by the stock OpenROAD flow on ASAP7 from `syn/config.mk` and
+`syn/constraints.sdc` at 2,500 ps and timed at the slow corner (WC). `make synth` keeps a hash of
+each unit's inputs, synthesizes the units whose hash changed, elaborates the top once with the
+units kept as modules, links the unit netlists under it and times the whole in OpenSTA, so every
+path between units is timed against its real driver and load. A flat run of the whole top was
+not made.
 
-| Unit | Worst setup slack | Cells |
+Unit figures (`make synth DESIGN=<unit>`). The units marked with an asterisk have the logic of this
+release but were synthesized at commit 261c324, which differs from it only in the text of
+`l1c_pkg.sv`, whose values at the full geometry are the same. The others were synthesized from
+commit 1f2e453. The window (†) was synthesized from its shared-partials change before a later
+commit that only narrowed an internal port of the shared stage. Its ports are those of this release.
+
+| Unit | Worst setup slack | Cells | Registers | Macros | Run time | Peak memory |
+|---|---|---|---|---|---|---|
+| `l1c_link_rx` | +1203 ps | 360,367 | 65,097 | 0 | 8:03 | 1.8 GB |
+| `l1c_tower_cal` * | +980 ps | 270,690 | 31,436 | 0 | 33:47 | 1.4 GB |
+| `l1c_pileup` * | +653 ps (ρ stage +711 ps) | 118,614 | 4,475 | 0 | 12:09 | 0.8 GB |
+| `l1c_window` † | +811 ps | 666,836 | 84,763 | 0 | about 88 min, on a heavily loaded machine | about 6 GB |
+| `l1c_jet_finder` | +526 ps | 86,985 | 6,333 | 0 | 6:38 | 0.7 GB |
+| `l1c_jet_sort` | +1197 ps | 41,009 | 4,348 | 0 | 2:10 | 0.5 GB |
+| `l1c_cluster` * | +1043 ps | 116,005 | 7,188 | 0 | 13:11 | 0.9 GB |
+| `l1c_merge_sort` (each of two) | +961 ps | 99,783 | 7,297 | 0 | 11:57 | 0.9 GB |
+| `l1c_energy_sums` | +1006 ps | 37,019 | 4,415 | 0 | 3:06 | 0.5 GB |
+| `l1c_out_framer` * | +1474 ps | 37,020 | 7,787 | 0 | 4:31 | 0.4 GB |
+| `l1c_readout` * | +943 ps | 57,040 | 9,377 | 24 | 2:40 | 0.5 GB |
+| `l1c_spy` | +1077 ps | 10,285 | 167 | 18 | 0:55 | 0.3 GB |
+| `l1c_ctrl` * | +1065 ps | 6,326 | 1,362 | 0 | 1:12 | 0.3 GB |
+
+Run times are wall clock on this 8-core machine with up to three syntheses side by side
+(`NUM_CORES=2` or 3), so they are only a guide.
+
+The window forms each row partial once and shares it between the three centre rows that read it
+(3 × 3 column pair sums, 9 × 9 and 5 × 5 row sums over the rows common to several centres, and the
+9 × 9 maxima of row sets whose class is the same for every centre that shares them, with one swap
+bit per centre at the quadrant seam). This took `make synth DESIGN=l1c_window` from 783,348 cells
+(92,056 registers, +673 ps) to 666,836 cells (84,763 registers, +811 ps). By submodule, counted as
+Yosys generic gates with each module synthesized on its own, the three centre rows went from
+279,299, 286,803 and 298,591 gates to 166,912, 158,344 and 174,528, and the new shared stage has
+120,958. The three row stages (34,107 gates each) did not change.
+
+The linked top (`make synth` at commit 1f2e453) has 2,007,762 cells (241,342 registers,
+269,184 µm²) and 42 SRAM macros (100,765 µm²). Its unit netlists are those of the table above,
+placed in the build folder and marked current by hand, because `make synth` would otherwise
+synthesize every unit again after the text change of `l1c_pkg.sv`. The worst setup slack at WC
+is +711 ps, in the pileup estimator's ρ multiply stage, and no path has negative slack, so no
+stage had to be added and the fixed latency stays 32 cycles. The worst paths that cross a unit
+boundary are the window's site tag into the jet finder's ρ stage (+939 ps) and `m_axis_tready_i`
+into the readout's busy logic (+943 ps). Hold at BC with an ideal clock is +1.4 ps.
+The elaboration of the glue took 38 s at 0.8 GB and the timing of the linked top 924 s at
+8.9 GB. The ten worst paths:
+
+| Rank | Slack | From | To | Startpoint | Endpoint |
+|---|---|---|---|---|---|
+| 1 | +711.4 ps | `u_pileup` | `u_pileup` | `final_recip_q[443]` | `rho.rho[339]` |
+| 2 | +740.4 ps | `u_pileup` | `u_pileup` | `clear_q` | `final_sum_q[559]` |
+| 3 | +740.6 ps | `u_pileup` | `u_pileup` | `clear_q` | `final_sum_q[159]` |
+| 4 | +742.5 ps | `u_pileup` | `u_pileup` | `clear_q` | `final_sum_q[219]` |
+| 5 | +744.0 ps | `u_pileup` | `u_pileup` | `clear_q` | `final_sum_q[339]` |
+| 6 | +744.6 ps | `u_pileup` | `u_pileup` | `clear_q` | `final_sum_q[299]` |
+| 7 | +746.2 ps | `u_pileup` | `u_pileup` | `clear_q` | `final_recip_q[399]` |
+| 8 | +746.6 ps | `u_pileup` | `u_pileup` | `clear_q` | `final_sum_q[198]` |
+| 9 | +747.1 ps | `u_pileup` | `u_pileup` | `final_recip_q[443]` | `rho.rho[337]` |
+| 10 | +749.8 ps | `u_pileup` | `u_pileup` | `clear_q` | `final_sum_q[619]` |
+
+## Layout
+
+Units are laid out one at a time with `make pnr DESIGN=<unit>` from the one `config.mk` and SDC,
+at the WC and BC corners with hold repaired. A unit that is past about 40,000 cells is laid out at
+the reduced geometry. `make pnr-table` reads the finished layouts named in `syn/pnr_units.txt`.
+
+| Unit | Size laid out and why | Cells | Area µm² | WC setup ps | WC hold ps | BC setup ps | BC hold ps | DRC | Routing | Measured by |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `l1c_ctrl` | full size, 6,326 cells after synthesis | 6,620 | 1,037 | +1073 | +18 | +1320 | +21 | 0 | routed | `make pnr DESIGN=l1c_ctrl` |
+| `l1c_jet_sort` | reduced geometry (12 jet slots), 17,476 cells after synthesis against 41,009 at full size | 19,424 | 2,632 | +1079 | +62 | +1593 | +29 | 0 | routed | `make pnr DESIGN=l1c_jet_sort GEOMETRY=reduced` |
+
+Cells after synthesis at the reduced geometry (`make synth DESIGN=<unit> GEOMETRY=reduced`):
+
+| Unit | Cells | Worst setup slack |
 |---|---|---|
-| `l1c_link_rx` | +1360 ps | 360,703 |
-| `l1c_tower_cal` | +980 ps | 270,690 |
-| `l1c_pileup` | +653 ps (ρ multiply stage +711 ps) | 118,614 |
-| `l1c_window` | +673 ps | 783,348, of which 92,056 registers |
-| `l1c_jet_finder` | +510 ps | 85,990 |
-| `l1c_jet_sort` | +1197 ps | 41,009 |
-| `l1c_cluster` | +1043 ps | 116,005 |
-| `l1c_merge_sort` (one of two instances) | +948 ps, the merge loop included | 97,422 |
-| `l1c_energy_sums` | +973 ps | 37,666 |
-| `l1c_out_framer` | +1494 ps | 36,856 |
-| `l1c_readout` | +900 ps | 57,216 and 24 SRAM macros |
-| `l1c_spy` | +1046 ps | 10,378 and 18 SRAM macros |
-| `l1c_ctrl` | +1065 ps | 6,326 |
-
-The window's line buffer now holds each column's values once, and the column stages of each
-centre row derive the 3 × 3 sums and maxima from the held towers. Before that change
-`make synth DESIGN=l1c_window` gave 734,287 cells and +751 ps, so the cell count rose by
-49,061. The copies left the line buffer, but the narrow sums and maxima are now formed per
-centre row in the column stages rather than once per row in the row stages.
-
-The whole top has not been synthesized. The units add up to about two million cells. A flat
-run of `make synth` was cut off by a machine shutdown after about 40 minutes in Yosys's coarse
-optimization, at about 10 GB. A second run that keeps the larger modules as hierarchy
-(`SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=2000 make synth`) reached technology mapping
-with ABC after two hours, at 8.2 GB, on a machine shared with test builds. It was stopped at
-2 hours 10 minutes to free memory for those builds, while ABC mapped the second of its kept
-modules.
-
-`make pnr DESIGN=l1c_ctrl` routed `l1c_ctrl` with no router violations and +1147 ps of setup
-slack after global route, with no hold violation at either corner. No other unit was laid out.
+| `l1c_spy` | 2,310 and 3 SRAM macros | +1412 ps |
+| `l1c_ctrl` | 6,370 | +1029 ps |
+| `l1c_jet_sort` | 17,476 | +1264 ps |
+| `l1c_energy_sums` | 24,488 | +961 ps |
+| `l1c_out_framer` | 36,520 | +1430 ps |
+| `l1c_jet_finder` | 41,143 | +659 ps |
+| `l1c_merge_sort` | 47,165 | +980 ps |
+| `l1c_cluster` | 50,438 | +1064 ps |
+| `l1c_readout` | 57,040 and 24 SRAM macros | +943 ps |
+| `l1c_pileup` | 59,775 | +716 ps |
+| `l1c_tower_cal` | 136,823 | +1014 ps |
+| `l1c_link_rx` | 180,954 | +1313 ps |
+| `l1c_window` (before its shared partials) | 334,009 | +703 ps |
 
 ## Known issues
 
@@ -139,18 +216,21 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 
 | Issue | Reason |
 |---|---|
-| CI takes longer than its aims | `.ci/run` took 35.5 minutes on an 8-core machine, against ten minutes for lint, elab, test and mutants and half an hour once coverage and formal joined. `make test` alone took 25.5 minutes beside the coverage run. The top testbench compiles in about nine minutes, `rates_saturate` runs for five to eleven minutes because 65,535 counts need 655,000 cycles, and `make coverage` builds and runs every test a second time. |
-| `rates_read` fails | A read of the rate results whose PREADY comes up to six cycles after the closing BC0 is sampled returns the previous interval, while the Rate counters section of the specification copies the counts at that edge. No read returned a half-counted interval. |
-| Whole-design synthesis has not finished | Both runs stopped before mapping ended (see Synthesis), so there is no whole-design cell count, slack or list of worst paths between units. The per-unit figures stand in for them. |
-| The window's storage change did not reduce its size | `make synth DESIGN=l1c_window` gives 783,348 cells after the change against 734,287 before, with +673 ps against +751 ps. Sharing the column sums and maxima between the centre rows that read the same buffer rows was not tried. |
-| Units far past the 40,000-cell layout size | The link receiver, the tower calibration and the window hold most of their state and datapath in flops. Only `l1c_ctrl` was laid out, and the release checks of `make pnr` were not run. |
-| Mutant 21 is not proved | It swaps two leaves of an arriving row in the window's 9 × 9 maximum tree. For centre rows 0 and 2 this moves a leaf between registered quarters, so only the maximum of the quarters is equal. `dv/mutants/prove.sh 21 l1c_window_centre 2 CentreIndex=<row>` proved rows 0 and 1 in about six minutes each and did not finish row 2 in 24 minutes, against a two-minute limit per proof in CI. |
-| No test plan with cover points | `make coverage` counts no `cover property`, because none is written. |
-| Readout proofs of order and service are bounded | The unbounded engine did not finish within five minutes. The order proof does not show that an event is eventually sent. |
+| Only two units are laid out | `make pnr` passed for `l1c_ctrl` at full size and `l1c_jet_sort` at the reduced geometry. The other units were not laid out, so the release checks of `make pnr` are not met. At the reduced geometry `l1c_out_framer` (36,520 cells), `l1c_energy_sums` and `l1c_spy` are under 40,000 cells, while the jet finder, merge sorter, clustering, readout, pileup, tower calibration, link receiver and window stay above it, because their per-crossing work (the framer's words, the twelve held objects, the 1,536-bit record) or their three rows a beat do not shrink with the columns. |
+| The synthesis table does not come from one commit | Six units were synthesized from the release RTL, six from commit 261c324 (the same logic, see Synthesis) and the window from its change before a lint-only commit. Re-synthesizing every unit at one commit takes about two hours of machine time, which did not fit beside the other work. |
+| Spy layout fails hold in clock tree synthesis | In `make pnr DESIGN=l1c_spy GEOMETRY=reduced` the spy's input words drive the SRAM data pins directly. 843 data pins start at −180 ps of hold at the fast corner and were still at −125.6 ps when the repair stopped at its buffer limit. The SDC's 50 ps minimum input delay leaves out the clock delay of the launching register in the neighbouring unit, while the macro clock arrives about 180 ps late. The SDC or the spy's write path must change. |
+| Full-size gate-level runs not made | The linked top has 2,000,195 cells. A probe of `l1c_link_rx` alone (360,703 cells) grew past 3.5 GB in Verilator after 13 minutes and past 3 GB in Icarus within 21 s, so the whole netlist does not fit in this machine's memory beside other work. `make gls GLS_RTL_UNITS="l1c_link_rx l1c_tower_cal l1c_pileup l1c_window l1c_jet_finder l1c_jet_sort l1c_cluster l1c_merge_sort l1c_energy_sums"` passes: `jet_single` in Verilator (613 crossings, latency 32, every frame and event checked) and the Icarus reset from X with every control output known, with `l1c_ctrl`, `l1c_spy`, `l1c_out_framer` and `l1c_readout` at gate level. These four units drive every checked control output. |
+| SPY_ADDR is narrower at the reduced geometry | The lane and crossing fields of `SPY_ADDR` take the widths of the reduced build (4 bits each), so that build does not follow the register layout of the specification. The full build does. |
+| The sink service proof is bounded | `dv/formal/readout_serve.sby` is a bounded proof of 50 cycles. The other eight proofs are unbounded. |
+| The lane alignment proof's skew properties have no simulation form | They rest on the proof's lane model (offsets, lock and mask held, orbits at least 160 cycles apart). In simulation the checker tests the window membership, the 16 quiet cycles before the window and the start of the first aligned crossing instead. |
+| The link receiver testbench's model differs in one case | A realignment on the edge at which an old crossing starts counts that crossing toward `LOCK_CONFIG.timeout` in the model, while the RTL restarts the count. No test checks the count there. |
+| Some cover points are weak | The two plateau-edge cover points count equal towers of at least 5 GeV across the core and halo boundary, which pileup scenes also hit, so they do not confirm a plateau. `resync_with_accepts_in_flight` is hit only by the `l1c_ctrl` unit test, whose readout is a stub. The error counter saturation points are hit once each, by `rates_saturate`. |
+| CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. CI was not measured on a 2-core machine. |
+| A fourth serial-indexed store remains | The framer's `l1c_out_store` (with a same-cycle bypass, read on every cycle) is the same mechanism as `l1c_serial_store`. It was not merged into it, because the store's serial-match assertion expects a read only where the consumer uses the data. |
 | Sum overflow is not clamped | No sum can overflow at this geometry, which an elaboration check enforces, so the clamp of the Energy sums section is not built and no test reaches it. |
 | Rate results never saturate in a test | A 32-bit result cannot fill within one interval of at most 65,535 orbits, so only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
 | The testbench's own HT evaluation uses the frame's twelve jets | The C model computes HT over all 24 candidates and every sums word is compared with it. The testbench's cross-check of the model is exact only when a crossing has fewer than twelve jets, so it is skipped on the others. |
 | The testbench does not compare frames read within 20 cycles of a resync | The specification does not fix the edge at which a resync starts on the read side. The spy tests accept either the aligned words or zeros there. |
 | Events of an overloaded readout may be sent with data or as no-data | The specification leaves the copy time of a record open. The testbench accepts either outcome only when every record sent equals the frame that was sent. |
 | `STATUS` and the fast-command counters are predicted by the testbench's own decoder | The C model does not predict them. |
-| Unspecified edges | The specification does not say which interval a `RATE_INTERVAL` or threshold write applies to within a few cycles of an interval's close, at which edge of an APB read a register value is taken, or when `SPY_STATUS` shows capturing and frozen. The tests keep clear of these edges. |
+| Unspecified edges | The specification does not say which interval a `RATE_INTERVAL` or threshold write applies to within a few cycles of an interval's close, or at which edge of an APB read a register other than the rate results is taken. The tests keep clear of these edges. |
