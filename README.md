@@ -219,7 +219,7 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | Only two units are laid out | `make pnr` passed for `l1c_ctrl` at full size and `l1c_jet_sort` at the reduced geometry. The other units were not laid out, so the release checks of `make pnr` are not met. At the reduced geometry `l1c_out_framer` (36,520 cells), `l1c_energy_sums` and `l1c_spy` are under 40,000 cells, while the jet finder, merge sorter, clustering, readout, pileup, tower calibration, link receiver and window stay above it, because their per-crossing work (the framer's words, the twelve held objects, the 1,536-bit record) or their three rows a beat do not shrink with the columns. |
 | The synthesis table does not come from one commit | Six units were synthesized from the release RTL, six from commit 261c324 (the same logic, see Synthesis) and the window from its change before a lint-only commit. Re-synthesizing every unit at one commit takes about two hours of machine time, which did not fit beside the other work. |
 | Spy layout fails hold in clock tree synthesis | In `make pnr DESIGN=l1c_spy GEOMETRY=reduced` the spy's input words drive the SRAM data pins directly. 843 data pins start at −180 ps of hold at the fast corner and were still at −125.6 ps when the repair stopped at its buffer limit. The SDC's 50 ps minimum input delay leaves out the clock delay of the launching register in the neighbouring unit, while the macro clock arrives about 180 ps late. The SDC or the spy's write path must change. |
-| Full-size gate-level runs not made | The linked top has 2,000,195 cells. A probe of `l1c_link_rx` alone (360,703 cells) grew past 3.5 GB in Verilator after 13 minutes and past 3 GB in Icarus within 21 s, so the whole netlist does not fit in this machine's memory beside other work. `make gls GLS_RTL_UNITS="l1c_link_rx l1c_tower_cal l1c_pileup l1c_window l1c_jet_finder l1c_jet_sort l1c_cluster l1c_merge_sort l1c_energy_sums"` passes: `jet_single` in Verilator (613 crossings, latency 32, every frame and event checked) and the Icarus reset from X with every control output known, with `l1c_ctrl`, `l1c_spy`, `l1c_out_framer` and `l1c_readout` at gate level. These four units drive every checked control output. |
+| Full-size gate-level runs not made | The linked top has 2,007,762 cells. A probe of `l1c_link_rx` alone (360,703 cells) grew past 3.5 GB in Verilator after 13 minutes and past 3 GB in Icarus within 21 s, so the whole netlist does not fit in this machine's memory beside other work. `make gls GLS_RTL_UNITS="l1c_link_rx l1c_tower_cal l1c_pileup l1c_window l1c_jet_finder l1c_jet_sort l1c_cluster l1c_merge_sort l1c_energy_sums"` passes: `jet_single` in Verilator (613 crossings, latency 32, every frame and event checked) and the Icarus reset from X with every control output known, with `l1c_ctrl`, `l1c_spy`, `l1c_out_framer` and `l1c_readout` at gate level. These four units drive every checked control output. |
 | SPY_ADDR is narrower at the reduced geometry | The lane and crossing fields of `SPY_ADDR` take the widths of the reduced build (4 bits each), so that build does not follow the register layout of the specification. The full build does. |
 | The sink service proof is bounded | `dv/formal/readout_serve.sby` is a bounded proof of 50 cycles. The other eight proofs are unbounded. |
 | The lane alignment proof's skew properties have no simulation form | They rest on the proof's lane model (offsets, lock and mask held, orbits at least 160 cycles apart). In simulation the checker tests the window membership, the 16 quiet cycles before the window and the start of the first aligned crossing instead. |
