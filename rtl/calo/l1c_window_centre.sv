@@ -51,20 +51,6 @@ module l1c_window_centre
     logic       sat9;
   } partial_t;
 
-  function automatic class_max_t split(total_t value, logic upper);
-    class_max_t result;
-    result.strict = upper ? value : '0;
-    result.loose  = upper ? '0 : value;
-    return result;
-  endfunction
-
-  function automatic class_max_t max_class(class_max_t a, class_max_t b);
-    class_max_t result;
-    result.strict = max_total(a.strict, b.strict);
-    result.loose  = max_total(a.loose, b.loose);
-    return result;
-  endfunction
-
   function automatic class_max_t swap(class_max_t value, logic flip);
     class_max_t result;
     result.strict = flip ? value.loose : value.strict;

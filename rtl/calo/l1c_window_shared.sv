@@ -22,20 +22,6 @@ module l1c_window_shared
     $error("l1c_window_shared: row sets need a nine-row window and three centre rows");
   end
 
-  function automatic class_max_t split(total_t value, logic upper);
-    class_max_t result;
-    result.strict = upper ? value : '0;
-    result.loose  = upper ? '0 : value;
-    return result;
-  endfunction
-
-  function automatic class_max_t max_class(class_max_t a, class_max_t b);
-    class_max_t result;
-    result.strict = max_total(a.strict, b.strict);
-    result.loose  = max_total(a.loose, b.loose);
-    return result;
-  endfunction
-
   // Stage 2: shared 9 x 9 and 5 x 5 partials
   // A shared maximum only takes rows outside the span of the centres that read it, because such a
   // row has the same class for all of them unless the quadrant seam lies between two of them, and
