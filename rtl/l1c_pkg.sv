@@ -14,7 +14,7 @@ package l1c_pkg;
   // The reduced geometry keeps the rows, beats and number formats and drops η columns, so every
   // unit runs the same pipeline on fewer lanes and sites. It exists for unit layouts only.
 `ifdef L1C_GEOMETRY_REDUCED
-  localparam int unsigned Columns = 16;
+  localparam int unsigned Columns = 8;
   localparam int unsigned SpyCrossings = 16;
 `else
   localparam int unsigned Columns = 32;

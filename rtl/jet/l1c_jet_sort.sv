@@ -9,7 +9,9 @@ module l1c_jet_sort
           l1c_obj_if.source    jets
 );
 
-  localparam int unsigned Phases = $clog2(JetSlots);
+  // The network is at least as wide as the object list, so a small grid pads it with empty entries
+  localparam int unsigned NetworkInputs = (JetSlots > ObjectsPerClass) ? JetSlots : ObjectsPerClass;
+  localparam int unsigned Phases = $clog2(NetworkInputs);
   localparam int unsigned Width = 1 << Phases;
   localparam int unsigned Levels = Phases * (Phases + 1) / 2;
   localparam int unsigned Stages = 8;

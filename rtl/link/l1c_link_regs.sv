@@ -36,7 +36,7 @@ module l1c_link_regs
   localparam int unsigned CounterWidth = LaneCounterWidth;
   localparam int unsigned LaneIndexWidth = $clog2(InputLanes);
   localparam int unsigned GroupLanes = 8;
-  localparam int unsigned Groups = InputLanes / GroupLanes;
+  localparam int unsigned Groups = (InputLanes + GroupLanes - 1) / GroupLanes;
   localparam int unsigned GroupCountWidth = $clog2(GroupLanes + 1);
   localparam logic [CfgAddrWidth-1:0] LaneCountersEnd =
       RegLaneCounters + CfgAddrWidth'(LaneCounterStride * InputLanes);
@@ -109,10 +109,14 @@ module l1c_link_regs
     end
   end
 
-  // Count lanes out of alignment, eight lanes per group first
-  logic     [    Groups-1:0][GroupCountWidth-1:0] group_count_q;
-  logic     [CounterWidth:0]                      alignment_sum;
-  counter_t                                       alignment_count_q;
+  // Count lanes out of alignment, eight lanes per group first, the last group padded with zeros
+  logic [Groups*GroupLanes-1:0]                      out_of_alignment;
+  logic [           Groups-1:0][GroupCountWidth-1:0] group_count_q;
+
+  assign out_of_alignment = (Groups * GroupLanes)'(out_of_alignment_i);
+
+  logic     [CounterWidth:0] alignment_sum;
+  counter_t                  alignment_count_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -120,7 +124,7 @@ module l1c_link_regs
     end else begin
       for (int unsigned group = 0; group < Groups; group++) begin
         group_count_q[group] <=
-            GroupCountWidth'($countones(out_of_alignment_i[group*GroupLanes+:GroupLanes]));
+            GroupCountWidth'($countones(out_of_alignment[group*GroupLanes+:GroupLanes]));
       end
     end
   end

@@ -78,8 +78,8 @@ the ASAP7 platform and Icarus Verilog.
 | `make gls` | the top's netlist in Verilator with the top testbench (`jet_single`), and in Icarus from X through reset |
 
 `COVERAGE=` gives a build without counters. `GEOMETRY=reduced` builds the reduced layout
-geometry of the package (`L1C_GEOMETRY_REDUCED`): 16 η columns, 12 input lanes, 12 jet and
-cluster slots and a 16-crossing spy buffer, with the rows, beats, pipelines and number formats
+geometry of the package (`L1C_GEOMETRY_REDUCED`): 8 η columns (4 core columns), 6 input lanes,
+4 jet and 4 cluster slots and a 16-crossing spy buffer, with the rows, beats, pipelines and number formats
 unchanged. `make lint`, `make elab`, `make unit`, `make synth DESIGN=<unit>` and `make pnr` take
 it. The C model and the top-level testbench cover the full geometry only.
 
@@ -191,7 +191,10 @@ the reduced geometry. `make pnr-table` reads the finished layouts named in `syn/
 | `l1c_ctrl` | full size, 6,326 cells after synthesis | 6,620 | 1,037 | +1073 | +18 | +1320 | +21 | 0 | routed | `make pnr DESIGN=l1c_ctrl` |
 | `l1c_jet_sort` | reduced geometry (12 jet slots), 17,476 cells after synthesis against 41,009 at full size | 19,424 | 2,632 | +1079 | +62 | +1593 | +29 | 0 | routed | `make pnr DESIGN=l1c_jet_sort GEOMETRY=reduced` |
 
-Cells after synthesis at the reduced geometry (`make synth DESIGN=<unit> GEOMETRY=reduced`):
+The `l1c_jet_sort` row above and the cell counts below were measured at a former reduced geometry
+of 16 η columns (12 input lanes, 12 jet and cluster slots).
+
+Cells after synthesis at that geometry (`make synth DESIGN=<unit> GEOMETRY=reduced`):
 
 | Unit | Cells | Worst setup slack |
 |---|---|---|
