@@ -4,6 +4,7 @@ module tb_l1c_link_rx;
   import l1c_pkg::*;
 
   localparam int Lanes = InputLanes;
+  localparam logic [Lanes-1:0] AllLanes = '1;
   localparam int Orbit = 64;
   localparam int History = 256;
   localparam int WatchdogEdges = 400000;
@@ -1016,9 +1017,9 @@ module tb_l1c_link_rx;
     wait_alignment(1, 12 * Orbit * 10);
     run(3 * Orbit * 10);
     expect_phase();
-    expect_reg(RegLaneLocked, 32'h00FF_FFFF, "LANE_LOCKED");
+    expect_reg(RegLaneLocked, 32'(AllLanes), "LANE_LOCKED");
     expect_reg(RegLaneAligned, 32'(m_lane_aligned), "LANE_ALIGNED");
-    if (m_lane_aligned != 24'hFF_FFFF) fail("model: not every lane aligned");
+    if (m_lane_aligned != AllLanes) fail("model: not every lane aligned");
     expect_counter(-1, 0, "CNT_ALIGNMENT");
     check_lane_counters();
 
@@ -1123,6 +1124,9 @@ module tb_l1c_link_rx;
     wait_alignment(align_count + 1, 6 * Orbit * 10);
     if (last_p != header_edge((lane_early + 4) % Lanes, frame_at((lane_early + 4) % Lanes, last_p)))
       fail("model: P not at the latest lane");
+
+    // Clear the early lane's late count, which an earlier case on the same lane may have raised
+    reg_write(RegLaneCounters + 16'(16 * lane_early + 4 * KindLate), 32'h0);
     while ((now_edge - cur_r) != 2) step();
     reg_write(RegLaneMask, 32'h0);
     run(4 * 10);
@@ -1141,8 +1145,19 @@ module tb_l1c_link_rx;
 
     // Realign with a lane locking late and a lane with wrong crossing numbers
     $display("== realign, late lane and wrong crossing numbers");
-    lane_late = (lane_masked + 3) % Lanes;
+    lane_late  = (lane_masked + 3) % Lanes;
     lane_wrong = (lane_late + 4) % Lanes;
+
+    // Move the late lane back to the latest lane that stays aligned. With few lanes it can
+    // otherwise come after P and never be read.
+    skew_max   = 0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (lane != lane_late && lane != lane_wrong && skew[lane] > skew_max) skew_max = skew[lane];
+    end
+    if (skew[lane_late] > skew_max) begin
+      skew[lane_late] = skew_max;
+      src_base[lane_late] = base + skew_max;
+    end
     src_on[lane_late] = 0;
     src_wrong[lane_wrong] = 1;
     run(20 * 10);
@@ -1150,7 +1165,7 @@ module tb_l1c_link_rx;
     step();
     wait_alignment(align_count + 1, 6 * Orbit * 10);
     if (m_lane_aligned[lane_late] || m_lane_aligned[lane_wrong]) fail("model: bad lanes aligned");
-    if ((m_lane_aligned | (1 << lane_late) | (1 << lane_wrong)) != 24'hFF_FFFF) begin
+    if ((m_lane_aligned | (1 << lane_late) | (1 << lane_wrong)) != AllLanes) begin
       fail("model: good lanes not aligned");
     end
     run(30 * 10);
@@ -1171,7 +1186,7 @@ module tb_l1c_link_rx;
 
     // Quiet rule: half the lanes 16 edges after the others, search from edge 8
     $display("== quiet rule");
-    for (int lane = 0; lane < Lanes; lane++) skew[lane] = (lane < 12) ? 0 : 16;
+    for (int lane = 0; lane < Lanes; lane++) skew[lane] = (lane < Lanes / 2) ? 0 : 16;
     base = now_edge + 20;
     lanes_start(base, skew);
     run(4 * Orbit * 10);
@@ -1184,9 +1199,9 @@ module tb_l1c_link_rx;
     if (last_w0 != edge_z + Orbit * 10)
       fail($sformatf("window at %0d, expected %0d", last_w0, edge_z + Orbit * 10));
     if (last_p != edge_z + Orbit * 10 + 16) fail("P not at the late half");
-    if (m_lane_aligned != 24'hFF_FFFF) fail("model: quiet case not fully aligned");
+    if (m_lane_aligned != AllLanes) fail("model: quiet case not fully aligned");
     run(2 * Orbit * 10);
-    expect_reg(RegLaneAligned, 32'h00FF_FFFF, "LANE_ALIGNED quiet case");
+    expect_reg(RegLaneAligned, 32'(AllLanes), "LANE_ALIGNED quiet case");
     expect_phase();
 
     // Sixteen quiet edges open the window, fifteen do not
