@@ -102,6 +102,8 @@ in 0.5 GeV units and each byte is clamped at 255, which saturates it.
      - Seed lattices that fill whole row groups with e/γ and τ seeds, see below
    * - ``sums``
      - Fixed deposits for the energy sums without pileup, variant ``seq mod 12``, see below
+   * - ``ties``
+     - Jet plateaus whose members also have equal 9 × 9 sums, on every chip at once, see below
    * - ``links``, ``readout``, ``reconfig``
      - Same as ``pileup``
 
@@ -148,6 +150,47 @@ Plateau towers hold 60 ECAL and 6 HCAL units, so every class sees them.
 A plateau whose highest member lies in the halo gives no seed on this chip, because the
 neighbouring chip reports it. Variant 0 therefore shows nothing except on quadrant 3, where the
 φ key wraps above row 21, and variant 1 shows nothing on quadrant 0 only.
+
+The ``ties`` scene is drawn for all eight chips in the same crossing, so two neighbouring chips
+see the same towers at their common boundary. Each structure is a pair of equal towers within
+four towers of each other. Its shoulders, two to five lower towers within two of the first
+member, are each repeated at the mirror position through the centre of the pair, which makes the
+9 × 9 sums of the two members equal. A member holds 24 to 120 ECAL units and up to a sixth of that
+in HCAL, and every shoulder tower is at or above ``PILEUP_THR`` of the default file, so ρ is zero.
+Structures lie at least five towers from each other, so no 9 × 9 window sees two of them. For
+every quadrant and side, a crossing holds:
+
+- a pair across the φ edge, on rows 21 and 22 of the chip, which are rows 3 and 4 of the next
+  quadrant's chip, at columns 9 to 30, in the same column for half of the crossings and up to four
+  columns apart otherwise
+- a pair across η = 0 (columns 3 and 4, rows 10 to 15, drawn once per quadrant), in one row for
+  half of the crossings
+- one core structure on rows 10 to 15 and columns 10 to 30, listed below
+
+Every eighth crossing (``seq mod 8`` = 7) holds no plateau. Each chip then has a lone seed of 10
+to 14 units whose 9 × 9 sum is below the pileup subtraction, because its own column and the next
+hold four towers of (3, 2) units on rows 4, 5, 20 and 21, outside its window. Its ET subtracts
+to zero and it is dropped. A second lone seed of 30 to 69 units, five columns away, keeps a
+reduced ET.
+
+.. list-table:: Core structures of the ties scene, members as (row, column) offsets
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Variant
+     - Members
+   * - 0, 1, 2
+     - (0, 0) and (1, 0), (0, 1), or (1, ±1)
+   * - 3
+     - (0, 0) and (4, ±4), the corner of the window
+   * - 4
+     - (0, 0) and (1, ±5), two separate seeds of equal ET, ordered by the tie rule of the sort
+   * - 5
+     - (0, 0), (2, ±2) and (4, ±4), mirrored through the middle member
+   * - 6
+     - (0, 0) and (1, 0) on rows 13 to 15, with towers of half the member's ECAL four rows below
+       the first member, outside the second member's window, so the lower member has the larger
+       9 × 9 sum and still does not seed
 
 A dense row group ``g`` (rows ``3g`` to ``3g + 2``) holds two seeds in every bin of two core
 columns, one on row ``3g`` and one on row ``3g + 2``. Along each row the seeds are at least two
@@ -329,6 +372,10 @@ Self-tests
      - Every plateau variant on five regions, all eight chips: the chip seeds equal a seed search
        written directly on the global grid, each plateau gives one seed per class at its highest
        member, and no two jet seeds are within four towers
+   * - ties
+     - 64 crossings of the ``ties`` scene on all eight chips: the chip seeds equal the global
+       seed search, no two jet seeds are within four towers, and each subtraction crossing drops
+       one jet of ET 0 and keeps one on every chip
    * - tie-break
      - Equal-ET objects sorted by smaller φ, then smaller η, and a jet of output ET 0 (scale 0)
        dropped while its seed stays

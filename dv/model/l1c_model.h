@@ -60,7 +60,7 @@ extern "C" {
  * quadrant and side override REGION of the file when at least 0. After
  * this call the model is in reset and the APB list holds the writes that
  * program the file (see l1c_model_apb_get). Scenes: pileup, jet, egamma,
- * tau, plateau, saturated, links, readout, reconfig, dense, sums. */
+ * tau, plateau, saturated, links, readout, reconfig, dense, sums, ties. */
 int l1c_model_init(const char *cfg_path, const char *scene, long long seed,
                    int eta, int phi, int et, int quadrant, int side);
 

@@ -237,6 +237,42 @@ static void test_plateaus(const char *cfg) {
   check(all_apart, "no two jet seeds within four towers");
 }
 
+static void test_ties(const char *cfg) {
+  printf("ties\n");
+  l1c_config config;
+  if (l1c_config_load(cfg, &config)) {
+    check(0, "load configuration");
+    return;
+  }
+  l1c_params params;
+  l1c_params_from_bank(config.bank, &params);
+  static l1c_global_grid grid;
+  static seed_list lists[3];
+  static uint16_t raw[L1C_ROWS][L1C_COLS];
+  static l1c_result result;
+  int all_global = 1, all_apart = 1, dropped = 0, kept = 0;
+  for (int seq = 0; seq < 64; seq++) {
+    l1c_scene scene = {L1C_SCENE_TIES, 5, -1, -1, -1, 0, 0};
+    l1c_scene_draw(&scene, (uint64_t)seq, grid);
+    chip_seeds(&params, grid, lists, NULL);
+    if (!seeds_match_global(&params, grid, lists)) all_global = 0;
+    if (!jet_seeds_apart(&lists[0])) all_apart = 0;
+    if (seq % 8 != 7) continue;
+
+    /* Count the seeds that pileup subtraction takes to zero */
+    for (int q = 0; q < 4; q++)
+      for (int s = 0; s < 2; s++) {
+        l1c_chip_view(grid, q, s, raw);
+        l1c_evaluate(&params, q, s, raw, &result);
+        dropped += result.seed_count[0] - result.jet_count;
+        kept += result.jet_count;
+      }
+  }
+  check(all_global, "tie scene seeds equal a global evaluation, 64 crossings");
+  check(all_apart, "tie scene jet seeds at least five towers apart");
+  check(dropped == 64 && kept == 64, "one jet of ET 0 dropped and one kept per chip");
+}
+
 static void test_tie_break(void) {
   printf("tie-break, reset values\n");
   l1c_config config;
@@ -828,6 +864,7 @@ int main(int argc, char **argv) {
     test_codes();
     test_saturated(cfg);
     test_plateaus(cfg);
+    test_ties(cfg);
     test_tie_break();
     test_residuals(cfg);
     test_pipeline(cfg);

@@ -6,7 +6,7 @@
 
 static const char *const scene_names[L1C_SCENE_COUNT] = {
     "pileup", "jet", "egamma", "tau", "plateau", "saturated", "links", "readout", "reconfig",
-    "dense", "sums"};
+    "dense", "sums", "ties"};
 
 int l1c_scene_by_name(const char *name) {
   for (int i = 0; i < L1C_SCENE_COUNT; i++)
@@ -322,6 +322,153 @@ static void add_sums(l1c_global_grid grid, const l1c_scene *scene, uint64_t seq)
   }
 }
 
+/* Tie scene: plateaus whose members also have equal 9 x 9 sums, on every chip of the calorimeter.
+ * Every structure keeps at least five towers from the others, so no window sees two of them. */
+#define TIES_VARIANTS 8
+
+typedef struct {
+  int quadrant, side;
+  int row_min, row_max, col_min, col_max;
+} tie_area;
+
+static int below(uint64_t *state, int count) { return (int)(l1c_splitmix64(state) % (uint64_t)count); }
+
+static uint16_t *tie_tower(l1c_global_grid grid, const tie_area *area, int row, int col) {
+  int eta = l1c_global_eta(area->side, col);
+  if (row < area->row_min || row > area->row_max || col < area->col_min || col > area->col_max ||
+      eta < 0 || eta >= L1C_GLOBAL_ETA)
+    return NULL;
+  return &grid[l1c_global_phi(area->quadrant, row)][eta];
+}
+
+static int tie_member(const int members[][2], int count, int row, int col) {
+  for (int i = 0; i < count; i++)
+    if (members[i][0] == row && members[i][1] == col) return 1;
+  return 0;
+}
+
+/* Put the members at the peak value and shoulders around the first member, each mirrored through
+ * the centre of the structure, so that the 9 x 9 sums of mirrored members are equal */
+static void add_tie_structure(l1c_global_grid grid, const tie_area *area, uint64_t *state,
+                              const int members[][2], int count, int mirrored) {
+  int ecal = 24 + below(state, 97);
+  int hcal = below(state, ecal / 6 + 1);
+  int centre_row = members[0][0] + members[count - 1][0];
+  int centre_col = members[0][1] + members[count - 1][1];
+  for (int i = 0; i < count; i++) {
+    uint16_t *tower = tie_tower(grid, area, members[i][0], members[i][1]);
+    if (tower) *tower = (uint16_t)(ecal | hcal << 8);
+  }
+
+  int shoulders = 2 + below(state, 4);
+  for (int k = 0; k < shoulders; k++) {
+    int dr = below(state, 5) - 2, dc = below(state, 5) - 2;
+    int row = members[0][0] + dr, col = members[0][1] + dc;
+    int mirror_row = centre_row - row, mirror_col = centre_col - col;
+    int shoulder = ecal / 4 + below(state, ecal / 2), shoulder_hcal = below(state, hcal + 1);
+    uint16_t *tower = tie_tower(grid, area, row, col);
+    uint16_t *mirror = mirrored ? tie_tower(grid, area, mirror_row, mirror_col) : NULL;
+    if (!tower || tie_member(members, count, row, col) || *tower) continue;
+    if (mirrored && (!mirror || tie_member(members, count, mirror_row, mirror_col) || *mirror))
+      continue;
+    *tower = (uint16_t)(shoulder | shoulder_hcal << 8);
+    if (mirror) *mirror = *tower;
+  }
+}
+
+/* A pair across the phi edge between chip rows 21 and 22 */
+static void add_phi_edge_tie(l1c_global_grid grid, uint64_t *state, int quadrant, int side) {
+  tie_area area = {quadrant, side, 20, 23, 8, 31};
+  int offset = below(state, 2) ? 0 : below(state, 9) - 4;
+  int col = 9 + below(state, 22);
+  if (col + offset < 9 || col + offset > 30) offset = -offset;
+  int members[2][2] = {{21, col}, {22, col + offset}};
+  add_tie_structure(grid, &area, state, members, 2, 1);
+}
+
+/* A pair across eta = 0, between chip columns 3 and 4 of the side 1 chip */
+static void add_eta_edge_tie(l1c_global_grid grid, uint64_t *state, int quadrant) {
+  tie_area area = {quadrant, 1, 9, 16, 2, 5};
+  int offset = below(state, 2) ? 0 : below(state, 6) - 3;
+  int row = 10 + below(state, 6);
+  if (row + offset < 10 || row + offset > 15) offset = -offset;
+  int members[2][2] = {{row, 3}, {row + offset, 4}};
+  add_tie_structure(grid, &area, state, members, 2, 1);
+}
+
+/* A structure inside the core, by variant */
+static void add_core_tie(l1c_global_grid grid, uint64_t *state, int quadrant, int side) {
+  static const int offsets[7][3][2] = {
+      {{0, 0}, {1, 0}},         {{0, 0}, {0, 1}},         {{0, 0}, {1, 1}},
+      {{0, 0}, {4, 4}},         {{0, 0}, {1, 5}},         {{0, 0}, {2, 2}, {4, 4}},
+      {{0, 0}, {1, 0}}};
+  tie_area area = {quadrant, side, 9, 16, 9, 31};
+  int variant = below(state, 7), flip = below(state, 2) ? 1 : -1;
+  int count = variant == 5 ? 3 : 2;
+  int members[3][2];
+  for (int attempt = 0; attempt < 64; attempt++) {
+    int row = 10 + below(state, 6), col = 10 + below(state, 21), inside = 1;
+    if (variant == 6) row = 13 + below(state, 2);
+    for (int i = 0; i < count; i++) {
+      members[i][0] = row + offsets[variant][i][0];
+      members[i][1] = col + flip * offsets[variant][i][1];
+      if (members[i][0] > 15 || members[i][1] < 10 || members[i][1] > 30) inside = 0;
+    }
+    if (inside) break;
+    if (attempt == 63) return;
+  }
+  if (variant == 5) {
+    /* Mirror through the middle member, which is the centre of the outer two */
+    int outer[2][2] = {{members[0][0], members[0][1]}, {members[2][0], members[2][1]}};
+    add_tie_structure(grid, &area, state, outer, 2, 1);
+    uint16_t *middle = tie_tower(grid, &area, members[1][0], members[1][1]);
+    uint16_t *first = tie_tower(grid, &area, members[0][0], members[0][1]);
+    if (middle && first) *middle = *first;
+    return;
+  }
+  add_tie_structure(grid, &area, state, members, count, variant != 6);
+  if (variant == 6) {
+    /* Towers four rows below the lower member, outside the upper member's window */
+    uint16_t *first = tie_tower(grid, &area, members[0][0], members[0][1]);
+    for (int dc = -1; dc <= 1; dc++) {
+      uint16_t *tower = tie_tower(grid, &area, members[0][0] - 4, members[0][1] + dc);
+      if (tower && first && below(state, 2)) *tower = (uint16_t)((*first & 0xFF) / 2 | (*first >> 8) << 8);
+    }
+  }
+}
+
+/* Pileup density above a seed's 9 x 9 sum: a low seed whose ET subtracts to zero, and a kept one */
+static void add_subtraction(l1c_global_grid grid, uint64_t *state, int quadrant, int side) {
+  tie_area area = {quadrant, side, 4, 21, 9, 31};
+  int row = 10 + below(state, 6), col = 10 + below(state, 20);
+  int total = 10 + below(state, 5);
+  uint16_t *seed = tie_tower(grid, &area, row, col);
+  if (seed) *seed = (uint16_t)((total - 2) | 2 << 8);
+  int rows[4] = {4, 5, 20, 21};
+  for (int i = 0; i < 4; i++)
+    for (int dc = 0; dc <= 1; dc++) {
+      uint16_t *tower = tie_tower(grid, &area, rows[i], col + dc);
+      if (tower) *tower = (uint16_t)(3 | 2 << 8);
+    }
+  int kept_col = col + 5 <= 30 ? col + 5 : col - 5;
+  int kept = 30 + below(state, 40);
+  uint16_t *other = tie_tower(grid, &area, 10 + below(state, 6), kept_col);
+  if (other) *other = (uint16_t)((kept - kept / 4) | (kept / 4) << 8);
+}
+
+static void add_ties(l1c_global_grid grid, uint64_t *state, uint64_t seq) {
+  for (int q = 0; q < 4; q++)
+    for (int s = 0; s < 2; s++) {
+      if (seq % TIES_VARIANTS == TIES_VARIANTS - 1) {
+        add_subtraction(grid, state, q, s);
+        continue;
+      }
+      add_phi_edge_tie(grid, state, q, s);
+      add_core_tie(grid, state, q, s);
+      if (s == 1) add_eta_edge_tie(grid, state, q);
+    }
+}
+
 void l1c_scene_draw(const l1c_scene *scene, uint64_t seq, l1c_global_grid grid) {
   memset(grid, 0, sizeof(l1c_global_grid));
   uint64_t state = scene->seed ^ (seq * 0xD1B54A32D192ED03ull);
@@ -342,6 +489,9 @@ void l1c_scene_draw(const l1c_scene *scene, uint64_t seq, l1c_global_grid grid) 
       return;
     case L1C_SCENE_SUMS:
       add_sums(grid, scene, seq);
+      return;
+    case L1C_SCENE_TIES:
+      add_ties(grid, &state, seq);
       return;
     case L1C_SCENE_JET:
       if (hand) {
