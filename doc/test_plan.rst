@@ -83,8 +83,10 @@ Features and targets
      - ``l1c_calo``, ``l1c_window``, ``pileup_short``, ``pileup_iso``
      - none, the unit testbenches compare every ρ and every site with their own evaluation
    * - Jet seeds, subtraction and sort
-     - ``l1c_jet_finder``, ``l1c_jet_sort``, ``jet_single``, ``pileup_short``, ``plateau``
-     - ``jet_et_tie``, ``jet_saturated``, ``jet_twelve_sent``
+     - ``l1c_jet_finder``, ``l1c_jet_sort``, ``jet_single``, ``pileup_short``, ``plateau``,
+       ``ties``, ``ties_q3s0``, ``ties_q3s1``
+     - ``jet_et_tie``, ``jet_saturated``, ``jet_twelve_sent``, ``jet_tie_inside_core``,
+       ``jet_subtracted_to_zero``
    * - e/γ and τ clustering and merge sort
      - ``l1c_cluster``, ``l1c_merge_sort``, ``egamma_single``, ``tau_single``, ``dense`` and
        ``dense_q2s1`` (one crossing in 16 fills all 28 slots of one beat), ``pileup_iso``
@@ -148,7 +150,9 @@ Features and targets
 The invariants of the requirements are checked in every top-level test. The frame checker
 expects exactly one output frame per crossing with that crossing's number. The scoreboard
 checks one seed per plateau and the five-tower separation of jet seeds with its own evaluation
-of the towers (the seed check of the ``plateau``, ``saturated`` and ``dense`` tests). The
+of the towers (the seed check of the ``plateau``, ``saturated`` and ``dense`` tests). In the
+``ties`` tests it also computes every jet of the crossing from the input towers (seeds, 9 × 9
+sums, ρ, subtraction, scale and sort) and compares the list with the frame and with the model. The
 readout scoreboard and the checker ``l1c_readout_flow_checker`` expect one event per accepted
 L1 accept, in order, unless busy was raised first.
 
@@ -164,10 +168,12 @@ Corner cases
      - Tests
      - Cover points
    * - Equal-ET plateaus straddling the core and halo boundary
-     - ``plateau``, ``plateau_q3s1``, ``plateau_q3s0``, ``plateau_q1s1``, ``l1c_window``,
-       ``l1c_cluster``
+     - ``plateau``, ``plateau_q3s1``, ``plateau_q3s0``, ``plateau_q1s1``, ``ties``,
+       ``ties_q3s0``, ``ties_q3s1``, ``l1c_window``, ``l1c_cluster``
      - ``plateau_across_phi_edge``, ``plateau_across_eta_edge``, ``eg_plateau_across_phi_edge``,
-       ``eg_plateau_across_eta_edge``
+       ``eg_plateau_across_eta_edge``, ``jet_tie_won_across_phi_edge``,
+       ``jet_tie_lost_across_phi_edge``, ``jet_tie_won_across_eta_edge``,
+       ``jet_tie_lost_across_eta_edge``
    * - Every tower saturated
      - ``saturated``, ``saturated_q3s1``, ``saturated_q3s0``
      - ``every_tower_of_beat_saturated``, ``jet_saturated``, ``merge_object_saturated``,
@@ -251,8 +257,9 @@ and they are tested in the same way: alone, in mid-traffic, followed by an acces
      - ``reset_during_readout``, ``apb_access_first_cycle_after_reset``,
        ``spy_reset_while_capturing``
    * - Resync by fast command and by ``CONTROL.resync`` under traffic
-     - ``commands``, ``spy_resync``, ``l1c_readout``, ``l1c_ctrl``
-     - ``fc_resync``, ``resync_with_accepts_in_flight``
+     - ``commands``, ``spy_resync``, ``resync_queued``, ``l1c_readout``, ``l1c_ctrl``
+     - ``fc_resync``, ``resync_with_accepts_in_flight``, ``resync_with_events_queued``,
+       ``resync_inside_event``, ``resync_with_accept_in_word``
    * - Counter reset, alone and with an accept in one word
      - ``commands``, ``l1c_ctrl``, ``l1c_readout``
      - ``fc_counter_reset``, ``fc_two_commands_in_one_word``
@@ -279,12 +286,15 @@ case and the cover points that show the case was reached.
      - ``merge_object_isolated``, ``merge_object_not_isolated``
    * - 2
      - No object at all with every tower saturated
-     - ``saturated``, ``saturated_q3s1``, ``plateau``, ``l1c_window``
+     - ``saturated``, ``saturated_q3s1``, ``plateau``, ``ties``, ``ties_q3s0``, ``ties_q3s1``,
+       ``l1c_window``
      - ``every_tower_of_beat_saturated``, ``jet_saturated``
    * - 3
      - Empty slots sorted ahead of a jet of ET 0
-     - ``pileup_short``, ``l1c_jet_sort``, ``dense``
-     - none, zero words after the last object are checked in every frame
+     - ``pileup_short``, ``l1c_jet_sort``, ``dense``, ``ties`` (a seed whose 9 × 9 sum is below
+       its pileup subtraction in every eighth crossing)
+     - ``jet_subtracted_to_zero``, and zero words after the last object are checked in every
+       frame
    * - 4
      - ρ reciprocal multiply too wide for one cycle
      - ``make synth DESIGN=l1c_pileup``, outside simulation
@@ -299,8 +309,8 @@ case and the cover points that show the case was reached.
      - ``lane_crc_error_counted``, ``lock_locked_to_hunt``
    * - 7
      - Resync flushed accepted events
-     - ``l1c_readout``, ``commands``
-     - ``resync_with_accepts_in_flight``
+     - ``l1c_readout``, ``commands``, ``resync_queued``
+     - ``resync_with_accepts_in_flight``, ``resync_with_events_queued``, ``resync_inside_event``
    * - 8
      - A late lane stays late unseen, or alignment waits forever
      - ``l1c_link_rx``, ``links``
@@ -311,7 +321,8 @@ case and the cover points that show the case was reached.
      - ``fc_phase_relearned``
    * - 10
      - Orbit length written while running
-     - ``l1c_ctrl``, ``reconfig_orbit200``
+     - ``l1c_ctrl``, ``reconfig_orbit200``, ``resync_queued`` (a length in range written while
+       readout is enabled is refused)
      - ``apb_error_response``
    * - 11
      - Alignment window opened on a late lane
@@ -336,7 +347,9 @@ Cover points
 
 Every cover point is a ``cover property`` in a bound checker, and its label is the name that
 the report prints. Counts are summed over every instance of the checker (24 lane receivers, two
-merge sorters) and over every test.
+merge sorters) and over every test. The points whose checker is ``tb_l1c_top`` belong to the
+top-level testbench. They fire on what its own evaluation of the inputs predicted and the ports
+then showed, so they confirm a case at the ports rather than a condition inside a unit.
 
 .. list-table::
    :header-rows: 1
@@ -386,6 +399,22 @@ merge sorters) and over every test.
    * - ``eg_plateau_across_phi_edge``, ``eg_plateau_across_eta_edge``
      - ``l1c_tower_cal_checker``
      - the same with equal E
+   * - ``jet_tie_won_across_phi_edge``, ``jet_tie_lost_across_phi_edge``
+     - ``tb_l1c_top``
+     - a frame whose jets equal the testbench's evaluation has a core tower at the top of a
+       plateau with an equal halo tower beyond the φ edge, both with the same 9 × 9 sum, and the
+       core tower seeds (won) or the halo tower is higher in the order (lost)
+   * - ``jet_tie_won_across_eta_edge``, ``jet_tie_lost_across_eta_edge``
+     - ``tb_l1c_top``
+     - the same with the equal halo tower across η = 0
+   * - ``jet_tie_inside_core``
+     - ``tb_l1c_top``
+     - the same frame check, with two core towers of one plateau and equal 9 × 9 sums, one
+       seeding and one not
+   * - ``jet_subtracted_to_zero``
+     - ``tb_l1c_top``
+     - a jet seed whose ET subtracts to zero is missing from a frame that equals the testbench's
+       evaluation
    * - ``eg_28_candidates_on_one_beat``, ``tau_28_candidates_on_one_beat``
      - ``l1c_cluster_checker``
      - all 28 candidate slots of a class are valid on one beat
@@ -466,6 +495,15 @@ merge sorters) and over every test.
      - ``l1c_ctrl_checker``
      - a resync, by fast command or by ``CONTROL.resync``, is under way while accepted events
        are pending
+   * - ``resync_with_events_queued``
+     - ``tb_l1c_top``
+     - a resync starts while at least two accepted events have not been taken by the sink
+   * - ``resync_inside_event``
+     - ``tb_l1c_top``
+     - a resync starts after the sink has taken the header of an event and before its last beat
+   * - ``resync_with_accept_in_word``
+     - ``tb_l1c_top``
+     - a fast-command word carries both an accept that is taken and the resync
    * - ``rate_interval_closed``
      - ``l1c_ctrl_checker``
      - a rate interval ends

@@ -172,6 +172,33 @@ class l1c_env extends l1c_env_base;
         for (int k = 0; k < 8; k++) fc.extra[g_flip-20+3*k] = 4'b0010;
       end
     end
+    if (cfg.scene == "resync") begin
+      longint orbit_start;
+
+      // Resync in mid-burst: six accepts taken before it, two refused after it
+      orbit_start = g_zero + 2 * cfg.orbit;
+      for (int k = 0; k < 8; k++) fc.extra[orbit_start+10+2*k] = 4'b0010;
+      fc.extra[orbit_start+21] = 4'b0100;
+      g_resync_status.push_back(orbit_start + 26);
+
+      // The last accept of a burst and the resync in one word, shortly before crossing zero
+      orbit_start = g_zero + 4 * cfg.orbit;
+      for (int k = 0; k < 7; k++) fc.extra[orbit_start-30+k] = 4'b0010;
+      fc.extra[orbit_start-23] = 4'b0110;
+      g_resync_status.push_back(orbit_start - 18);
+
+      // CONTROL.resync with a burst queued
+      orbit_start = g_zero + 6 * cfg.orbit;
+      for (int k = 0; k < 8; k++) fc.extra[orbit_start+10+3*k] = 4'b0010;
+      g_apb_resync = orbit_start + 26;
+      g_resync_status.push_back(orbit_start + 31);
+
+      // An orbit length in range is still refused while readout runs
+      g_orbit_write = g_zero + 7 * cfg.orbit + 100;
+      g_resync_done = g_zero + 8 * cfg.orbit;
+      $display("[tb] resync: fast command at %0d, with an accept at %0d, CONTROL.resync at %0d",
+               g_zero + 2 * cfg.orbit + 21, g_zero + 4 * cfg.orbit - 23, g_apb_resync);
+    end
     if (cfg.scene == "reset") g_reset = g_zero + 800;
   endfunction
 
@@ -201,6 +228,18 @@ class l1c_env extends l1c_env_base;
       txn = new(1, 'h0008, 3, "resync");
       apb.push(txn);
       $display("[tb] CONTROL.resync written at edge %0d", e);
+    end
+    foreach (g_resync_status[i])
+    if (g == g_resync_status[i]) begin
+      txn = new(0, 'h000C, 0, "resync");
+      apb.push(txn);
+    end
+    if (g == g_orbit_write) begin
+      txn = new(1, 'h0014, cfg.orbit - 1, "orbit while running");
+      apb.push(txn);
+      txn = new(0, 'h0014, 0, "orbit while running");
+      apb.push(txn);
+      $display("[tb] ORBIT_LENGTH %0d written with readout enabled at edge %0d", cfg.orbit - 1, e);
     end
     if (g == g_mask) begin
       txn = new(1, 'h001C, 1 << mask_lane, "mask");
@@ -258,6 +297,7 @@ class l1c_env extends l1c_env_base;
   endfunction
 
   function bit unit_tests_done();
+    if (g_resync_done >= 0 && (tx_index(e) < g_resync_done || resync_state != 0)) return 0;
     return (!spy.active || spy.finished) && (!rates.active || rates.finished);
   endfunction
 
@@ -275,6 +315,14 @@ class l1c_env extends l1c_env_base;
       end
       2: begin
         if (!busy) begin
+          if (cfg.scene == "resync") begin
+            resync_drains++;
+            if (outstanding_events() > 0) begin
+              run_errors++;
+              $display("[tb] ERROR edge %0d: busy fell with %0d accepted events unsent", e,
+                       outstanding_events());
+            end
+          end
           fc_ref.resync_active = 0;
           resync_state = 3;
           resync_edge = e;
@@ -384,6 +432,8 @@ class l1c_env extends l1c_env_base;
     vif.pwdata_i <= apb.pwdata;
     vif.pstrb_i <= apb.pstrb;
     vif.m_axis_tready_i <= sink.ready;
+    vif.tb_cover <= cover_bits;
+    cover_bits = '0;
   endfunction
 
   task run();
@@ -465,7 +515,11 @@ class l1c_env extends l1c_env_base;
         frames_before = sb.frames;
         had_expected = sb.have_expected;
         sb.step(e, tx_valid, tx_ctrl, tx_data);
-        if (sb.frames != frames_before) frame_done(had_expected);
+        if (sb.frames != frames_before) begin
+          frame_done(had_expected);
+          cover_bits[5:0] |= sb.tie_cover;
+          sb.tie_cover = '0;
+        end
         dropped_before = sb.events_dropped;
         sink.step(e, tvalid, tdata, tlast);
         if (sink.event_done) begin
@@ -560,6 +614,7 @@ class l1c_env extends l1c_env_base;
     // Every tower saturated: one object per class on the chip of quadrant 3 and side 1 only
     if (cfg.scene == "saturated") total += sb.saturated_errors(region_quadrant, region_side);
     total += sb.require_errors();
+    total += resync_scene_errors();
     if (cfg.scene == "sums") total += sums_ref.coverage_errors();
     if (sb.aligned_frames == 0) begin
       total++;

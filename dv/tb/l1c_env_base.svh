@@ -46,6 +46,19 @@ class l1c_env_base;
   longint resync_edge = 0;
   longint fc_resync_at[$];
 
+  // Resync scene: status reads, the orbit length write and the end of the cases
+  longint g_resync_status[$];
+  longint g_orbit_write = -1;
+  longint g_resync_done = -1;
+  int resyncs_queued = 0;
+  int resyncs_in_event = 0;
+  int resyncs_same_word = 0;
+  int resync_status_reads = 0;
+  int resync_drains = 0;
+
+  // Testbench cover events for the next edge
+  bit [8:0] cover_bits = '0;
+
   // Run phases
   int stage = 0;
   longint stage_edge = 0;
@@ -76,7 +89,7 @@ class l1c_env_base;
   // Map a testbench scene to the model's scene
   function string model_scene();
     if (cfg.scene == "reset" || cfg.scene == "commands" || cfg.scene == "spy" ||
-        cfg.scene == "rates")
+        cfg.scene == "rates" || cfg.scene == "resync")
       return "pileup";
     return cfg.scene;
   endfunction
@@ -192,7 +205,8 @@ class l1c_env_base;
         end
         if (txn.check_counter) check_counter(txn);
         if (txn.addr == 'h0064 && !txn.slverr) dropped_read = txn.rdata + rates.dropped_cleared();
-        if (txn.addr == 'h000C) check_status(txn);
+        if (txn.addr == 'h000C && txn.origin == "resync") check_resync_status(txn);
+        else if (txn.addr == 'h000C) check_status(txn);
       end
     end
   endfunction
@@ -248,6 +262,26 @@ class l1c_env_base;
     end
   endfunction
 
+  // STATUS a few crossings into a resync
+  function void check_resync_status(l1c_apb_txn txn);
+    bit [31:0] s;
+    s = txn.rdata;
+    resync_status_reads++;
+    $display("[apb] STATUS 0x%02x during the resync: aligned %0d busy %0d resync_active %0d",
+             s[7:0], s[0], s[3], s[7]);
+    if (s[0] || !s[3] || !s[7]) begin
+      status_errors++;
+      $display(
+          "[apb] ERROR: STATUS 0x%02x during a resync, expected busy and resync_active set and aligned clear",
+          s[7:0]);
+    end
+  endfunction
+
+  // Accepted events whose last beat has not been taken
+  function int outstanding_events();
+    return (fc_ref.accepted - epoch_accepted) - (sb.events + sb.events_dropped - epoch_events);
+  endfunction
+
   // Reads of the final state
   function void push_final_reads();
     l1c_apb_txn txn;
@@ -294,6 +328,28 @@ class l1c_env_base;
 
   // Follow a resync: busy rises, then falls when the block is aligned and drained
   function void start_resync(string how);
+    int pending;
+    bit same_word;
+    pending   = outstanding_events();
+    same_word = how == "fast command" && fc_ref.got_l1a;
+    if (pending >= 2) begin
+      resyncs_queued++;
+      cover_bits[6] = 1;
+    end
+    if (sink.beats_q.size() > 0) begin
+      resyncs_in_event++;
+      cover_bits[7] = 1;
+    end
+    if (same_word) begin
+      resyncs_same_word++;
+      cover_bits[8] = 1;
+    end
+    $display("[tb] resync with %0d accepted events unsent, %0d beats of an event taken%s", pending,
+             sink.beats_q.size(), sb.pick(same_word, ", an accept in the same word", ""));
+    if (cfg.scene == "resync" && pending < 2) begin
+      run_errors++;
+      $display("[tb] ERROR: the resync scene needs at least two events queued at each resync");
+    end
     resync_state = 1;
     resync_edge = e;
     sb.realign_from = e;
@@ -324,6 +380,20 @@ class l1c_env_base;
       $display("[tb] ERROR: CNT_DROPPED %0d outside %0d to %0d", dropped_read, stream_dropped,
                fc_ref.accepted_busy);
     end
+  endfunction
+
+  // Each resync case of the resync scene reached its condition
+  function int resync_scene_errors();
+    if (cfg.scene != "resync") return 0;
+    $display(
+        "[tb] resync scene: %0d resyncs with events queued, %0d inside an event, %0d with an accept in the word, %0d status reads, %0d drains checked",
+        resyncs_queued, resyncs_in_event, resyncs_same_word, resync_status_reads, resync_drains);
+    if (resyncs_queued < 3 || resyncs_in_event < 1 || resyncs_same_word < 1 ||
+        resync_status_reads < 3 || resync_drains < 3) begin
+      $display("[tb] ERROR: the resync scene did not reach every case");
+      return 1;
+    end
+    return 0;
   endfunction
 
   function int errors();

@@ -111,6 +111,17 @@ class l1c_frame_checker;
   int crowded_run = 0;
   int crowded_run_longest = 0;
 
+  // Jets against the testbench's own evaluation, and the plateaus they settle
+  l1c_jet_ref jet_ref;
+  bit require_ties;
+  int jet_frames = 0;
+  int jet_ref_errors = 0;
+  int jet_model_differ = 0;
+  int tie_confirmed[TiePlaces][2];
+  int uneven_confirmed = 0;
+  int dropped_confirmed = 0;
+  bit [5:0] tie_cover;
+
   // Residuals, jets and e/gamma
   int residual_total[2];
   int residual_pass[2];
@@ -151,6 +162,9 @@ class l1c_frame_checker;
     group_name[GroupEventOther] = "event record";
     cluster = new(store);
     cluster.take_config();
+    jet_ref = new(cluster);
+    jet_ref.take_config();
+    foreach (tie_confirmed[p, o]) tie_confirmed[p][o] = 0;
     parse_require();
     for (int c = 0; c < 2; c++) begin
       object_expected[c] = 0;
@@ -187,6 +201,7 @@ class l1c_frame_checker;
         else if (item == "tau") require_class[1] = 1;
         else if (item == "isolation") require_isolation = 1;
         else if (item == "dense") require_dense = 1;
+        else if (item == "ties") require_ties = 1;
         else if (item != "") $display("[tb] unknown requirement '%s' ignored", item);
         item = "";
       end else begin
@@ -424,6 +439,61 @@ class l1c_frame_checker;
     end
   endfunction
 
+  // Jets of a frame against the testbench's evaluation, which also names the plateaus settled
+  function void check_jet_reference(longint g);
+    bit [31:0] want;
+    bit [31:0] seen;
+    bit same_model;
+    bit same_seen;
+    jet_frames++;
+    jet_ref.evaluate(g, int'(expected_words[0][9][50]));
+    same_model = 1;
+    same_seen  = 1;
+    for (int i = 0; i < 12; i++) begin
+      want = expected_words[0][1+i/2][32*(i%2)+:32];
+      seen = actual_words[0][1+i/2][32*(i%2)+:32];
+      if (same_model && want != jet_ref.jets[i]) begin
+        jet_model_differ++;
+        if (jet_model_differ < 10)
+          $display(
+              "[sb] ERROR crossing index %0d: jet %0d from the model %08x, testbench reference %08x",
+              g,
+              i,
+              want,
+              jet_ref.jets[i]
+          );
+        same_model = 0;
+      end
+      if (same_seen && seen != jet_ref.jets[i]) begin
+        jet_ref_errors++;
+        if (jet_ref_errors < 10)
+          $display(
+              "[sb] ERROR crossing index %0d: jet %0d seen %08x, testbench reference %08x",
+              g,
+              i,
+              seen,
+              jet_ref.jets[i]
+          );
+        same_seen = 0;
+      end
+    end
+    tie_cover = '0;
+    if (!same_seen) return;
+
+    // Count only what the ports confirmed
+    foreach (tie_confirmed[p, o]) tie_confirmed[p][o] += jet_ref.ties[p][o];
+    uneven_confirmed += jet_ref.uneven_ties;
+    dropped_confirmed += jet_ref.dropped;
+    tie_cover = {
+      jet_ref.dropped > 0,
+      jet_ref.ties[TieCore][0] > 0 && jet_ref.ties[TieCore][1] > 0,
+      jet_ref.ties[TieEtaEdge][0] > 0,
+      jet_ref.ties[TieEtaEdge][1] > 0,
+      jet_ref.ties[TiePhiEdge][0] > 0,
+      jet_ref.ties[TiePhiEdge][1] > 0
+    };
+  endfunction
+
   // Compare e/gamma and tau objects with the model field by field
   function void compare_objects();
     bit [31:0] want;
@@ -643,6 +713,7 @@ class l1c_frame_checker;
       if (seed_check && !boundary && input_index >= 0 && expected_words[0][9][47:0] == 0) begin
         check_seeds(input_index);
         check_clusters(input_index);
+        if (require_ties) check_jet_reference(input_index);
       end
       latency_count++;
       if (latency < latency_min) latency_min = latency;

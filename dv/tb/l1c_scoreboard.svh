@@ -216,6 +216,7 @@ class l1c_scoreboard extends l1c_frame_checker;
       total += reference_model_differ[c];
       total += reference_errors[c] + object_order_errors[c];
     end
+    total += jet_ref_errors + jet_model_differ;
     return total + crc_chain_errors + valid_errors + sequence_errors + unexpected_frames + missing_frames +
         latency_bad + seed_exclusion_errors + seed_errors + sort_errors + events_lost + events_unexpected;
   endfunction
@@ -236,6 +237,16 @@ class l1c_scoreboard extends l1c_frame_checker;
              seed_exclusion_errors, sort_errors);
     $display("[sb] seed check on %0d frames: %0d jets that are not seeds, %0d saturated jets",
              seed_frames, seed_errors, saturated_jets);
+    if (require_ties) begin
+      $display(
+          "[sb] jet reference on %0d frames: %0d seen lists differ, %0d model lists differ, %0d seeds subtracted to ET 0",
+          jet_frames, jet_ref_errors, jet_model_differ, dropped_confirmed);
+      $display(
+          "[sb] plateau tops with equal 9x9 sums, seeded and not: phi edge %0d and %0d, eta edge %0d and %0d, core %0d and %0d, %0d with unequal sums",
+          tie_confirmed[TiePhiEdge][1], tie_confirmed[TiePhiEdge][0], tie_confirmed[TieEtaEdge][1],
+          tie_confirmed[TieEtaEdge][0], tie_confirmed[TieCore][1], tie_confirmed[TieCore][0],
+          uneven_confirmed);
+    end
     for (int c = 0; c < 2; c++) begin
       $display(
           "[sb] %-6s objects expected %0d, seen %0d, field mismatches ET %0d position %0d saturation %0d shape %0d isolation %0d other %0d",
@@ -298,6 +309,15 @@ class l1c_scoreboard extends l1c_frame_checker;
             "[tb] ERROR: %s row group holds at most %0d candidates, %0d crossings above twelve",
             class_name[c], group_most[c], crowded_frames[c]);
       end
+    end
+    if (require_ties && (jet_frames == 0 ||
+        tie_confirmed[TiePhiEdge][0] + tie_confirmed[TiePhiEdge][1] == 0 ||
+        tie_confirmed[TieEtaEdge][0] + tie_confirmed[TieEtaEdge][1] == 0 ||
+        tie_confirmed[TieCore][0] == 0 || tie_confirmed[TieCore][1] == 0 ||
+        uneven_confirmed == 0 || dropped_confirmed == 0)) begin
+      total++;
+      $display(
+          "[tb] ERROR: the tie scene did not confirm a plateau at the phi edge, at the eta edge and in the core, one with unequal sums and a seed subtracted to zero");
     end
     if (require_dense && crowded_run_longest < 10) begin
       total++;

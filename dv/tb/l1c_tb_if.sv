@@ -27,4 +27,7 @@ interface l1c_tb_if;
   logic [CfgDataWidth-1:0]                    prdata_o;
   logic                                       pready_o;
   logic                                       pslverr_o;
+
+  // Testbench cover events
+  logic [             8:0]                    tb_cover;
 endinterface

@@ -11,6 +11,7 @@ package l1c_tb_pkg;
   `include "l1c_apb_driver.svh"
   `include "l1c_axi_sink.svh"
   `include "l1c_cluster_ref.svh"
+  `include "l1c_jet_ref.svh"
   `include "l1c_frame_checker.svh"
   `include "l1c_scoreboard.svh"
   `include "l1c_sums_ref.svh"

@@ -36,6 +36,26 @@ module tb_l1c_top;
       .pslverr_o      (tb_if.pslverr_o)
   );
 
+  // Cover points of the testbench's own checks at the ports
+  jet_tie_won_across_phi_edge :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[0]);
+  jet_tie_lost_across_phi_edge :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[1]);
+  jet_tie_won_across_eta_edge :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[2]);
+  jet_tie_lost_across_eta_edge :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[3]);
+  jet_tie_inside_core :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[4]);
+  jet_subtracted_to_zero :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[5]);
+  resync_with_events_queued :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[6]);
+  resync_inside_event :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[7]);
+  resync_with_accept_in_word :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[8]);
+
   initial begin
     l1c_tb_cfg cfg;
     l1c_env env;
