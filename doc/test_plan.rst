@@ -77,14 +77,14 @@ Features and targets
      - ``lane_crc_error_counted``, ``lane_counter_saturated``,
        ``lane_counter_cleared_at_saturation``
    * - Calibration and saturation flags
-     - ``l1c_calo``, ``saturated``, ``saturated_q3s1``, ``saturated_q3s0``
+     - ``l1c_calo``, ``saturated`` and ``saturated_q0s1`` to ``saturated_q3s1``
      - ``tower_saturated``, ``every_tower_of_beat_saturated``
    * - Pileup density and window sums
      - ``l1c_calo``, ``l1c_window``, ``pileup_short``, ``pileup_iso``
      - none, the unit testbenches compare every ρ and every site with their own evaluation
    * - Jet seeds, subtraction and sort
      - ``l1c_jet_finder``, ``l1c_jet_sort``, ``jet_single``, ``pileup_short``, ``plateau``,
-       ``ties``, ``ties_q3s0``, ``ties_q3s1``
+       ``ties``, ``ties_q3s0``, ``ties_q3s1``, ``ties_q2s1``
      - ``jet_et_tie``, ``jet_saturated``, ``jet_twelve_sent``, ``jet_tie_inside_core``,
        ``jet_subtracted_to_zero``
    * - e/γ and τ clustering and merge sort
@@ -168,14 +168,19 @@ Corner cases
      - Tests
      - Cover points
    * - Equal-ET plateaus straddling the core and halo boundary
-     - ``plateau``, ``plateau_q3s1``, ``plateau_q3s0``, ``plateau_q1s1``, ``ties``,
-       ``ties_q3s0``, ``ties_q3s1``, ``l1c_window``, ``l1c_cluster``
+     - ``plateau``, ``plateau_q3s1``, ``plateau_q3s0``, ``plateau_q1s1``, ``l1c_window``,
+       ``l1c_cluster``, and ``ties`` (quadrant 0, η side 0), ``ties_q3s0``, ``ties_q3s1`` and
+       ``ties_q2s1``, which draw the same towers on every chip, so each boundary plateau is seen
+       from both of its chips: the quadrant seam by ``ties`` and ``ties_q3s0``, the φ edge
+       between quadrants 2 and 3 by ``ties_q2s1`` and ``ties_q3s1``, and η = 0 by ``ties_q3s0``
+       and ``ties_q3s1``
      - ``plateau_across_phi_edge``, ``plateau_across_eta_edge``, ``eg_plateau_across_phi_edge``,
        ``eg_plateau_across_eta_edge``, ``jet_tie_won_across_phi_edge``,
        ``jet_tie_lost_across_phi_edge``, ``jet_tie_won_across_eta_edge``,
        ``jet_tie_lost_across_eta_edge``
    * - Every tower saturated
-     - ``saturated``, ``saturated_q3s1``, ``saturated_q3s0``
+     - ``saturated`` (quadrant 0, η side 0) and ``saturated_q0s1`` to ``saturated_q3s1``, one test
+       per chip position, of which only quadrant 3, η side 1 reports objects
      - ``every_tower_of_beat_saturated``, ``jet_saturated``, ``merge_object_saturated``,
        ``sum_saturated_flag``
    * - A lane lost and masked mid-orbit while the others sit at maximum skew
@@ -286,8 +291,8 @@ case and the cover points that show the case was reached.
      - ``merge_object_isolated``, ``merge_object_not_isolated``
    * - 2
      - No object at all with every tower saturated
-     - ``saturated``, ``saturated_q3s1``, ``plateau``, ``ties``, ``ties_q3s0``, ``ties_q3s1``,
-       ``l1c_window``
+     - ``saturated`` and ``saturated_q0s1`` to ``saturated_q3s1`` (all eight chip positions),
+       ``plateau``, ``ties``, ``ties_q3s0``, ``ties_q3s1``, ``ties_q2s1``, ``l1c_window``
      - ``every_tower_of_beat_saturated``, ``jet_saturated``
    * - 3
      - Empty slots sorted ahead of a jet of ET 0
