@@ -127,7 +127,7 @@ Features and targets
        WINDOW=5 SINK_READY=50``
      - ``tready_low_inside_event``
    * - Fast-command decoding and the local timebase
-     - ``l1c_ctrl``, ``commands``
+     - ``l1c_ctrl``, ``commands``, ``orbit_change``
      - ``fc_bc0``, ``fc_l1a``, ``fc_resync``, ``fc_counter_reset``,
        ``fc_two_commands_in_one_word``, ``fc_single_error_corrected``,
        ``fc_unknown_code_ignored``, ``fc_strobe_off_phase``, ``fc_phase_error_raised``,
@@ -262,7 +262,8 @@ and they are tested in the same way: alone, in mid-traffic, followed by an acces
      - ``reset_during_readout``, ``apb_access_first_cycle_after_reset``,
        ``spy_reset_while_capturing``
    * - Resync by fast command and by ``CONTROL.resync`` under traffic
-     - ``commands``, ``spy_resync``, ``resync_queued``, ``l1c_readout``, ``l1c_ctrl``
+     - ``commands``, ``spy_resync``, ``resync_queued``, ``orbit_change``, ``l1c_readout``,
+       ``l1c_ctrl``
      - ``fc_resync``, ``resync_with_accepts_in_flight``, ``resync_with_events_queued``,
        ``resync_inside_event``, ``resync_with_accept_in_word``
    * - Counter reset, alone and with an accept in one word
@@ -327,7 +328,10 @@ case and the cover points that show the case was reached.
    * - 10
      - Orbit length written while running
      - ``l1c_ctrl``, ``reconfig_orbit200``, ``resync_queued`` (a length in range written while
-       readout is enabled is refused)
+       readout is enabled is refused), ``orbit_change`` (200 to 250 with readout disabled, the
+       system's orbit changed, then ``CONTROL.resync``: lane header errors and ``CNT_BC0`` as the
+       model and the testbench's decoder predict, and frames numbered up to 249 after the
+       alignment)
      - ``apb_error_response``
    * - 11
      - Alignment window opened on a late lane

@@ -199,6 +199,14 @@ class l1c_env extends l1c_env_base;
       $display("[tb] resync: fast command at %0d, with an accept at %0d, CONTROL.resync at %0d",
                g_zero + 2 * cfg.orbit + 21, g_zero + 4 * cfg.orbit - 23, g_apb_resync);
     end
+    if (cfg.scene == "orbit") begin
+      new_orbit = cfg.orbit + 50;
+      g_orbit_change = g_zero + 4 * cfg.orbit;
+      store.change_orbit(g_orbit_change, new_orbit);
+      g_resync_done = g_orbit_change + 3 * new_orbit;
+      $display("[tb] orbit: system orbit %0d from input index %0d, resync 30 crossings later",
+               new_orbit, g_orbit_change);
+    end
     if (cfg.scene == "reset") g_reset = g_zero + 800;
   endfunction
 
@@ -240,6 +248,29 @@ class l1c_env extends l1c_env_base;
       txn = new(0, 'h0014, 0, "orbit while running");
       apb.push(txn);
       $display("[tb] ORBIT_LENGTH %0d written with readout enabled at edge %0d", cfg.orbit - 1, e);
+    end
+    if (g_orbit_change >= 0) begin
+      if (g == g_orbit_change - 100) fc.l1a_enable = 0;
+
+      // Stop readout and write the new length before the system changes its orbit
+      if (g == g_orbit_change - 50) begin
+        txn = new(1, 'h0008, 0, "orbit change");
+        apb.push(txn);
+        txn = new(1, 'h0014, new_orbit, "orbit change");
+        apb.push(txn);
+        $display("[tb] readout disabled and ORBIT_LENGTH %0d written at edge %0d", new_orbit, e);
+      end
+      if (g == g_orbit_change + 30) begin
+        txn = new(1, 'h0008, 3, "orbit change");
+        apb.push(txn);
+        $display("[tb] readout enabled with CONTROL.resync at edge %0d", e);
+      end
+
+      // Follow the new length once the alignment at crossing zero of the new orbit is over
+      if (g == g_orbit_change + new_orbit + 50) begin
+        fc_ref.orbit = new_orbit;
+        store.orbit  = new_orbit;
+      end
     end
     if (g == g_mask) begin
       txn = new(1, 'h001C, 1 << mask_lane, "mask");
@@ -289,6 +320,7 @@ class l1c_env extends l1c_env_base;
     else rates.frame(e, sb.actual_words, sb.actual_words, boundary);
     if (!had_expected) return;
     link = sb.expected_words[0][9];
+    if (link[48] && sb.actual_words[0][0][27:16] >= 12'(cfg.orbit)) long_orbit_frames++;
     g = -1;
     if (link[48]) void'(sb.latency_of(sb.capture_edge, sb.expected_crossing, g));
     spy.frame(sb.capture_edge, sb.expected_crossing, sb.expected_serial, g, link);
@@ -615,6 +647,7 @@ class l1c_env extends l1c_env_base;
     if (cfg.scene == "saturated") total += sb.saturated_errors(region_quadrant, region_side);
     total += sb.require_errors();
     total += resync_scene_errors();
+    total += orbit_scene_errors();
     if (cfg.scene == "sums") total += sums_ref.coverage_errors();
     if (sb.aligned_frames == 0) begin
       total++;

@@ -56,6 +56,11 @@ class l1c_env_base;
   int resync_status_reads = 0;
   int resync_drains = 0;
 
+  // Orbit scene: the system's new orbit length and its schedule
+  int new_orbit = 0;
+  longint g_orbit_change = -1;
+  int long_orbit_frames = 0;
+
   // Testbench cover events for the next edge
   bit [8:0] cover_bits = '0;
 
@@ -89,7 +94,7 @@ class l1c_env_base;
   // Map a testbench scene to the model's scene
   function string model_scene();
     if (cfg.scene == "reset" || cfg.scene == "commands" || cfg.scene == "spy" ||
-        cfg.scene == "rates" || cfg.scene == "resync")
+        cfg.scene == "rates" || cfg.scene == "resync" || cfg.scene == "orbit")
       return "pileup";
     return cfg.scene;
   endfunction
@@ -188,7 +193,8 @@ class l1c_env_base;
         end
         if (!txn.slverr) begin
           if (txn.addr == 'h0008) fc_ref.readout_enable = txn.data[0];
-          if (txn.addr == 'h0014) fc_ref.orbit = txn.data & 'hFFF;
+          // The local timebase takes a changed length at the next alignment, which the scene follows
+          if (txn.addr == 'h0014 && txn.origin != "orbit change") fc_ref.orbit = txn.data & 'hFFF;
           if (txn.addr == 'h0024) fc_ref.relearn = txn.data & 'hF;
           if (txn.addr == 'h001C) sb.lane_mask = longint'(txn.data) & 'hFF_FFFF;
           if (txn.addr == 'h0008 && txn.data[1]) start_resync("CONTROL.resync");
@@ -391,6 +397,18 @@ class l1c_env_base;
     if (resyncs_queued < 3 || resyncs_in_event < 1 || resyncs_same_word < 1 ||
         resync_status_reads < 3 || resync_drains < 3) begin
       $display("[tb] ERROR: the resync scene did not reach every case");
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // The changed orbit length was in effect after the resync
+  function int orbit_scene_errors();
+    if (cfg.scene != "orbit") return 0;
+    $display("[tb] orbit scene: %0d aligned frames numbered %0d or above", long_orbit_frames,
+             cfg.orbit);
+    if (long_orbit_frames == 0) begin
+      $display("[tb] ERROR: no aligned frame carried a crossing number of the new orbit length");
       return 1;
     end
     return 0;

@@ -5,19 +5,37 @@ class l1c_tower_store;
   int first_crossing;
   longint made = 0;
 
+  // The system's orbit from the crossing index change_index on
+  int first_orbit;
+  longint change_index = -1;
+  int changed_orbit;
+
   function new(int orbit, int first_crossing);
     this.orbit = orbit;
+    this.first_orbit = orbit;
     this.first_crossing = first_crossing;
   endfunction
 
+  // Restart the crossing numbers at index g with a new orbit length
+  function void change_orbit(longint g, int length);
+    change_index  = g;
+    changed_orbit = length;
+  endfunction
+
+  function int orbit_at(longint g);
+    return (change_index >= 0 && g >= change_index) ? changed_orbit : first_orbit;
+  endfunction
+
   function int crossing_of(longint g);
-    return int'((longint'(first_crossing) + g) % longint'(orbit));
+    if (change_index >= 0 && g >= change_index)
+      return int'((g - change_index) % longint'(changed_orbit));
+    return int'((longint'(first_crossing) + g) % longint'(first_orbit));
   endfunction
 
   function int shifted_crossing(longint g, int shift);
     longint c;
-    c = (longint'(crossing_of(g)) + longint'(shift)) % longint'(orbit);
-    if (c < 0) c += orbit;
+    c = (longint'(crossing_of(g)) + longint'(shift)) % longint'(orbit_at(g));
+    if (c < 0) c += orbit_at(g);
     return int'(c);
   endfunction
 
