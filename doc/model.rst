@@ -152,26 +152,26 @@ neighbouring chip reports it. Variant 0 therefore shows nothing except on quadra
 φ key wraps above row 21, and variant 1 shows nothing on quadrant 0 only.
 
 The ``ties`` scene is drawn for all eight chips in the same crossing, so two neighbouring chips
-see the same towers at their common boundary. Each structure is a pair of equal towers within
-four towers of each other. Its shoulders, two to five lower towers within two of the first
+see the same towers at their common boundary. A structure is a pair of equal towers within four
+towers of each other, except for the core variants 4 and 5 below. Its shoulders, two to five lower towers within two of the first
 member, are each repeated at the mirror position through the centre of the pair, which makes the
 9 × 9 sums of the two members equal. A member holds 24 to 120 ECAL units and up to a sixth of that
 in HCAL, and every shoulder tower is at or above ``PILEUP_THR`` of the default file, so ρ is zero.
-Structures lie at least five towers from each other, so no 9 × 9 window sees two of them. For
+Structures lie at least five towers apart, so no member's 9 × 9 window reaches another structure. For
 every quadrant and side, a crossing holds:
 
 - a pair across the φ edge, on rows 21 and 22 of the chip, which are rows 3 and 4 of the next
-  quadrant's chip, at columns 9 to 30, in the same column for half of the crossings and up to four
-  columns apart otherwise
-- a pair across η = 0 (columns 3 and 4, rows 10 to 15, drawn once per quadrant), in one row for
-  half of the crossings
+  quadrant's chip, at columns 9 to 30, half of the pairs in one column and the others up to four
+  columns apart
+- a pair across η = 0 (columns 3 and 4, rows 10 to 15, drawn once per quadrant), half of the pairs
+  in one row and the others up to three rows apart
 - one core structure on rows 10 to 15 and columns 10 to 30, listed below
 
 Every eighth crossing (``seq mod 8`` = 7) holds no plateau. Each chip then has a lone seed of 10
 to 14 units whose 9 × 9 sum is below the pileup subtraction, because its own column and the next
 hold four towers of (3, 2) units on rows 4, 5, 20 and 21, outside its window. Its ET subtracts
 to zero and it is dropped. A second lone seed of 30 to 69 units, five columns away, keeps a
-reduced ET.
+non-zero ET.
 
 .. list-table:: Core structures of the ties scene, members as (row, column) offsets
    :header-rows: 1
