@@ -348,6 +348,9 @@ class l1c_env extends l1c_env_base;
       2: begin
         if (!busy) begin
           if (cfg.scene == "resync") begin
+            l1c_apb_txn txn;
+            txn = new(0, 'h000C, 0, "resync over");
+            apb.push(txn);
             resync_drains++;
             if (outstanding_events() > 0) begin
               run_errors++;

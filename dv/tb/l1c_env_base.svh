@@ -55,6 +55,7 @@ class l1c_env_base;
   int resyncs_same_word = 0;
   int resync_status_reads = 0;
   int resync_drains = 0;
+  int resync_over_reads = 0;
 
   // Orbit scene: the system's new orbit length and its schedule
   int new_orbit = 0;
@@ -212,6 +213,7 @@ class l1c_env_base;
         if (txn.check_counter) check_counter(txn);
         if (txn.addr == 'h0064 && !txn.slverr) dropped_read = txn.rdata + rates.dropped_cleared();
         if (txn.addr == 'h000C && txn.origin == "resync") check_resync_status(txn);
+        else if (txn.addr == 'h000C && txn.origin == "resync over") check_resync_over(txn);
         else if (txn.addr == 'h000C) check_status(txn);
       end
     end
@@ -279,6 +281,21 @@ class l1c_env_base;
       status_errors++;
       $display(
           "[apb] ERROR: STATUS 0x%02x during a resync, expected busy and resync_active set and aligned clear",
+          s[7:0]);
+    end
+  endfunction
+
+  // STATUS just after busy fell at the end of a resync
+  function void check_resync_over(l1c_apb_txn txn);
+    bit [31:0] s;
+    s = txn.rdata;
+    resync_over_reads++;
+    $display("[apb] STATUS 0x%02x after the resync: aligned %0d busy %0d resync_active %0d",
+             s[7:0], s[0], s[3], s[7]);
+    if (!s[0] || s[3] || s[7]) begin
+      status_errors++;
+      $display(
+          "[apb] ERROR: STATUS 0x%02x after busy fell, expected aligned set and busy and resync_active clear",
           s[7:0]);
     end
   endfunction
@@ -392,10 +409,14 @@ class l1c_env_base;
   function int resync_scene_errors();
     if (cfg.scene != "resync") return 0;
     $display(
-        "[tb] resync scene: %0d resyncs with events queued, %0d inside an event, %0d with an accept in the word, %0d status reads, %0d drains checked",
-        resyncs_queued, resyncs_in_event, resyncs_same_word, resync_status_reads, resync_drains);
+        "[tb] resync scene: %0d resyncs with events queued, %0d inside an event, %0d with an accept in the word, %0d status reads during and %0d after, %0d drains checked, %0d events without data",
+        resyncs_queued, resyncs_in_event, resyncs_same_word, resync_status_reads,
+        resync_over_reads, resync_drains, sb.events_nodata);
+
+    // Records of accepted events stay valid, because the ring keeps being written
     if (resyncs_queued < 3 || resyncs_in_event < 1 || resyncs_same_word < 1 ||
-        resync_status_reads < 3 || resync_drains < 3) begin
+        resync_status_reads < 3 || resync_over_reads < 3 || resync_drains < 3 ||
+        sb.events_nodata > 0) begin
       $display("[tb] ERROR: the resync scene did not reach every case");
       return 1;
     end
