@@ -142,7 +142,7 @@ Features and targets
        ``spy_read_refused_while_settling``
    * - Rate and error counters
      - ``l1c_ctrl``, ``rates``, ``rates_interval``, ``rates_edge``, ``rates_saturate``,
-       ``rates_clear``
+       ``counters_saturate``, ``rates_clear``
      - ``rate_interval_closed``, ``ctrl_counter_saturated``,
        ``ctrl_counter_cleared_at_saturation``, ``lane_counter_saturated``,
        ``lane_counter_cleared_at_saturation``
@@ -237,7 +237,9 @@ Error cases
      - ``l1c_spy``, ``spy``
      - ``spy_read_refused``, ``spy_read_refused_while_settling``
    * - Error counter at 0xFFFF, then cleared by a write
-     - ``rates_saturate`` (``LANE_LATE``, ``LANE_CRC`` and ``CNT_BC0``), ``rates_clear``
+     - ``rates_saturate`` (``LANE_LATE``, ``LANE_CRC`` and ``CNT_BC0``), ``counters_saturate``
+       (``CNT_REFUSED`` and ``CNT_FC_SINGLE`` cleared at the top while counting goes on, and
+       ``LANE_CRC`` of lane 3), ``rates_clear``
      - ``lane_counter_saturated``, ``lane_counter_cleared_at_saturation``,
        ``ctrl_counter_saturated``, ``ctrl_counter_cleared_at_saturation``
 

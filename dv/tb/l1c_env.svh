@@ -207,6 +207,20 @@ class l1c_env extends l1c_env_base;
       $display("[tb] orbit: system orbit %0d from input index %0d, resync 30 crossings later",
                new_orbit, g_orbit_change);
     end
+    if (cfg.scene == "counters") begin
+      g_flood = g_l1a_on + 200;
+      for (longint g = g_flood; g < g_flood + flood_length; g++) begin
+        fc.extra[g] = 4'b0010;
+        fc.errors[g] = 1;
+        lanes[crc_lane].flip_bit[g] = 100;
+      end
+      for (longint g = g_flood + flood_length + 30; g < g_flood + flood_length + 35; g++)
+      lanes[crc_lane].flip_bit[g] = 100;
+      g_resync_done = g_flood + flood_length + 100;
+      $display(
+          "[tb] counters: accepts with a corrected bit and CRC errors on lane %0d for %0d crossings from index %0d",
+          crc_lane, flood_length, g_flood);
+    end
     if (cfg.scene == "reset") g_reset = g_zero + 800;
   endfunction
 
@@ -270,6 +284,56 @@ class l1c_env extends l1c_env_base;
       if (g == g_orbit_change + new_orbit + 50) begin
         fc_ref.orbit = new_orbit;
         store.orbit  = new_orbit;
+      end
+    end
+    if (g_flood >= 0) begin
+      int counters[3];
+      counters = '{'h006C, 'h0070, 'h0100 + 16 * crc_lane};
+
+      // Refuse every accept of the flood
+      if (g == g_flood - 10) begin
+        fc.l1a_enable = 0;
+        txn = new(1, 'h0008, 0, "counters");
+        apb.push(txn);
+      end
+
+      // Read at the top, then clear the control counters while the flood goes on
+      if (g == g_flood + flood_length - 20) begin
+        foreach (counters[i]) begin
+          txn = new(0, counters[i], 0, "counter top");
+          txn.check_counter = 1;
+          apb.push(txn);
+        end
+        $display("[tb] counters read at the top at edge %0d", e);
+      end
+      // Two ID reads first end the clear and its read 12 and 16 edges after this one, clear of
+      // the strobes at 9 and 19. A transfer reaches the model one edge after it ends, behind
+      // the strobe of that edge, so it must not end just before a strobe.
+      for (int i = 0; i < 2; i++)
+      if (g == g_flood + flood_length - 15 + 2 * i) begin
+        for (int k = 0; k < 2; k++) begin
+          txn = new(0, 'h0000, 0, "counter spacing");
+          apb.push(txn);
+        end
+        txn = new(1, counters[i], 0, "counter clear");
+        apb.push(txn);
+        txn = new(0, counters[i], 0, "counter clear");
+        txn.check_counter = 1;
+        apb.push(txn);
+      end
+
+      // Clear the lane counter once its errors have stopped, then take five more
+      if (g == g_flood + flood_length + 5) begin
+        txn = new(1, 'h0008, 1, "counters");
+        apb.push(txn);
+        fc.l1a_enable = 1;
+      end
+      if (g == g_flood + flood_length + 15) begin
+        txn = new(1, counters[2], 0, "counter clear");
+        apb.push(txn);
+        txn = new(0, counters[2], 0, "counter clear");
+        txn.check_counter = 1;
+        apb.push(txn);
       end
     end
     if (g == g_mask) begin
@@ -651,6 +715,7 @@ class l1c_env extends l1c_env_base;
     total += sb.require_errors();
     total += resync_scene_errors();
     total += orbit_scene_errors();
+    total += counter_scene_errors();
     if (cfg.scene == "sums") total += sums_ref.coverage_errors();
     if (sb.aligned_frames == 0) begin
       total++;

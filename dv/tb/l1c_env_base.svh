@@ -59,6 +59,12 @@ class l1c_env_base;
 
   // Orbit scene: the system's new orbit length and its schedule
   int new_orbit = 0;
+
+  // Counter scene: a flood of refused accepts in corrected words and of CRC errors on one lane
+  longint g_flood = -1;
+  int flood_length = 65560;
+  int crc_lane = 3;
+  int counter_top_reads = 0;
   longint g_orbit_change = -1;
   int long_orbit_frames = 0;
 
@@ -95,7 +101,8 @@ class l1c_env_base;
   // Map a testbench scene to the model's scene
   function string model_scene();
     if (cfg.scene == "reset" || cfg.scene == "commands" || cfg.scene == "spy" ||
-        cfg.scene == "rates" || cfg.scene == "resync" || cfg.scene == "orbit")
+        cfg.scene == "rates" || cfg.scene == "resync" || cfg.scene == "orbit" ||
+        cfg.scene == "counters")
       return "pileup";
     return cfg.scene;
   endfunction
@@ -199,6 +206,9 @@ class l1c_env_base;
           if (txn.addr == 'h0024) fc_ref.relearn = txn.data & 'hF;
           if (txn.addr == 'h001C) sb.lane_mask = longint'(txn.data) & 'hFF_FFFF;
           if (txn.addr == 'h0008 && txn.data[1]) start_resync("CONTROL.resync");
+
+          // The decoder's counts follow a clear, which the model does not see
+          if (txn.addr == 'h0070) fc_ref.single_errors = 0;
         end
       end else begin
         predicted = l1c_model_apb_read(txn.done_edge, txn.addr, data, pslverr);
@@ -211,6 +221,14 @@ class l1c_env_base;
               predicted ? "" : " (data not predicted)");
         end
         if (txn.check_counter) check_counter(txn);
+        if (txn.origin == "counter top") begin
+          counter_top_reads++;
+          if (txn.rdata != 'hFFFF) begin
+            counter_errors++;
+            $display("[apb] ERROR edge %0d: counter 0x%04x reads %0d at the top, expected 65535",
+                     txn.done_edge, txn.addr, txn.rdata);
+          end
+        end
         if (txn.addr == 'h0064 && !txn.slverr) dropped_read = txn.rdata + rates.dropped_cleared();
         if (txn.addr == 'h000C && txn.origin == "resync") check_resync_status(txn);
         else if (txn.addr == 'h000C && txn.origin == "resync over") check_resync_over(txn);
@@ -430,6 +448,18 @@ class l1c_env_base;
              cfg.orbit);
     if (long_orbit_frames == 0) begin
       $display("[tb] ERROR: no aligned frame carried a crossing number of the new orbit length");
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // Every counter of the flood was read at 0xFFFF
+  function int counter_scene_errors();
+    if (cfg.scene != "counters") return 0;
+    $display("[tb] counter scene: %0d reads at the top", counter_top_reads);
+    if (counter_top_reads != 3) begin
+      $display("[tb] ERROR: the counter scene read %0d counters at the top, expected 3",
+               counter_top_reads);
       return 1;
     end
     return 0;
