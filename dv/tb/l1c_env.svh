@@ -172,6 +172,55 @@ class l1c_env extends l1c_env_base;
         for (int k = 0; k < 8; k++) fc.extra[g_flip-20+3*k] = 4'b0010;
       end
     end
+    if (cfg.scene == "resync") begin
+      longint orbit_start;
+
+      // Resync in mid-burst: six accepts taken before it, two refused after it
+      orbit_start = g_zero + 2 * cfg.orbit;
+      for (int k = 0; k < 8; k++) fc.extra[orbit_start+10+2*k] = 4'b0010;
+      fc.extra[orbit_start+21] = 4'b0100;
+      g_resync_status.push_back(orbit_start + 26);
+
+      // The last accept of a burst and the resync in one word, shortly before crossing zero
+      orbit_start = g_zero + 4 * cfg.orbit;
+      for (int k = 0; k < 7; k++) fc.extra[orbit_start-30+k] = 4'b0010;
+      fc.extra[orbit_start-23] = 4'b0110;
+      g_resync_status.push_back(orbit_start - 18);
+
+      // CONTROL.resync with a burst queued
+      orbit_start = g_zero + 6 * cfg.orbit;
+      for (int k = 0; k < 8; k++) fc.extra[orbit_start+10+3*k] = 4'b0010;
+      g_apb_resync = orbit_start + 26;
+      g_resync_status.push_back(orbit_start + 31);
+
+      // An orbit length in range is still refused while readout runs
+      g_orbit_write = g_zero + 7 * cfg.orbit + 100;
+      g_resync_done = g_zero + 8 * cfg.orbit;
+      $display("[tb] resync: fast command at %0d, with an accept at %0d, CONTROL.resync at %0d",
+               g_zero + 2 * cfg.orbit + 21, g_zero + 4 * cfg.orbit - 23, g_apb_resync);
+    end
+    if (cfg.scene == "orbit") begin
+      new_orbit = cfg.orbit + 50;
+      g_orbit_change = g_zero + 4 * cfg.orbit;
+      store.change_orbit(g_orbit_change, new_orbit);
+      g_resync_done = g_orbit_change + 3 * new_orbit;
+      $display("[tb] orbit: system orbit %0d from input index %0d, resync 30 crossings later",
+               new_orbit, g_orbit_change);
+    end
+    if (cfg.scene == "counters") begin
+      g_flood = g_l1a_on + 200;
+      for (longint g = g_flood; g < g_flood + flood_length; g++) begin
+        fc.extra[g] = 4'b0010;
+        fc.errors[g] = 1;
+        lanes[crc_lane].flip_bit[g] = 100;
+      end
+      for (longint g = g_flood + flood_length + 30; g < g_flood + flood_length + 35; g++)
+      lanes[crc_lane].flip_bit[g] = 100;
+      g_resync_done = g_flood + flood_length + 100;
+      $display(
+          "[tb] counters: accepts with a corrected bit and CRC errors on lane %0d for %0d crossings from index %0d",
+          crc_lane, flood_length, g_flood);
+    end
     if (cfg.scene == "reset") g_reset = g_zero + 800;
   endfunction
 
@@ -201,6 +250,91 @@ class l1c_env extends l1c_env_base;
       txn = new(1, 'h0008, 3, "resync");
       apb.push(txn);
       $display("[tb] CONTROL.resync written at edge %0d", e);
+    end
+    foreach (g_resync_status[i])
+    if (g == g_resync_status[i]) begin
+      txn = new(0, 'h000C, 0, "resync");
+      apb.push(txn);
+    end
+    if (g == g_orbit_write) begin
+      txn = new(1, 'h0014, cfg.orbit - 1, "orbit while running");
+      apb.push(txn);
+      txn = new(0, 'h0014, 0, "orbit while running");
+      apb.push(txn);
+      $display("[tb] ORBIT_LENGTH %0d written with readout enabled at edge %0d", cfg.orbit - 1, e);
+    end
+    if (g_orbit_change >= 0) begin
+      if (g == g_orbit_change - 100) fc.l1a_enable = 0;
+
+      // Stop readout and write the new length before the system changes its orbit
+      if (g == g_orbit_change - 50) begin
+        txn = new(1, 'h0008, 0, "orbit change");
+        apb.push(txn);
+        txn = new(1, 'h0014, new_orbit, "orbit change");
+        apb.push(txn);
+        $display("[tb] readout disabled and ORBIT_LENGTH %0d written at edge %0d", new_orbit, e);
+      end
+      if (g == g_orbit_change + 30) begin
+        txn = new(1, 'h0008, 3, "orbit change");
+        apb.push(txn);
+        $display("[tb] readout enabled with CONTROL.resync at edge %0d", e);
+      end
+
+      // Follow the new length once the alignment at crossing zero of the new orbit is over
+      if (g == g_orbit_change + new_orbit + 50) begin
+        fc_ref.orbit = new_orbit;
+        store.orbit  = new_orbit;
+      end
+    end
+    if (g_flood >= 0) begin
+      int counters[3];
+      counters = '{'h006C, 'h0070, 'h0100 + 16 * crc_lane};
+
+      // Refuse every accept of the flood
+      if (g == g_flood - 10) begin
+        fc.l1a_enable = 0;
+        txn = new(1, 'h0008, 0, "counters");
+        apb.push(txn);
+      end
+
+      // Read at the top, then clear the control counters while the flood goes on
+      if (g == g_flood + flood_length - 20) begin
+        foreach (counters[i]) begin
+          txn = new(0, counters[i], 0, "counter top");
+          txn.check_counter = 1;
+          apb.push(txn);
+        end
+        $display("[tb] counters read at the top at edge %0d", e);
+      end
+      // Two ID reads first end the clear and its read 12 and 16 edges after this one, clear of
+      // the strobes at 9 and 19. A transfer reaches the model one edge after it ends, behind
+      // the strobe of that edge, so it must not end just before a strobe.
+      for (int i = 0; i < 2; i++)
+      if (g == g_flood + flood_length - 15 + 2 * i) begin
+        for (int k = 0; k < 2; k++) begin
+          txn = new(0, 'h0000, 0, "counter spacing");
+          apb.push(txn);
+        end
+        txn = new(1, counters[i], 0, "counter clear");
+        apb.push(txn);
+        txn = new(0, counters[i], 0, "counter clear");
+        txn.check_counter = 1;
+        apb.push(txn);
+      end
+
+      // Clear the lane counter once its errors have stopped, then take five more
+      if (g == g_flood + flood_length + 5) begin
+        txn = new(1, 'h0008, 1, "counters");
+        apb.push(txn);
+        fc.l1a_enable = 1;
+      end
+      if (g == g_flood + flood_length + 15) begin
+        txn = new(1, counters[2], 0, "counter clear");
+        apb.push(txn);
+        txn = new(0, counters[2], 0, "counter clear");
+        txn.check_counter = 1;
+        apb.push(txn);
+      end
     end
     if (g == g_mask) begin
       txn = new(1, 'h001C, 1 << mask_lane, "mask");
@@ -250,6 +384,7 @@ class l1c_env extends l1c_env_base;
     else rates.frame(e, sb.actual_words, sb.actual_words, boundary);
     if (!had_expected) return;
     link = sb.expected_words[0][9];
+    if (link[48] && sb.actual_words[0][0][27:16] >= 12'(cfg.orbit)) long_orbit_frames++;
     g = -1;
     if (link[48]) void'(sb.latency_of(sb.capture_edge, sb.expected_crossing, g));
     spy.frame(sb.capture_edge, sb.expected_crossing, sb.expected_serial, g, link);
@@ -258,6 +393,7 @@ class l1c_env extends l1c_env_base;
   endfunction
 
   function bit unit_tests_done();
+    if (g_resync_done >= 0 && (tx_index(e) < g_resync_done || resync_state != 0)) return 0;
     return (!spy.active || spy.finished) && (!rates.active || rates.finished);
   endfunction
 
@@ -275,6 +411,17 @@ class l1c_env extends l1c_env_base;
       end
       2: begin
         if (!busy) begin
+          if (cfg.scene == "resync") begin
+            l1c_apb_txn txn;
+            txn = new(0, 'h000C, 0, "resync over");
+            apb.push(txn);
+            resync_drains++;
+            if (outstanding_events() > 0) begin
+              run_errors++;
+              $display("[tb] ERROR edge %0d: busy fell with %0d accepted events unsent", e,
+                       outstanding_events());
+            end
+          end
           fc_ref.resync_active = 0;
           resync_state = 3;
           resync_edge = e;
@@ -384,6 +531,8 @@ class l1c_env extends l1c_env_base;
     vif.pwdata_i <= apb.pwdata;
     vif.pstrb_i <= apb.pstrb;
     vif.m_axis_tready_i <= sink.ready;
+    vif.tb_cover <= cover_bits;
+    cover_bits = '0;
   endfunction
 
   task run();
@@ -465,7 +614,11 @@ class l1c_env extends l1c_env_base;
         frames_before = sb.frames;
         had_expected = sb.have_expected;
         sb.step(e, tx_valid, tx_ctrl, tx_data);
-        if (sb.frames != frames_before) frame_done(had_expected);
+        if (sb.frames != frames_before) begin
+          frame_done(had_expected);
+          cover_bits[5:0] |= sb.tie_cover;
+          sb.tie_cover = '0;
+        end
         dropped_before = sb.events_dropped;
         sink.step(e, tvalid, tdata, tlast);
         if (sink.event_done) begin
@@ -560,6 +713,9 @@ class l1c_env extends l1c_env_base;
     // Every tower saturated: one object per class on the chip of quadrant 3 and side 1 only
     if (cfg.scene == "saturated") total += sb.saturated_errors(region_quadrant, region_side);
     total += sb.require_errors();
+    total += resync_scene_errors();
+    total += orbit_scene_errors();
+    total += counter_scene_errors();
     if (cfg.scene == "sums") total += sums_ref.coverage_errors();
     if (sb.aligned_frames == 0) begin
       total++;

@@ -46,6 +46,31 @@ class l1c_env_base;
   longint resync_edge = 0;
   longint fc_resync_at[$];
 
+  // Resync scene: status reads, the orbit length write and the end of the cases
+  longint g_resync_status[$];
+  longint g_orbit_write = -1;
+  longint g_resync_done = -1;
+  int resyncs_queued = 0;
+  int resyncs_in_event = 0;
+  int resyncs_same_word = 0;
+  int resync_status_reads = 0;
+  int resync_drains = 0;
+  int resync_over_reads = 0;
+
+  // Orbit scene: the system's new orbit length and its schedule
+  int new_orbit = 0;
+
+  // Counter scene: a flood of refused accepts in corrected words and of CRC errors on one lane
+  longint g_flood = -1;
+  int flood_length = 65560;
+  int crc_lane = 3;
+  int counter_top_reads = 0;
+  longint g_orbit_change = -1;
+  int long_orbit_frames = 0;
+
+  // Testbench cover events for the next edge
+  bit [8:0] cover_bits = '0;
+
   // Run phases
   int stage = 0;
   longint stage_edge = 0;
@@ -76,7 +101,8 @@ class l1c_env_base;
   // Map a testbench scene to the model's scene
   function string model_scene();
     if (cfg.scene == "reset" || cfg.scene == "commands" || cfg.scene == "spy" ||
-        cfg.scene == "rates")
+        cfg.scene == "rates" || cfg.scene == "resync" || cfg.scene == "orbit" ||
+        cfg.scene == "counters")
       return "pileup";
     return cfg.scene;
   endfunction
@@ -175,10 +201,14 @@ class l1c_env_base;
         end
         if (!txn.slverr) begin
           if (txn.addr == 'h0008) fc_ref.readout_enable = txn.data[0];
-          if (txn.addr == 'h0014) fc_ref.orbit = txn.data & 'hFFF;
+          // The local timebase takes a changed length at the next alignment, which the scene follows
+          if (txn.addr == 'h0014 && txn.origin != "orbit change") fc_ref.orbit = txn.data & 'hFFF;
           if (txn.addr == 'h0024) fc_ref.relearn = txn.data & 'hF;
           if (txn.addr == 'h001C) sb.lane_mask = longint'(txn.data) & 'hFF_FFFF;
           if (txn.addr == 'h0008 && txn.data[1]) start_resync("CONTROL.resync");
+
+          // The decoder's counts follow a clear, which the model does not see
+          if (txn.addr == 'h0070) fc_ref.single_errors = 0;
         end
       end else begin
         predicted = l1c_model_apb_read(txn.done_edge, txn.addr, data, pslverr);
@@ -191,8 +221,18 @@ class l1c_env_base;
               predicted ? "" : " (data not predicted)");
         end
         if (txn.check_counter) check_counter(txn);
+        if (txn.origin == "counter top") begin
+          counter_top_reads++;
+          if (txn.rdata != 'hFFFF) begin
+            counter_errors++;
+            $display("[apb] ERROR edge %0d: counter 0x%04x reads %0d at the top, expected 65535",
+                     txn.done_edge, txn.addr, txn.rdata);
+          end
+        end
         if (txn.addr == 'h0064 && !txn.slverr) dropped_read = txn.rdata + rates.dropped_cleared();
-        if (txn.addr == 'h000C) check_status(txn);
+        if (txn.addr == 'h000C && txn.origin == "resync") check_resync_status(txn);
+        else if (txn.addr == 'h000C && txn.origin == "resync over") check_resync_over(txn);
+        else if (txn.addr == 'h000C) check_status(txn);
       end
     end
   endfunction
@@ -248,6 +288,41 @@ class l1c_env_base;
     end
   endfunction
 
+  // STATUS a few crossings into a resync
+  function void check_resync_status(l1c_apb_txn txn);
+    bit [31:0] s;
+    s = txn.rdata;
+    resync_status_reads++;
+    $display("[apb] STATUS 0x%02x during the resync: aligned %0d busy %0d resync_active %0d",
+             s[7:0], s[0], s[3], s[7]);
+    if (s[0] || !s[3] || !s[7]) begin
+      status_errors++;
+      $display(
+          "[apb] ERROR: STATUS 0x%02x during a resync, expected busy and resync_active set and aligned clear",
+          s[7:0]);
+    end
+  endfunction
+
+  // STATUS just after busy fell at the end of a resync
+  function void check_resync_over(l1c_apb_txn txn);
+    bit [31:0] s;
+    s = txn.rdata;
+    resync_over_reads++;
+    $display("[apb] STATUS 0x%02x after the resync: aligned %0d busy %0d resync_active %0d",
+             s[7:0], s[0], s[3], s[7]);
+    if (!s[0] || s[3] || s[7]) begin
+      status_errors++;
+      $display(
+          "[apb] ERROR: STATUS 0x%02x after busy fell, expected aligned set and busy and resync_active clear",
+          s[7:0]);
+    end
+  endfunction
+
+  // Accepted events whose last beat has not been taken
+  function int outstanding_events();
+    return (fc_ref.accepted - epoch_accepted) - (sb.events + sb.events_dropped - epoch_events);
+  endfunction
+
   // Reads of the final state
   function void push_final_reads();
     l1c_apb_txn txn;
@@ -294,6 +369,28 @@ class l1c_env_base;
 
   // Follow a resync: busy rises, then falls when the block is aligned and drained
   function void start_resync(string how);
+    int pending;
+    bit same_word;
+    pending   = outstanding_events();
+    same_word = how == "fast command" && fc_ref.got_l1a;
+    if (pending >= 2) begin
+      resyncs_queued++;
+      cover_bits[6] = 1;
+    end
+    if (sink.beats_q.size() > 0) begin
+      resyncs_in_event++;
+      cover_bits[7] = 1;
+    end
+    if (same_word) begin
+      resyncs_same_word++;
+      cover_bits[8] = 1;
+    end
+    $display("[tb] resync with %0d accepted events unsent, %0d beats of an event taken%s", pending,
+             sink.beats_q.size(), sb.pick(same_word, ", an accept in the same word", ""));
+    if (cfg.scene == "resync" && pending < 2) begin
+      run_errors++;
+      $display("[tb] ERROR: the resync scene needs at least two events queued at each resync");
+    end
     resync_state = 1;
     resync_edge = e;
     sb.realign_from = e;
@@ -324,6 +421,48 @@ class l1c_env_base;
       $display("[tb] ERROR: CNT_DROPPED %0d outside %0d to %0d", dropped_read, stream_dropped,
                fc_ref.accepted_busy);
     end
+  endfunction
+
+  // Each resync case of the resync scene reached its condition
+  function int resync_scene_errors();
+    if (cfg.scene != "resync") return 0;
+    $display(
+        "[tb] resync scene: %0d resyncs with events queued, %0d inside an event, %0d with an accept in the word, %0d status reads during and %0d after, %0d drains checked, %0d events without data",
+        resyncs_queued, resyncs_in_event, resyncs_same_word, resync_status_reads,
+        resync_over_reads, resync_drains, sb.events_nodata);
+
+    // Records of accepted events stay valid, because the ring keeps being written
+    if (resyncs_queued < 3 || resyncs_in_event < 1 || resyncs_same_word < 1 ||
+        resync_status_reads < 3 || resync_over_reads < 3 || resync_drains < 3 ||
+        sb.events_nodata > 0) begin
+      $display("[tb] ERROR: the resync scene did not reach every case");
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // The changed orbit length was in effect after the resync
+  function int orbit_scene_errors();
+    if (cfg.scene != "orbit") return 0;
+    $display("[tb] orbit scene: %0d aligned frames numbered %0d or above", long_orbit_frames,
+             cfg.orbit);
+    if (long_orbit_frames == 0) begin
+      $display("[tb] ERROR: no aligned frame carried a crossing number of the new orbit length");
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // Every counter of the flood was read at 0xFFFF
+  function int counter_scene_errors();
+    if (cfg.scene != "counters") return 0;
+    $display("[tb] counter scene: %0d reads at the top", counter_top_reads);
+    if (counter_top_reads != 3) begin
+      $display("[tb] ERROR: the counter scene read %0d counters at the top, expected 3",
+               counter_top_reads);
+      return 1;
+    end
+    return 0;
   endfunction
 
   function int errors();
