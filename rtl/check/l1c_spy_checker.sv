@@ -14,6 +14,9 @@ module l1c_spy_checker
     input logic                       refill_i,
     input logic                       store_i,
     input logic                       ram_read_i,
+    input logic                       write_pending_i,
+    input logic                       ram_write_i,
+    input logic                       forward_i,
     input logic                       header_i,
     input logic                       start_i,
     input logic                       last_word_i,
@@ -54,6 +57,17 @@ module l1c_spy_checker
   store_only_in_capture :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       store_i |-> state_i == StateCapturing || start_i);
+
+  // A beat waits in the write flops only while idle or frozen reads hold the port
+  write_waits_only_when_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_pending_i && state_i != StateIdle && state_i != StateFrozen |-> ram_write_i);
+
+  write_not_lost :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) store_i && write_pending_i |-> ram_write_i);
+
+  write_never_with_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ram_write_i && ram_read_i));
 
   // Exactly 64 crossings, each header beat at the start of its ten rows
   freeze_after_all_crossings :
@@ -134,6 +148,12 @@ module l1c_spy_checker
   spy_read_refused :
   cover property (@(posedge clk_i) disable iff (!rst_ni) refused_read_i);
 
+  spy_refill_before_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ram_read_i && write_pending_i && !forward_i);
+
+  spy_refill_forwarded :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ram_read_i && forward_i);
+
   spy_read_refused_while_settling :
   cover property (@(posedge clk_i) disable iff (!rst_ni) refused_read_i && settling_i);
 
@@ -143,21 +163,24 @@ module l1c_spy_checker
 endmodule
 
 bind l1c_spy l1c_spy_checker u_checker (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .state_i       (state_q),
-    .busy_i        (busy_o),
-    .settling_i    (settling_q),
-    .refill_i      (refill_q),
-    .store_i       (store),
-    .ram_read_i    (ram_read),
-    .header_i      (header),
-    .start_i       (start),
-    .last_word_i   (last_word),
-    .write_row_i   (write_row),
-    .lane_i        (position_q.lane),
-    .beat_i        (position_q.beat),
-    .data_read_i   (data_read),
-    .refused_read_i(read && word_addr == RegSpyData && busy),
-    .arm_i         (arm)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .state_i        (state_q),
+    .busy_i         (busy_o),
+    .settling_i     (settling_q),
+    .refill_i       (refill_q),
+    .store_i        (store),
+    .ram_read_i     (ram_read),
+    .write_pending_i(write_q),
+    .ram_write_i    (ram_write),
+    .forward_i      (forward),
+    .header_i       (header),
+    .start_i        (start),
+    .last_word_i    (last_word),
+    .write_row_i    (write_row),
+    .lane_i         (position_q.lane),
+    .beat_i         (position_q.beat),
+    .data_read_i    (data_read),
+    .refused_read_i (read && word_addr == RegSpyData && busy),
+    .arm_i          (arm)
 );

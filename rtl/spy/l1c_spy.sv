@@ -84,6 +84,9 @@ module l1c_spy
   logic                                               ram_ready_q;
   logic       [LaneIndexWidth-1:0]                    ram_lane_q;
   logic       [ LaneWordWidth-1:0]                    word_q;
+  logic                                               write_q;
+  logic       [      RowWidth-1:0]                    write_row_q;
+  logic       [    InputLanes-1:0][LaneWordWidth-1:0] write_words_q;
 
   logic       [  CfgAddrWidth-1:0]                    word_addr;
   logic                                               write;
@@ -102,6 +105,8 @@ module l1c_spy
   logic       [      RowWidth-1:0]                    write_row;
   logic       [      RowWidth-1:0]                    read_row;
   logic                                               ram_read;
+  logic                                               ram_write;
+  logic                                               forward;
   logic       [  BeatRowWidth-1:0]                    ram_data;
   logic       [    InputLanes-1:0][LaneWordWidth-1:0] ram_words;
   logic       [ LaneWordWidth-1:0]                    word_now;
@@ -192,6 +197,7 @@ module l1c_spy
   assign ram_read = refill_q && port_free;
   assign read_row = RowWidth'({position_q.crossing, 3'b000}) +
       RowWidth'({position_q.crossing, 1'b0}) + RowWidth'(position_q.beat);
+  assign forward = write_q && read_row == write_row_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -204,7 +210,7 @@ module l1c_spy
       end else if (ram_read) begin
         refill_q <= 1'b0;
       end
-      ram_ready_q <= ram_read;
+      ram_ready_q <= ram_read && !forward;
       if (ram_read) ram_lane_q <= position_q.lane;
     end
   end
@@ -214,23 +220,48 @@ module l1c_spy
       .Width(BeatRowWidth)
   ) u_ram (
       .clk_i  (clk_i),
-      .req_i  (store || ram_read),
-      .we_i   (store),
-      .addr_i (store ? write_row : read_row),
-      .wdata_i(spy.word),
+      .req_i  (ram_write || ram_read),
+      .we_i   (ram_write),
+      .addr_i (ram_write ? write_row_q : read_row),
+      .wdata_i(write_words_q),
       .rdata_o(ram_data)
   );
 
   // Keep the addressed lane word. A read two cycles after a position write finds the word still
-  // in the RAM output, so it is passed through.
+  // in the RAM output, so it is passed through. A refill of the row that waits to be written
+  // takes the word from the write flops instead.
   assign ram_words = ram_data;
   assign word_now  = ram_ready_q ? ram_words[ram_lane_q] : word_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       word_q <= '0;
+    end else if (ram_read && forward) begin
+      word_q <= write_words_q[position_q.lane];
     end else begin
       word_q <= word_now;
+    end
+  end
+
+  // Write each stored beat one cycle later from flops of its own. A port never drives a macro
+  // pin directly, because the macro clock arrives late enough to break hold at the fast corner.
+  // A refill read takes the port first, and the write waits in the flops.
+  assign ram_write = write_q && !ram_read;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+    end else if (store) begin
+      write_q <= 1'b1;
+    end else if (ram_write) begin
+      write_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (store) begin
+      write_row_q   <= write_row;
+      write_words_q <= spy.word;
     end
   end
 

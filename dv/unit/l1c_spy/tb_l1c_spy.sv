@@ -438,6 +438,20 @@ module tb_l1c_spy;
     end
   endtask
 
+  // Read the last stored row at the earliest edge, while its write still waits behind the
+  // refill, then again from the buffer once it is written
+  task automatic read_last_row();
+    logic [15:0] position;
+    position = make_position(Crossings - 1, Beats - 1, int'($urandom_range(Lanes - 1)), 0);
+    cfg_write(RegSpyAddr, {16'b0, position});
+    arm(0, 0);
+    read_at_freeze();
+    cfg_read(RegSpyData);
+    cfg_write(RegSpyAddr, {16'b0, position}, WriteToRead);
+    cfg_read(RegSpyData);
+    cfg_read(RegSpyData);
+  endtask
+
   // Read every stored word back to back from position 0
   task automatic read_all();
     cfg_write(RegSpyAddr, 32'h0, WriteToRead);
@@ -528,6 +542,11 @@ module tb_l1c_spy;
              SweepAfter);
     sweep_freeze();
     show("freeze sweep");
+
+    // Read the last row before it is written
+    $display("[%0d] read the last row at the freeze", now_edge);
+    read_last_row();
+    show("last row");
 
     // Arm at a crossing and read from random positions
     start = (src_crossing + 17) % Orbit;
