@@ -137,7 +137,7 @@ Features and targets
      - ``l1c_spy``, ``spy``, ``spy_rearm``, ``spy_reset`` and the other ``spy_*`` tests
      - ``spy_idle``, ``spy_armed``, ``spy_capturing``, ``spy_frozen``, ``spy_rearm_while_armed``,
        ``spy_rearm_while_capturing``, ``spy_rearm_when_frozen``, ``spy_read_refused``,
-       ``spy_read_refused_while_settling``
+       ``spy_read_refused_while_settling``, ``spy_refill_before_write``, ``spy_refill_forwarded``
    * - Rate and error counters
      - ``l1c_ctrl``, ``rates``, ``rates_interval``, ``rates_edge``, ``rates_saturate``,
        ``rates_clear``
@@ -494,6 +494,13 @@ merge sorters) and over every test.
      - ``l1c_spy_checker``
      - a ``SPY_DATA`` read is refused in the cycle after the last word is stored, while the read
        word is refilled
+   * - ``spy_refill_before_write``
+     - ``l1c_spy_checker``
+     - a refill reads the buffer memory while a stored beat still waits to be written
+   * - ``spy_refill_forwarded``
+     - ``l1c_spy_checker``
+     - a refill finds its row still waiting to be written and takes the word from the write
+       register
    * - ``spy_reset_while_capturing``
      - ``l1c_spy_checker``
      - reset is asserted during a capture
