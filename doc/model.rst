@@ -318,7 +318,17 @@ testbench passes is one of its own clock counts, and the model never looks at th
 
 The model predicts ``CNT_L1A``, ``CNT_DROPPED``, ``CNT_NODATA``, ``CNT_REFUSED``,
 ``CNT_ALIGNMENT`` and the four lane counters, each 16 bits wide and holding at 0xFFFF. It does
-not predict ``STATUS`` or the fast-command counters.
+not predict ``STATUS`` or the fast-command counters, which the testbench's own decoder
+predicts.
+
+The testbench reports the events of one edge in a fixed order. The fast-command strobe comes
+first, then the lane words and sink handshakes of that edge, and the APB transfer last. A write
+is reported at the edge at which ``pready_o`` is sampled and takes effect after every count of
+that edge, because a write in the cycle of a count clears the counter. A read is reported at
+the edge at which its setup phase is sampled, where it takes its value, so it sees every count
+up to and including that edge. The Rate counters section of the specification gives this edge
+for the result registers, and the testbench applies it to every register. A strobe one edge
+after a transfer therefore always reaches the model after it.
 
 Where the specification leaves an edge open, the model fixes it as below. Stimulus should
 stay a few edges clear of each of these points.

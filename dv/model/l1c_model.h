@@ -17,6 +17,14 @@ extern "C" {
  * runs its receiver and read schedule up to e - 1. Lane frames are therefore
  * reported no later than their header edge, and may be reported earlier.
  *
+ * Events of one edge are reported in this order: the fast-command strobe
+ * (l1c_model_l1a, l1c_model_resync, l1c_model_counter_reset), then the APB
+ * transfer. An APB call at edge e runs the model through e first, so a
+ * write takes effect after every count of its own edge (a write in the
+ * cycle of a count clears the counter), and a read sees every count up to
+ * and including e. A read is reported at its setup edge, where it takes its
+ * value, and a write at the edge at which pready_o is sampled.
+ *
  * 64-bit words are passed as long long (SystemVerilog longint) and are bit
  * patterns. 32-bit register values are passed as int. A 256-bit readout
  * beat is four 64-bit words, word 0 in bits 63:0.
@@ -85,13 +93,13 @@ int l1c_model_apb_get(int index, int *addr, int *data);
 void l1c_model_reset(long long edge_r0);
 
 /* Reports an APB write at edge (the access phase edge at which pready_o is
- * sampled high). Returns the expected pslverr (0 or 1). An accepted write
+ * sampled high), after the strobe of that edge. Returns the expected pslverr (0 or 1). An accepted write
  * updates the model registers, as the block does: shadow bank, LANE_MASK
  * (from the next crossing read), BANK_SWITCH request, CONTROL.resync,
  * CONTROL.counter_reset, counter clears. strb is the 4-bit pstrb_i. */
 int l1c_model_apb_write(long long edge, int addr, int data, int strb);
 
-/* Predicts an APB read at edge. Returns 1 when *data is predicted
+/* Predicts an APB read whose setup phase is sampled at edge. Returns 1 when *data is predicted
  * (configuration registers, ID, VERSION, BANK_SWITCH, the active-bank
  * mirror, LANE_ALIGNED and EVENT_COUNT), 0 when it is not (STATUS, the
  * fast-command registers and counters). *pslverr is always predicted. */
@@ -179,7 +187,8 @@ long long l1c_model_event_word(int beat, int word);
 /* Model value of a counter register (0x0060 to 0x0080 and the lane
  * counters at 0x0100 to 0x027C) as of the inputs reported so far, or -1
  * when the model does not predict it. Every counter is 16 bits and holds
- * at 0xFFFF. Compare only at quiet times. */
+ * at 0xFFFF. Ask for it right after l1c_model_apb_read at the setup edge
+ * of the read. */
 int l1c_model_counter(int addr);
 
 /* Extended Hamming (8,4) code of the four command bits (bit 0 BC0, 1 L1

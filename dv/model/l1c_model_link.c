@@ -641,7 +641,8 @@ static int is_stopped_register(int addr) {
 }
 
 int l1c_model_apb_write(long long edge, int addr, int data, int strb) {
-  simulate_to(edge);
+  /* Take the counts of this edge first, so that a clear in the same cycle wins */
+  simulate_to(edge + 1);
   int a = addr & 0xFFFC;
   uint32_t bytes = byte_mask(strb), value = (uint32_t)data & bytes;
   int index = 0;
@@ -697,7 +698,7 @@ int l1c_model_apb_write(long long edge, int addr, int data, int strb) {
 }
 
 int l1c_model_apb_read(long long edge, int addr, int *data, int *pslverr) {
-  simulate_to(edge);
+  simulate_to(edge + 1);
   int a = addr & 0xFFFC, index = 0;
   *data = 0;
   *pslverr = 0;

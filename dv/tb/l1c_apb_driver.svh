@@ -7,7 +7,13 @@ class l1c_apb_txn;
   int strb = 4'hF;
   string origin = "";
   bit check_counter = 0;
-  int counter_before = -1;
+
+  // Model prediction of a read, taken at its setup edge
+  bit predicted = 0;
+  bit data_known = 0;
+  int model_data = 0;
+  bit model_slverr = 0;
+  int model_counter = -1;
 
   // Response
   longint setup_edge;
@@ -57,8 +63,14 @@ class l1c_apb_driver;
     penable = 0;
   endfunction
 
-  // Sample edge e and set up the port values of edge e + 1
-  function void step(longint e, bit pready, bit [31:0] prdata, bit pslverr);
+  // Read whose setup phase is sampled at edge e, if any
+  function l1c_apb_txn setup_at(longint e);
+    if (current != null && current.setup_edge == e && !current.write) return current;
+    return null;
+  endfunction
+
+  // Sample edge e
+  function void sample (longint e, bit pready, bit [31:0] prdata, bit pslverr);
     if (current != null && psel && penable) begin
       access_edges++;
       if (pready) begin
@@ -83,8 +95,10 @@ class l1c_apb_driver;
       if (idle_ready_warnings++ < 5)
         $display("[apb] note edge %0d: pready_o set outside an access phase", e);
     end
+  endfunction
 
-    // Drive the next phase
+  // Set up the port values of edge e + 1
+  function void drive(longint e);
     if (current != null && psel && !penable) begin
       penable = 1;
       return;

@@ -306,15 +306,10 @@ class l1c_env extends l1c_env_base;
         end
         $display("[tb] counters read at the top at edge %0d", e);
       end
-      // Two ID reads first end the clear and its read 12 and 16 edges after this one, clear of
-      // the strobes at 9 and 19. A transfer reaches the model one edge after it ends, behind
-      // the strobe of that edge, so it must not end just before a strobe.
+
+      // Clear each control counter with its read ending one edge before a refused accept
       for (int i = 0; i < 2; i++)
       if (g == g_flood + flood_length - 15 + 2 * i) begin
-        for (int k = 0; k < 2; k++) begin
-          txn = new(0, 'h0000, 0, "counter spacing");
-          apb.push(txn);
-        end
         txn = new(1, counters[i], 0, "counter clear");
         apb.push(txn);
         txn = new(0, counters[i], 0, "counter clear");
@@ -609,7 +604,6 @@ class l1c_env extends l1c_env_base;
           end
         end
         fc_ref.step(e, fc_valid, fc_word, busy);
-        apb_done();
         l1c_model_advance(e);
         frames_before = sb.frames;
         had_expected = sb.have_expected;
@@ -628,11 +622,11 @@ class l1c_env extends l1c_env_base;
         rates.step(e, busy, fc_ref.got_bc0, fc_ref.got_l1a, sink.event_done,
                    sb.events_dropped - dropped_before);
 
-        // Follow a clear of CNT_BC0 by the rate test in the decoder model
-        if (rates.bc0_clear != null && !rates.bc0_clear_applied && rates.bc0_clear.done_edge > 0) begin
-          fc_ref.bc0_errors = 0;
-          rates.bc0_clear_applied = 1;
-        end
+        // Take APB transfers after the counts of the same edge, because a write in the cycle of
+        // a count clears the counter and a read takes its value at its setup edge
+        apb.sample(e, pready, prdata, pslverr);
+        apb_setup();
+        apb_done();
         resync_step(busy);
         if (e > r0 + 100 && stage == 0 && resync_state == 0 && fc_ref.bc0_seen && busy && !busy_last) begin
           busy_rises++;
@@ -653,8 +647,8 @@ class l1c_env extends l1c_env_base;
         end
         push_config();
       end
-      if (!in_reset || e + 1 == r0) apb.step(e, pready, prdata, pslverr);
-      else apb.step(e, 0, 0, 0);
+      if (in_reset) apb.sample(e, e + 1 == r0 ? pready : 1'b0, prdata, pslverr);
+      apb.drive(e);
       if (sb.aligned_frames > 0 && sb.aligned_frames % 1000 == 0 && tx_valid[0] && tx_ctrl[0])
         $display(
             "[tb] progress: %0d of %0d crossings checked at edge %0d, %0d errors so far",

@@ -177,12 +177,34 @@ class l1c_env_base;
     return (at - LaneStart) / 10;
   endfunction
 
-  // Handle finished APB transfers
-  function void apb_done();
+  // Take the model's prediction of a read at its setup edge
+  function void apb_setup();
     l1c_apb_txn txn;
     int data;
     int pslverr;
-    int predicted;
+    txn = apb.setup_at(e);
+    if (txn == null || (txn.addr & 'hF800) == 'h0800) return;
+    txn.data_known = l1c_model_apb_read(e, txn.addr, data, pslverr) == 1;
+    txn.model_data = data;
+    txn.model_slverr = pslverr != 0;
+    txn.model_counter = l1c_model_counter(txn.addr);
+
+    // Fast-command counters come from the testbench decoder
+    case (txn.addr)
+      'h0070:  txn.model_counter = fc_ref.single_errors;
+      'h0074:  txn.model_counter = fc_ref.double_errors;
+      'h0078:  txn.model_counter = fc_ref.phase_errors;
+      'h007C:  txn.model_counter = fc_ref.bc0_errors;
+      default: ;
+    endcase
+    if (txn.model_counter > 65535) txn.model_counter = 65535;
+    txn.predicted = 1;
+  endfunction
+
+  // Handle the APB transfers that ended at this edge
+  function void apb_done();
+    l1c_apb_txn txn;
+    int pslverr;
     while (apb.done_q.size() > 0) begin
       txn = apb.done_q.pop_front();
 
@@ -207,18 +229,26 @@ class l1c_env_base;
           if (txn.addr == 'h001C) sb.lane_mask = longint'(txn.data) & 'hFF_FFFF;
           if (txn.addr == 'h0008 && txn.data[1]) start_resync("CONTROL.resync");
 
-          // The decoder's counts follow a clear, which the model does not see
+          // Clear the decoder's own counts
           if (txn.addr == 'h0070) fc_ref.single_errors = 0;
+          if (txn.addr == 'h0074) fc_ref.double_errors = 0;
+          if (txn.addr == 'h0078) fc_ref.phase_errors = 0;
+          if (txn.addr == 'h007C) fc_ref.bc0_errors = 0;
         end
       end else begin
-        predicted = l1c_model_apb_read(txn.done_edge, txn.addr, data, pslverr);
-        if (pslverr != int'(txn.slverr) || (predicted == 1 && !txn.slverr && data != txn.rdata) ||
-                     (txn.slverr && txn.rdata != 0)) begin
+        if (!txn.predicted) begin
+          apb_errors++;
+          $display("[apb] ERROR edge %0d: read 0x%04x (%s) ended without a setup phase at edge %0d",
+                   txn.done_edge, txn.addr, txn.origin, txn.setup_edge);
+          continue;
+        end
+        if (txn.model_slverr != txn.slverr || (txn.data_known && !txn.slverr && txn.model_data != txn.rdata) ||
+            (txn.slverr && txn.rdata != 0)) begin
           apb_errors++;
           $display(
               "[apb] ERROR edge %0d: read 0x%04x = 0x%08x pslverr %0d, expected 0x%08x pslverr %0d%s",
-              txn.done_edge, txn.addr, txn.rdata, txn.slverr, data, pslverr,
-              predicted ? "" : " (data not predicted)");
+              txn.done_edge, txn.addr, txn.rdata, txn.slverr, txn.model_data, txn.model_slverr,
+              txn.data_known ? "" : " (data not predicted)");
         end
         if (txn.check_counter) check_counter(txn);
         if (txn.origin == "counter top") begin
@@ -240,20 +270,9 @@ class l1c_env_base;
   function void check_counter(l1c_apb_txn txn);
     int expected;
     int slack;
-    expected = l1c_model_counter(txn.addr);
+    expected = txn.model_counter;
     slack = (txn.addr >= 'h0100 && (txn.addr & 'hC) == 'hC) ? 2 : 0;
-
-    // Fast-command counters come from the testbench decoder
-    if (expected < 0) begin
-      case (txn.addr)
-        'h0070:  expected = fc_ref.single_errors;
-        'h0074:  expected = fc_ref.double_errors;
-        'h0078:  expected = fc_ref.phase_errors;
-        'h007C:  expected = fc_ref.bc0_errors;
-        default: return;
-      endcase
-      if (expected > 65535) expected = 65535;
-    end
+    if (expected < 0) return;
 
     // Drops at the end of the stream are checked with the accounting
     if (txn.addr == 'h0064) return;

@@ -166,8 +166,6 @@ class l1c_rate_test;
   longint accept_edges[$];
   bit event_seen[int];
   l1c_apb_txn drop_clear;
-  l1c_apb_txn bc0_clear;
-  bit bc0_clear_applied = 0;
   int clear_number = -1;
   longint sweep_accepts_from = -1;
   longint sweep_accepts_to = -1;
@@ -734,7 +732,7 @@ class l1c_rate_test;
           sweep.pattern = {sweep.pattern, value <= 9 ? $sformatf("%0d", value) : "+"};
         end
         ProbeModel: begin
-          want = l1c_model_counter(probe.txn.addr);
+          want = probe.txn.model_counter;
           $display("[rate] edge %0d: %s reads %0d, model %0d", probe.txn.done_edge, probe.what,
                    value, want);
           if (value > want + probe.slack || value + probe.slack < want)
@@ -1094,7 +1092,7 @@ class l1c_rate_test;
            store.crossing_of(g_clear + 2) == 0 || store.crossing_of(g_clear + 3) == 0)
       g_clear++;
     plan_check(strobe_edge(g_clear) + 2, 'h007C, "CNT_BC0 at the top", ProbeExact, 65535);
-    bc0_clear = plan_write(strobe_edge(g_clear + 1) + 2, 'h007C, 0, "CNT_BC0 clear at the top");
+    void'(plan_write(strobe_edge(g_clear + 1) + 2, 'h007C, 0, "CNT_BC0 clear at the top"));
     plan_check(strobe_edge(g_clear + 1) + 2, 'h007C, "CNT_BC0 after the clear", ProbeExact, 0);
 
     // Stop accepts while the local crossing counter does not follow the lanes, because their
