@@ -328,7 +328,8 @@ that edge, because a write in the cycle of a count clears the counter. A read is
 the edge at which its setup phase is sampled, where it takes its value, so it sees every count
 up to and including that edge. The Rate counters section of the specification gives this edge
 for the result registers, and the testbench applies it to every register. A strobe one edge
-after a transfer therefore always reaches the model after it.
+after a transfer therefore always reaches the model after it, and the ``counters_strobe_edges``
+test places reads and clears one edge before, on and after a counting strobe.
 
 Where the specification leaves an edge open, the model fixes it as below. Stimulus should
 stay a few edges clear of each of these points.

@@ -242,6 +242,12 @@ Error cases
        ``LANE_CRC`` of lane 3), ``rates_clear``
      - ``lane_counter_saturated``, ``lane_counter_cleared_at_saturation``,
        ``ctrl_counter_saturated``, ``ctrl_counter_cleared_at_saturation``
+   * - Counter read or cleared next to the strobe that counts (``CNT_L1A``, ``EVENT_COUNT``,
+       ``CNT_REFUSED``, ``CNT_FC_SINGLE``, ``CNT_FC_DOUBLE``, ``CNT_FC_PHASE`` and ``CNT_BC0``,
+       with the read's last edge or setup edge and the clear's last edge one edge before, on
+       and after the strobe)
+     - ``counters_strobe_edges``
+     - none, the test checks that every transfer lands on its planned edge
 
 
 Resets

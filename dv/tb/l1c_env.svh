@@ -63,6 +63,9 @@ class l1c_env extends l1c_env_base;
     rates.active = cfg.scene == "rates" || $test$plusargs("RATE_CASE=");
     rates.mid_reset = $test$plusargs("MIDRESET=1");
     rates.plan(fc, sink, lanes, store, g_l1a_on);
+    strobes = new(apb);
+    strobes.active = cfg.scene == "strobes";
+    strobes.plan(fc, store, g_l1a_on + 100);
 
     // The spy test masks one lane that does not set the latency
     if (spy.active)
@@ -389,7 +392,8 @@ class l1c_env extends l1c_env_base;
 
   function bit unit_tests_done();
     if (g_resync_done >= 0 && (tx_index(e) < g_resync_done || resync_state != 0)) return 0;
-    return (!spy.active || spy.finished) && (!rates.active || rates.finished);
+    return (!spy.active || spy.finished) && (!rates.active || rates.finished) &&
+        (!strobes.active || strobes.finished);
   endfunction
 
   function void resync_step(bit busy);
@@ -637,6 +641,7 @@ class l1c_env extends l1c_env_base;
         scene_step();
         spy.step(e, LaneStart + 10 * (g_l1a_on + 20));
         rates.sequence_step(e);
+        strobes.step(e);
         unit_reset_step();
         if (stage_step()) finished = 1;
       end
@@ -684,6 +689,7 @@ class l1c_env extends l1c_env_base;
     sums_ref.summary();
     spy.summary();
     rates.summary();
+    strobes.summary();
     $display(
         "[tb] accepts sent %0d, accepted %0d (while busy %0d), refused %0d, events %0d, dropped %0d",
         fc.sent_l1a, fc_ref.accepted, fc_ref.accepted_busy, fc_ref.refused, sb.events,

@@ -14,6 +14,7 @@ class l1c_env_base;
   l1c_sums_ref sums_ref;
   l1c_spy_test spy;
   l1c_rate_test rates;
+  l1c_strobe_test strobes;
 
   // Time and reset
   longint e = 0;
@@ -102,7 +103,7 @@ class l1c_env_base;
   function string model_scene();
     if (cfg.scene == "reset" || cfg.scene == "commands" || cfg.scene == "spy" ||
         cfg.scene == "rates" || cfg.scene == "resync" || cfg.scene == "orbit" ||
-        cfg.scene == "counters")
+        cfg.scene == "counters" || cfg.scene == "strobes")
       return "pileup";
     return cfg.scene;
   endfunction
@@ -487,7 +488,7 @@ class l1c_env_base;
   function int errors();
     return sb.failures() + reset_errors + apb_errors + apb.protocol_errors + sink.protocol_errors +
         counter_errors + status_errors + run_errors + int'(watchdog_fired) + sums_ref.errors +
-        spy.errors + rates.errors;
+        spy.errors + rates.errors + strobes.errors;
   endfunction
 
 endclass

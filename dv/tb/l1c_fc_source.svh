@@ -25,6 +25,9 @@ class l1c_fc_source;
   bit [3:0] extra[longint];
   int errors[longint];
 
+  // Strobes off the phase, by edge
+  bit [3:0] off_phase[longint];
+
   // Counts of what was sent
   int sent_l1a = 0;
   int sent_bc0 = 0;
@@ -74,6 +77,12 @@ class l1c_fc_source;
         e < start_edge + offset + 10 * (glitch_at + glitch_length))
       phase_shift += glitch_by;
     t = e - start_edge - offset - phase_shift;
+    if (off_phase.exists(e)) begin
+      valid = 1;
+      cmd   = off_phase[e];
+      word  = l1c_fc_code::encode(cmd);
+      return;
+    end
     if (t < 0 || t % 10 != 0) return;
     g = t / 10;
     valid = 1;
