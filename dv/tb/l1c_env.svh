@@ -63,6 +63,9 @@ class l1c_env extends l1c_env_base;
     rates.active = cfg.scene == "rates" || $test$plusargs("RATE_CASE=");
     rates.mid_reset = $test$plusargs("MIDRESET=1");
     rates.plan(fc, sink, lanes, store, g_l1a_on);
+    strobes = new(apb);
+    strobes.active = cfg.scene == "strobes";
+    strobes.plan(fc, store, g_l1a_on + 100);
 
     // The spy test masks one lane that does not set the latency
     if (spy.active)
@@ -306,15 +309,10 @@ class l1c_env extends l1c_env_base;
         end
         $display("[tb] counters read at the top at edge %0d", e);
       end
-      // Two ID reads first end the clear and its read 12 and 16 edges after this one, clear of
-      // the strobes at 9 and 19. A transfer reaches the model one edge after it ends, behind
-      // the strobe of that edge, so it must not end just before a strobe.
+
+      // Clear each control counter with its read ending one edge before a refused accept
       for (int i = 0; i < 2; i++)
       if (g == g_flood + flood_length - 15 + 2 * i) begin
-        for (int k = 0; k < 2; k++) begin
-          txn = new(0, 'h0000, 0, "counter spacing");
-          apb.push(txn);
-        end
         txn = new(1, counters[i], 0, "counter clear");
         apb.push(txn);
         txn = new(0, counters[i], 0, "counter clear");
@@ -394,7 +392,8 @@ class l1c_env extends l1c_env_base;
 
   function bit unit_tests_done();
     if (g_resync_done >= 0 && (tx_index(e) < g_resync_done || resync_state != 0)) return 0;
-    return (!spy.active || spy.finished) && (!rates.active || rates.finished);
+    return (!spy.active || spy.finished) && (!rates.active || rates.finished) &&
+        (!strobes.active || strobes.finished);
   endfunction
 
   function void resync_step(bit busy);
@@ -609,7 +608,6 @@ class l1c_env extends l1c_env_base;
           end
         end
         fc_ref.step(e, fc_valid, fc_word, busy);
-        apb_done();
         l1c_model_advance(e);
         frames_before = sb.frames;
         had_expected = sb.have_expected;
@@ -628,11 +626,11 @@ class l1c_env extends l1c_env_base;
         rates.step(e, busy, fc_ref.got_bc0, fc_ref.got_l1a, sink.event_done,
                    sb.events_dropped - dropped_before);
 
-        // Follow a clear of CNT_BC0 by the rate test in the decoder model
-        if (rates.bc0_clear != null && !rates.bc0_clear_applied && rates.bc0_clear.done_edge > 0) begin
-          fc_ref.bc0_errors = 0;
-          rates.bc0_clear_applied = 1;
-        end
+        // Take APB transfers after the counts of the same edge, because a write in the cycle of
+        // a count clears the counter and a read takes its value at its setup edge
+        apb.sample(e, pready, prdata, pslverr);
+        apb_setup();
+        apb_done();
         resync_step(busy);
         if (e > r0 + 100 && stage == 0 && resync_state == 0 && fc_ref.bc0_seen && busy && !busy_last) begin
           busy_rises++;
@@ -643,6 +641,7 @@ class l1c_env extends l1c_env_base;
         scene_step();
         spy.step(e, LaneStart + 10 * (g_l1a_on + 20));
         rates.sequence_step(e);
+        strobes.step(e);
         unit_reset_step();
         if (stage_step()) finished = 1;
       end
@@ -653,8 +652,8 @@ class l1c_env extends l1c_env_base;
         end
         push_config();
       end
-      if (!in_reset || e + 1 == r0) apb.step(e, pready, prdata, pslverr);
-      else apb.step(e, 0, 0, 0);
+      if (in_reset) apb.sample(e, e + 1 == r0 ? pready : 1'b0, prdata, pslverr);
+      apb.drive(e);
       if (sb.aligned_frames > 0 && sb.aligned_frames % 1000 == 0 && tx_valid[0] && tx_ctrl[0])
         $display(
             "[tb] progress: %0d of %0d crossings checked at edge %0d, %0d errors so far",
@@ -690,6 +689,7 @@ class l1c_env extends l1c_env_base;
     sums_ref.summary();
     spy.summary();
     rates.summary();
+    strobes.summary();
     $display(
         "[tb] accepts sent %0d, accepted %0d (while busy %0d), refused %0d, events %0d, dropped %0d",
         fc.sent_l1a, fc_ref.accepted, fc_ref.accepted_busy, fc_ref.refused, sb.events,
