@@ -102,10 +102,18 @@ def read_drc_count(path):
     return int(counts[-1])
 
 
-def layout_row(build, unit, geometry, reason):
+def check_constraints(path, constraints):
+    if not path.is_file():
+        raise LayoutError(f"{path} is missing")
+    if path.read_bytes() != constraints.read_bytes():
+        raise LayoutError(f"{path} differs from {constraints}, the layout used other constraints")
+
+
+def layout_row(build, unit, geometry, reason, constraints):
     folder = run_folder(build, unit, geometry)
     reports = folder / "reports" / PLATFORM / unit / VARIANT
     logs = folder / "logs" / PLATFORM / unit / VARIANT
+    check_constraints(folder / "results" / PLATFORM / unit / VARIANT / "1_2_yosys.sdc", constraints)
     for log in ("5_2_route.log", "6_report.log"):
         if not (logs / log).is_file():
             raise LayoutError(f"{logs / log} is missing, the layout did not finish")
@@ -152,6 +160,7 @@ def main():
     parser.add_argument("--units", type=Path, default=Path(__file__).with_name("pnr_units.txt"))
     parser.add_argument("--build", type=Path, default=Path(__file__).resolve().parent.parent / "build")
     parser.add_argument("--output", type=Path)
+    parser.add_argument("--sdc", type=Path, default=Path(__file__).with_name("constraints.sdc"))
     arguments = parser.parse_args()
 
     header = ("| unit | size laid out and why | cells | area µm² | WC setup ps | WC hold ps "
@@ -167,7 +176,7 @@ def main():
     for unit, geometry, reason in units:
         print(f"pnr_table: reading {unit} at the {geometry} geometry", file=sys.stderr)
         try:
-            row, problems = layout_row(arguments.build, unit, geometry, reason)
+            row, problems = layout_row(arguments.build, unit, geometry, reason, arguments.sdc)
         except LayoutError as error:
             print(f"pnr_table: FAIL {unit}, {error}", file=sys.stderr)
             failed = True
