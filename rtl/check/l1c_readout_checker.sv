@@ -45,6 +45,7 @@ module l1c_readout_checker
     // Ring writes
     input logic    record_valid_i,
     input serial_t record_serial_i,
+    input logic    ring_grant_i,
 
     // Accept windows and outcomes
     input window_field_t length_i,
@@ -207,6 +208,10 @@ module l1c_readout_checker
       record_valid_i && record_seen_q |-> record_serial_i == record_serial_q + 1'b1)
   else $error("crossing record serial skipped");
 
+  // Keep copy reads off the cycle that writes the registered record
+  assert property (@(posedge clk_i) disable iff (!rst_ni) record_valid_i |=> !ring_grant_i)
+  else $error("copy read granted while the ring is written");
+
   // Count the cycles since the last accept
   localparam int unsigned SpacingWidth = 8;
 
@@ -318,6 +323,7 @@ bind l1c_readout l1c_readout_checker u_readout_checker (
     .drained_i       (fc.drained),
     .record_valid_i  (record.valid),
     .record_serial_i (record.serial),
+    .ring_grant_i    (ring_grant),
     .length_i        (length),
     .drop_i          (drop),
     .no_data_i       (no_data_sent)

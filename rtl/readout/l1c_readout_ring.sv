@@ -29,25 +29,48 @@ module l1c_readout_ring
   logic ram_request;
   logic [RingAddrWidth-1:0] ram_addr;
   record_t write_data;
+  logic record_valid_q;
+  serial_t record_serial_q;
+  crossing_t record_crossing_q;
+  logic [IntegrityWord-1:0][LaneWordWidth-1:0] record_word_q;
   logic written_q;
   serial_t latest_serial_q;
   crossing_t latest_crossing_q;
   logic [WrittenCountWidth-1:0] written_count_q;
 
+  // Register the record so that no port reaches a macro pin. The latest serial below still
+  // follows the port, which is safe because no copy read is granted in the delayed write cycle.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) record_valid_q <= 1'b0;
+    else record_valid_q <= record_valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (record_valid_i) begin
+      record_serial_q   <= record_serial_i;
+      record_crossing_q <= record_crossing_i;
+      record_word_q     <= record_word_i[IntegrityWord-1:0];
+    end
+  end
+
+  // Words past the integrity word are not stored
+  logic unused_words;
+  assign unused_words = ^record_word_i[RecordWords-1:IntegrityWord];
+
   // Build the stored record with its integrity word
   always_comb begin
     write_data = '0;
     for (int w = 0; w < IntegrityWord; w++) begin
-      write_data[w*LaneWordWidth+:LaneWordWidth] = record_word_i[w];
+      write_data[w*LaneWordWidth+:LaneWordWidth] = record_word_q[w];
     end
-    write_data[IntegrityWord*LaneWordWidth+:CrossingWidth] = record_crossing_i;
-    write_data[IntegrityWord*LaneWordWidth+IntegritySerialLsb+:SerialWidth] = record_serial_i;
+    write_data[IntegrityWord*LaneWordWidth+:CrossingWidth] = record_crossing_q;
+    write_data[IntegrityWord*LaneWordWidth+IntegritySerialLsb+:SerialWidth] = record_serial_q;
   end
 
   // Give the port to the record, else to the copy engine
-  assign read_grant_o = read_i && !record_valid_i;
-  assign ram_request = record_valid_i || read_i;
-  assign ram_addr = record_valid_i ? record_serial_i[RingAddrWidth-1:0] : read_addr_i;
+  assign read_grant_o = read_i && !record_valid_q;
+  assign ram_request = record_valid_q || read_i;
+  assign ram_addr = record_valid_q ? record_serial_q[RingAddrWidth-1:0] : read_addr_i;
 
   l1c_ram_sp #(
       .Depth(RingDepth),
@@ -55,7 +78,7 @@ module l1c_readout_ring
   ) u_ram (
       .clk_i  (clk_i),
       .req_i  (ram_request),
-      .we_i   (record_valid_i),
+      .we_i   (record_valid_q),
       .addr_i (ram_addr),
       .wdata_i(write_data),
       .rdata_o(read_data_o)
