@@ -166,19 +166,17 @@ module l1c_readout_accept
       else stage_q[s].valid <= stage_d[s].valid;
     end
 
-    // Data fields follow the valid bit and need no reset
+    // Data fields need no reset or enable, because only a valid stage is used
     always_ff @(posedge clk_i) begin
-      if (stage_d[s].valid) begin
-        stage_q[s].info            <= stage_d[s].info;
-        stage_q[s].orbit           <= stage_d[s].orbit;
-        stage_q[s].latest_serial   <= stage_d[s].latest_serial;
-        stage_q[s].latest_crossing <= stage_d[s].latest_crossing;
-        stage_q[s].offset          <= stage_d[s].offset;
-        stage_q[s].end_crossing    <= stage_d[s].end_crossing;
-        stage_q[s].distance        <= stage_d[s].distance;
-        stage_q[s].last_serial     <= stage_d[s].last_serial;
-        stage_q[s].first_serial    <= stage_d[s].first_serial;
-      end
+      stage_q[s].info            <= stage_d[s].info;
+      stage_q[s].orbit           <= stage_d[s].orbit;
+      stage_q[s].latest_serial   <= stage_d[s].latest_serial;
+      stage_q[s].latest_crossing <= stage_d[s].latest_crossing;
+      stage_q[s].offset          <= stage_d[s].offset;
+      stage_q[s].end_crossing    <= stage_d[s].end_crossing;
+      stage_q[s].distance        <= stage_d[s].distance;
+      stage_q[s].last_serial     <= stage_d[s].last_serial;
+      stage_q[s].first_serial    <= stage_d[s].first_serial;
     end
   end
 

@@ -45,12 +45,12 @@ module l1c_readout_ring
     else record_valid_q <= record_valid_i;
   end
 
+  // Capture the data without an enable to save area. Only a copy taken with a valid record is
+  // written.
   always_ff @(posedge clk_i) begin
-    if (record_valid_i) begin
-      record_serial_q   <= record_serial_i;
-      record_crossing_q <= record_crossing_i;
-      record_word_q     <= record_word_i[IntegrityWord-1:0];
-    end
+    record_serial_q   <= record_serial_i;
+    record_crossing_q <= record_crossing_i;
+    record_word_q     <= record_word_i[IntegrityWord-1:0];
   end
 
   // Words past the integrity word are not stored
