@@ -16,9 +16,13 @@ package l1c_pkg;
 `ifdef L1C_GEOMETRY_REDUCED
   localparam int unsigned Columns = 8;
   localparam int unsigned SpyCrossings = 16;
+  localparam int unsigned DerandEvents = 4;
+  localparam int unsigned DescriptorDepth = 8;
 `else
   localparam int unsigned Columns = 32;
   localparam int unsigned SpyCrossings = 64;
+  localparam int unsigned DerandEvents = 16;
+  localparam int unsigned DescriptorDepth = 32;
 `endif
 
   // Tower grid
@@ -97,9 +101,7 @@ package l1c_pkg;
   localparam int unsigned RecordWords = 24;
   localparam int unsigned RecordWidth = RecordWords * LaneWordWidth;
   localparam int unsigned RingDepth = 512;
-  localparam int unsigned DerandEvents = 16;
   localparam int unsigned DerandRowsPerEvent = 8;
-  localparam int unsigned DescriptorDepth = 32;
   localparam int unsigned MaxWindow = 5;
   localparam int unsigned AxisWidth = 256;
   localparam int unsigned BeatsPerRecord = RecordWidth / AxisWidth;

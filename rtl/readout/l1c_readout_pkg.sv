@@ -6,6 +6,9 @@ package l1c_readout_pkg;
   // Memory geometry
   localparam int unsigned RingAddrWidth = $clog2(RingDepth);
   localparam int unsigned DerandDepth = DerandEvents * DerandRowsPerEvent;
+  localparam int unsigned DerandMacroRows = 64;
+  localparam int unsigned DerandRamDepth = (DerandDepth > DerandMacroRows) ? DerandDepth :
+      DerandMacroRows;
   localparam int unsigned DerandAddrWidth = $clog2(DerandDepth);
   localparam int unsigned SlotWidth = $clog2(DerandEvents);
   localparam int unsigned SlotPointerWidth = SlotWidth + 1;
@@ -27,8 +30,8 @@ package l1c_readout_pkg;
   localparam logic [LatencyWidth-1:0] LatencyReset = 9'd128;
   localparam logic [WindowFieldWidth-1:0] LengthReset = 3'd5;
   localparam logic [WindowFieldWidth-1:0] PreReset = 3'd2;
-  localparam logic [LevelWidth-1:0] HighReset = 6'd32;
-  localparam logic [LevelWidth-1:0] LowReset = 6'd24;
+  localparam logic [LevelWidth-1:0] HighReset = LevelWidth'(DescriptorDepth);
+  localparam logic [LevelWidth-1:0] LowReset = LevelWidth'(DescriptorDepth * 3 / 4);
 
   // Window rules
   localparam int unsigned AheadLimit = 16;

@@ -13,6 +13,24 @@ module tb_l1c_readout;
   localparam int QualityWordIndex = 20;
   localparam int IntegrityWordIndex = 21;
 
+  // Busy levels after reset are the queue depth and three quarters of it
+  localparam int LevelHigh = DescriptorDepth;
+  localparam int LevelLow = DescriptorDepth * 3 / 4;
+  localparam logic [31:0] LevelsReset = 32'(LevelHigh | (LevelLow << 8));
+
+  // The reduced queues hold fewer events than the accept model piles up, so its busy target
+  // is checked at the full depths only
+  localparam bit ModelTarget = DescriptorDepth >= 32 && DerandEvents >= 16;
+
+  // Hysteresis test levels and the events held to reach them
+  localparam int HoldHigh = DescriptorDepth / 4;
+  localparam int HoldLow = DescriptorDepth / 8;
+  localparam int HoldEvents = HoldHigh + HoldLow;
+
+  // Accepts that fit the queue and the derandomizer with the sink stalled
+  localparam int StallAccepts = 60;
+  localparam int StallDrops = StallAccepts - DescriptorDepth - DerandEvents;
+
   typedef logic [RecordWidth-1:0] record_bits_t;
 
   // Expected event, computed from the accept as the specification states
@@ -133,8 +151,8 @@ module tb_l1c_readout;
   int shadow_latency = 128;
   int shadow_length = 5;
   int shadow_pre = 2;
-  int shadow_high = 32;
-  int shadow_low = 24;
+  int shadow_high = LevelHigh;
+  int shadow_low = LevelLow;
   int event_number = 0;
 
   // Scoreboard
@@ -404,8 +422,8 @@ module tb_l1c_readout;
       shadow_latency = 128;
       shadow_length = 5;
       shadow_pre = 2;
-      shadow_high = 32;
-      shadow_low = 24;
+      shadow_high = LevelHigh;
+      shadow_low = LevelLow;
       level_model = 1'b0;
       last_beat_taken = 1'b0;
     end else begin
@@ -645,7 +663,7 @@ module tb_l1c_readout;
     rst_ni <= 1'b1;
     cfg_read_check(RegL1aLatency, 32'd128, "L1A_LATENCY after reset");
     cfg_read_check(RegWindow, 32'h25, "WINDOW after reset");
-    cfg_read_check(RegBusyLevels, 32'h1820, "BUSY_LEVELS after reset");
+    cfg_read_check(RegBusyLevels, LevelsReset, "BUSY_LEVELS after reset");
     cfg_read_check(RegEventCount, '0, "EVENT_COUNT after reset");
     cfg_read_check(RegId, '0, "an address of another unit");
     check_counters(0, 0, 0);
@@ -721,7 +739,7 @@ module tb_l1c_readout;
 
     // Windows of one crossing across the ring and orbit wraps
     start_phase("window 1");
-    configure(100, 1, 0, 32, 24);
+    configure(100, 1, 0, LevelHigh, LevelLow);
     check_levels_loose = 1'b1;
     wait_serial(170);
     for (int target = 161; target <= 166; target++) begin
@@ -741,7 +759,7 @@ module tb_l1c_readout;
 
     // Windows of five crossings on a short orbit
     start_phase("window 5");
-    configure(128, 5, 2, 32, 24);
+    configure(128, 5, 2, LevelHigh, LevelLow);
     clear_counters();
     realign(0, 64, 13);
     wait_serial(latest_serial + 40);
@@ -761,7 +779,7 @@ module tb_l1c_readout;
 
     // Latency spanning several short orbits
     start_phase("long latency");
-    configure(300, 5, 2, 32, 24);
+    configure(300, 5, 2, LevelHigh, LevelLow);
     clear_counters();
     traffic(400, 2, 12);
     drain();
@@ -783,18 +801,18 @@ module tb_l1c_readout;
     // Hysteresis without drops
     start_phase("busy levels");
     check_levels_loose = 1'b0;
-    configure(128, 5, 2, 8, 4);
+    configure(128, 5, 2, HoldHigh, HoldLow);
     clear_counters();
     check_levels_exact = 1'b1;
     check_drained = 1'b1;
     repeat (3) begin
       ready_percent = 0;
-      repeat (12) begin
+      repeat (HoldEvents) begin
         accept_age($urandom_range(40, 0));
         tick(BeatsPerCrossing - 1);
       end
       tick(200);
-      if (!fc.busy) fail("busy low with twelve events held");
+      if (!fc.busy) fail($sformatf("busy low with %0d events held", HoldEvents));
       ready_percent = 5;
       drain();
     end
@@ -804,30 +822,32 @@ module tb_l1c_readout;
 
     // Drops on a full queue while the sink stalls
     start_phase("drops");
-    configure(128, 5, 2, 32, 24);
+    configure(128, 5, 2, LevelHigh, LevelLow);
     clear_counters();
     ready_percent = 0;
-    repeat (60) begin
+    repeat (StallAccepts) begin
       accept_age($urandom_range(20, 0));
       tick(BeatsPerCrossing - 1);
     end
     tick(100);
-    cfg_read_check(RegCntDropped, 32'd12, "CNT_DROPPED with the sink stalled");
+    cfg_read_check(RegCntDropped, 32'(StallDrops), "CNT_DROPPED with the sink stalled");
     ready_percent = 50;
     drain();
-    if (dropped_seen != 12) fail($sformatf("%0d drops seen, expected 12", dropped_seen));
-    check_counters(accepts, 12, no_data_sent);
+    if (dropped_seen != StallDrops)
+      fail($sformatf("%0d drops seen, expected %0d", dropped_seen, StallDrops));
+    check_counters(accepts, StallDrops, no_data_sent);
 
     // Ring lifetime guard
     start_phase("lifetime");
     configure(128, 1, 0, 63, 62);
     clear_counters();
     ready_percent = 0;
-    repeat (20) begin
+    // Fill the derandomizer and leave four events in the queue
+    repeat (DerandEvents + 4) begin
       accept_age(0);
       tick(BeatsPerCrossing - 1);
     end
-    lifetime_serial = expected_q[16].first_serial;
+    lifetime_serial = expected_q[DerandEvents].first_serial;
     lifetime_cross  = -1;
     lifetime_done   = 1'b0;
     lifetime_armed  = 1'b1;
@@ -843,7 +863,7 @@ module tb_l1c_readout;
 
     // Resync during a burst
     start_phase("resync");
-    configure(128, 5, 2, 32, 24);
+    configure(128, 5, 2, LevelHigh, LevelLow);
     clear_counters();
     check_drained = 1'b1;
     ready_percent = 50;
@@ -880,26 +900,26 @@ module tb_l1c_readout;
 
     // Accept model at one accept per 40 crossings
     start_phase("accept model");
-    configure(128, 5, 2, 32, 24);
+    configure(128, 5, 2, LevelHigh, LevelLow);
     clear_counters();
     realign(0, 3564, 13);
     wait_serial(latest_serial + 30);
     ready_percent = 50;
     peak_outstanding = 0;
-    check_never_busy = 1'b1;
+    check_never_busy = ModelTarget;
     accept_model(20000, 40);
     drain();
     check_never_busy = 1'b0;
-    $display("[%0d] accept model: %0d accepts, peak of %0d events outstanding", cycle, accepts,
-             peak_outstanding);
-    check_counters(accepts, 0, no_data_sent);
+    $display("[%0d] accept model: %0d accepts, peak of %0d events outstanding, %0d dropped", cycle,
+             accepts, peak_outstanding, dropped_seen);
+    check_counters(accepts, ModelTarget ? 0 : dropped_seen, no_data_sent);
 
     // Three bursts starting within 39 crossings of each other
     start_phase("three bursts");
     clear_counters();
     wait_serial(latest_serial + 30);
     peak_outstanding = 0;
-    check_never_busy = 1'b1;
+    check_never_busy = ModelTarget;
     begin
       int times[$];
       int now;
@@ -917,14 +937,15 @@ module tb_l1c_readout;
     drain();
     check_never_busy = 1'b0;
     $display("[%0d] three bursts: peak of %0d events outstanding", cycle, peak_outstanding);
-    if (peak_outstanding < 12) fail("three bursts did not pile up past the old watermark");
-    check_counters(accepts, 0, no_data_sent);
+    if (ModelTarget && peak_outstanding < 12)
+      fail("three bursts did not pile up past the old watermark");
+    check_counters(accepts, ModelTarget ? 0 : dropped_seen, no_data_sent);
 
     // Serials past sixteen bits
     start_phase("serial wrap");
     reset_block(3, 1000, 65000);
     wait_serial(65020);
-    configure(64, 5, 2, 32, 24);
+    configure(64, 5, 2, LevelHigh, LevelLow);
     traffic(480, 2, 10);
     wait_serial(SerialSpan + 3);
     accept_age(1);
@@ -941,7 +962,7 @@ module tb_l1c_readout;
     end
     reset_block($urandom_range(4, 1), (1000 + SerialSpan - 65000) % 3564, 0);
     wait_serial(20);
-    configure(64, 3, 1, 32, 24);
+    configure(64, 3, 1, LevelHigh, LevelLow);
     for (int back = 3; back <= 12; back += 3) begin
       accept_age(latest_serial + back);
       tick(12);
