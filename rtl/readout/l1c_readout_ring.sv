@@ -39,7 +39,8 @@ module l1c_readout_ring
   logic [WrittenCountWidth-1:0] written_count_q;
 
   // Register the record so that no port reaches a macro pin. The latest serial below still
-  // follows the port, which is safe because no copy read is granted in the delayed write cycle.
+  // follows the port. This is safe because the copy engine loses the port in the delayed write
+  // cycle, so a read of a record always comes after its write.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) record_valid_q <= 1'b0;
     else record_valid_q <= record_valid_i;
