@@ -50,7 +50,7 @@ package l1c_ctrl_pkg;
   localparam int unsigned BusyHighLsb = 0;
   localparam int unsigned BusyLowLsb = 8;
   localparam int unsigned BusyFieldWidth = 6;
-  localparam int unsigned BusyHighMax = 32;
+  localparam int unsigned BusyHighMax = DescriptorDepth;
   localparam logic [RelearnWidth-1:0] FcRelearnDefault = 4'd8;
 
   // Address ranges outside the fixed registers
