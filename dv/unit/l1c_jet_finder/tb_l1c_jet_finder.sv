@@ -65,7 +65,9 @@ module tb_l1c_jet_finder;
   endfunction
 
   function automatic int bin_of(int column);
-    return column >= 29 ? 5 : (column - 4) / 5;
+    int bin;
+    bin = (column - int'(CoreColumnFirst)) / int'(JetBlock);
+    return bin >= int'(JetBins) ? int'(JetBins) - 1 : bin;
   endfunction
 
   function automatic int distance(int first, int second);
