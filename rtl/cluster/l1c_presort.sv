@@ -103,12 +103,13 @@ module l1c_presort
     end
   end
 
-  // Place the leading entries by rank
+  // Place the leading entries by rank. With fewer slots than places the upper places stay
+  // empty, so the rank is widened rather than the place cut to the rank width.
   always_comb begin
     placed = '0;
     for (int place = 0; place < Kept; place++) begin
       for (int slot = 0; slot < Slots; slot++) begin
-        if (rank[slot] == RankWidth'(place)) begin
+        if (int'(rank[slot]) == place) begin
           placed[place] |= entry_q[slot];
         end
       end
