@@ -345,7 +345,7 @@ module tb_l1c_cluster;
       end
     end
 
-    // A saturated calorimeter seeds once per class, at row 21 column 31 of quadrant 3 side 1
+    // A saturated calorimeter seeds once per class, at the last core tower of quadrant 3 side 1
     if (scene_mode == 7) begin
       int wanted;
       wanted = (quadrant == 3 && eta_side == 1) ? 2 : 0;
