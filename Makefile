@@ -57,7 +57,7 @@ KNOWN_ISSUES := dv/known_issues.txt
 UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f))))
 
 # Units laid out at the reduced geometry, whose testbenches run there too
-REDUCED_UNITS := l1c_spy l1c_jet_sort l1c_energy_sums l1c_out_framer
+REDUCED_UNITS := l1c_spy l1c_jet_sort l1c_energy_sums l1c_out_framer l1c_calo l1c_window
 ifeq ($(GEOMETRY),reduced)
 UNITS := $(REDUCED_UNITS)
 endif

@@ -67,16 +67,24 @@ module l1c_tower_cal
 
   // Decode the register access
   logic                                                  cal_hit;
+  logic                                                  column_mapped;
   logic                                                  cal_kind;
   logic       [  ColumnBits-1:0]                         cal_column;
   logic       [    WordBits-1:0]                         cal_word;
   logic       [CfgDataWidth-1:0]                         read_word;
 
-  assign cal_hit = (cfg.addr[CfgAddrWidth-1:TableLsb] == EcalTable) ||
-                   (cfg.addr[CfgAddrWidth-1:TableLsb] == HcalTable);
+  assign cal_hit = column_mapped && ((cfg.addr[CfgAddrWidth-1:TableLsb] == EcalTable) ||
+                   (cfg.addr[CfgAddrWidth-1:TableLsb] == HcalTable));
   assign cal_kind = cfg.addr[CfgAddrWidth-1:TableLsb] == HcalTable;
   assign cal_column = cfg.addr[ColumnLsb+:ColumnBits];
   assign cal_word = cfg.addr[WordLsb+:WordBits];
+
+  // Leave the columns past a reduced grid unmapped
+  if (Columns < (1 << ColumnBits)) begin : g_reduced_columns
+    assign column_mapped = cal_column < ColumnBits'(Columns);
+  end else begin : g_all_columns
+    assign column_mapped = 1'b1;
+  end
 
   // Select the word to read
   always_comb begin

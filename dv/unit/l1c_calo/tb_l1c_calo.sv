@@ -10,6 +10,7 @@ module tb_l1c_calo;
   localparam int Banks = 2;
   localparam int Kinds = 2;
   localparam int Words = 4;
+  localparam int AddressedColumns = 32;
   localparam int MaxCount = 18;
   localparam int MaxErrorsShown = 30;
 
@@ -531,6 +532,18 @@ module tb_l1c_calo;
         end
       end
     end
+
+    // Write the table columns past a reduced grid, which must change nothing
+    for (int kind = 0; kind < Kinds; kind++) begin
+      for (int column = Columns; column < AddressedColumns; column++) begin
+        op.write = 1'b1;
+        op.addr  = cal_address(kind, column, column % Words);
+        op.wdata = 32'hFFFF_FFFF;
+        op.bank  = bank[0];
+        cfg_queue.push_back(op);
+      end
+    end
+
     op.write = 1'b1;
     op.addr = RegPileupThr;
     op.wdata = (kind_of_table == 2) ?
@@ -561,6 +574,12 @@ module tb_l1c_calo;
       foreach (unmapped_addresses[index]) begin
         op.addr = unmapped_addresses[index];
         cfg_queue.push_back(op);
+      end
+      for (int kind = 0; kind < Kinds; kind++) begin
+        for (int column = Columns; column < AddressedColumns; column++) begin
+          op.addr = cal_address(kind, column, column % Words);
+          cfg_queue.push_back(op);
+        end
       end
     end
   endfunction

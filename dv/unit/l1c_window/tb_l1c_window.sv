@@ -6,7 +6,7 @@ module tb_l1c_window;
   localparam int Latency = 4;
   localparam int GridRows = 27;
   localparam int ChipRows = 26;
-  localparam int ChipColumns = 32;
+  localparam int ChipColumns = Columns;
   localparam int HistoryDepth = 16;
   localparam int SceneModes = 8;
   localparam int MaxErrorsShown = 100000;
@@ -108,7 +108,7 @@ module tb_l1c_window;
   endfunction
 
   function automatic int eta_key(int side, int column);
-    return side ? column : 35 - column;
+    return side ? column : ChipColumns + 3 - column;
   endfunction
 
   function automatic bit in_upper_half(scene_c s, int row, int column, int other_row,
@@ -255,7 +255,7 @@ module tb_l1c_window;
         first_row = edge_or_any(2, 20, ChipRows - 1);
         if (first_row < 0) first_row = 0;
         last_row = first_row + int'($urandom_range(4));
-        first_column = edge_or_any(2, 29, ChipColumns - 1);
+        first_column = edge_or_any(2, ChipColumns - 3, ChipColumns - 1);
         if (first_column < 0) first_column = 0;
         last_column = first_column + int'($urandom_range(4));
         for (int row = first_row; row <= last_row && row < ChipRows; row++) begin
