@@ -56,9 +56,9 @@ TOP_TESTS_LIST := dv/tests/top_tests.txt
 KNOWN_ISSUES := dv/known_issues.txt
 UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f))))
 
-# Units laid out at the reduced geometry, whose testbenches run there too
+# Units whose testbenches run at the reduced geometry too
 REDUCED_UNITS := l1c_spy l1c_jet_sort l1c_energy_sums l1c_out_framer l1c_link_rx l1c_readout \
-  l1c_jet_finder l1c_merge_sort l1c_cluster
+  l1c_jet_finder l1c_merge_sort l1c_cluster l1c_calo l1c_window
 ifeq ($(GEOMETRY),reduced)
 UNITS := $(REDUCED_UNITS)
 endif
