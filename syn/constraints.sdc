@@ -80,8 +80,20 @@ l1c_input_delay $apb_inputs 50 1000
 l1c_input_delay $stream_inputs 50 1000
 
 # A unit input comes from a register in a neighbouring unit through at most one
-# buffered route across the block, 20 percent of the period.
-l1c_input_delay $unit_inputs 50 500
+# buffered route across the block, 20 percent of the period. That register sits
+# on the same balanced clock tree as the registers of this unit, so both delays
+# are measured from the clock at one of them. Measured from the ideal edge, every
+# unit input would need a hold delay as long as the whole propagated clock tree,
+# more than the hold repair can give a unit with wide inputs straight into
+# registers. Before clock tree synthesis the clock is ideal and nothing changes.
+set register_clock_pins [all_registers -edge_triggered -clock_pins]
+if { [llength $unit_inputs] > 0 && [llength $register_clock_pins] > 0 } {
+  set launch_pin [lindex $register_clock_pins 0]
+  set_input_delay -clock core_clock -min 50 -reference_pin $launch_pin $unit_inputs
+  set_input_delay -clock core_clock -max 500 -reference_pin $launch_pin $unit_inputs
+} else {
+  l1c_input_delay $unit_inputs 50 500
+}
 
 # Output delays
 #
