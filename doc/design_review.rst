@@ -39,8 +39,10 @@ names in ``make test``.
      - The comparison uses global φ 0 to 71 without wrap and global η, which makes the order
        total. A plateau is a set of equal towers pairwise within the comparison radius.
      - ``saturated`` and ``saturated_q3s1`` (one jet of 0xFFF on the quadrant 3, η side 1 chip and
-       none elsewhere), ``plateau``, the model self-test over all eight chips, and the window unit
-       test with plateaus at the core and halo boundary, the quadrant seam and across η = 0.
+       none elsewhere), ``saturated_q0s1`` to ``saturated_q2s1`` on the other chip positions,
+       ``plateau``, the ``ties`` tests (equal 9 × 9 sums across the φ edge, across η = 0 and in
+       the core), the model self-test over all eight chips, and the window unit test with
+       plateaus at the core and halo boundary, the quadrant seam and across η = 0.
    * - 3
      - Empty slots keyed (0, 0, 0) sort ahead of a jet whose subtracted ET rounds to zero.
      - model mismatch
@@ -48,7 +50,8 @@ names in ``make test``.
      - ``pileup_short`` and the jet sorter unit test (empty slots and valid slots with ET 0).
        For e/γ and τ, ``dense`` (five e/γ candidates behind five higher seeds vetoed by H/E, ten
        τ candidates), ``egamma_single``, ``tau_single`` and ``plateau``, with zero words after
-       the last object checked in every frame.
+       the last object checked in every frame. The ``ties`` tests subtract seeds to ET 0 on
+       every chip.
    * - 4
      - The ρ reciprocal multiply was 22 by 26 bits in the cycle after the last accumulate.
      - timing risk
@@ -77,8 +80,9 @@ names in ``make test``.
      - Resync flushed events already accepted.
      - missed requirement
      - Resync raises busy, refuses further accepts and drains every accepted event.
-     - The readout unit test (resync in mid-burst) and ``commands`` (resync under traffic at the
-       top).
+     - The readout unit test (resync in mid-burst), ``commands`` (resync under traffic at the
+       top) and ``resync_queued`` (three resyncs with accepted events still queued and one event
+       half sent, every one sent with data).
    * - 8
      - The latest lane at 16 cycles of skew locks just after the lock timeout and stays late
        with no counter moving, or alignment waits forever for a lane whose crossing numbers
@@ -103,7 +107,8 @@ names in ``make test``.
      - The control unit test (``ORBIT_LENGTH`` write while readout is enabled returns PSLVERR,
        and the local orbit changes length only when an alignment completes) and
        ``reconfig_orbit200`` (length 200 written after reset, in effect from the first
-       alignment).
+       alignment) and ``orbit_change`` (length 200 changed to 250 with readout disabled, then a
+       resync).
    * - 11
      - A resync at a fixed orbit position starts the search between early and late
        crossing-zero headers that are within 16 cycles of each other. The window opens on a

@@ -581,16 +581,16 @@ Results
      - Figure
      - Measured by
    * - Line coverage of the RTL
-     - 97.5% (671 of 688 points)
+     - 97.5% (676 of 693 points)
      - ``make coverage``
    * - Branch coverage of the RTL
-     - 98.2% (867 of 883 arms)
+     - 98.2% (866 of 882 arms)
      - ``make coverage``
    * - Cover points
-     - 93 of 93 hit, none waived
+     - 104 of 104 hit, none waived
      - ``make coverage``
    * - Runs
-     - 65 unit and top-level runs passed
+     - 77 unit and top-level runs passed
      - ``make coverage``
 
 
