@@ -159,15 +159,21 @@ static void test_codes(void) {
         "cos and sin tables at phi 0, 18 and 54");
 }
 
-static void test_saturated(const char *cfg) {
-  printf("saturated\n");
+// Load a configuration file and take the parameters of its bank
+static int load_params(const char *cfg, l1c_params *params) {
   l1c_config config;
   if (l1c_config_load(cfg, &config)) {
     check(0, "load configuration");
-    return;
+    return 1;
   }
+  l1c_params_from_bank(config.bank, params);
+  return 0;
+}
+
+static void test_saturated(const char *cfg) {
+  printf("saturated\n");
   l1c_params params;
-  l1c_params_from_bank(config.bank, &params);
+  if (load_params(cfg, &params)) return;
   static l1c_global_grid grid;
   static seed_list lists[3];
   static l1c_result chip;
@@ -197,13 +203,8 @@ static void test_saturated(const char *cfg) {
 
 static void test_plateaus(const char *cfg) {
   printf("plateaus\n");
-  l1c_config config;
-  if (l1c_config_load(cfg, &config)) {
-    check(0, "load configuration");
-    return;
-  }
   l1c_params params;
-  l1c_params_from_bank(config.bank, &params);
+  if (load_params(cfg, &params)) return;
   static l1c_global_grid grid;
   static seed_list lists[3];
   int regions[5][2] = {{0, 1}, {3, 1}, {1, 0}, {3, 0}, {0, 0}};
@@ -239,13 +240,8 @@ static void test_plateaus(const char *cfg) {
 
 static void test_ties(const char *cfg) {
   printf("ties\n");
-  l1c_config config;
-  if (l1c_config_load(cfg, &config)) {
-    check(0, "load configuration");
-    return;
-  }
   l1c_params params;
-  l1c_params_from_bank(config.bank, &params);
+  if (load_params(cfg, &params)) return;
   static l1c_global_grid grid;
   static seed_list lists[3];
   static uint16_t raw[L1C_ROWS][L1C_COLS];
@@ -302,13 +298,8 @@ static void test_tie_break(void) {
 
 static void test_residuals(const char *cfg) {
   printf("residuals\n");
-  l1c_config config;
-  if (l1c_config_load(cfg, &config)) {
-    check(0, "load configuration");
-    return;
-  }
   l1c_params params;
-  l1c_params_from_bank(config.bank, &params);
+  if (load_params(cfg, &params)) return;
   static l1c_global_grid grid;
   static uint16_t raw[L1C_ROWS][L1C_COLS];
   static l1c_result result;
