@@ -79,9 +79,11 @@ the ASAP7 platform and Icarus Verilog.
 
 `COVERAGE=` gives a build without counters. `GEOMETRY=reduced` builds the reduced layout
 geometry of the package (`L1C_GEOMETRY_REDUCED`): 8 η columns (4 core columns), 6 input lanes,
-4 jet and 4 cluster slots and a 16-crossing spy buffer, with the rows, beats, pipelines and number formats
-unchanged. `make lint`, `make elab`, `make unit`, `make synth DESIGN=<unit>` and `make pnr` take
-it. The C model and the top-level testbench cover the full geometry only.
+4 jet and 4 cluster slots, a 16-crossing spy buffer, an 8-entry descriptor queue and a 4-event
+derandomizer, with the rows, beats, pipelines and number formats unchanged. `make lint`,
+`make elab`, `make unit`, `make synth DESIGN=<unit>` and `make pnr` take it. `make unit
+GEOMETRY=reduced` runs every unit testbench except those of the control unit and the RAM wrappers, each against its own
+reference. The C model and the top-level testbench cover the full geometry only.
 
 The test plan, with every feature, corner case, error case and review finding mapped to its
 tests and cover points, is `doc/test_plan.rst`.
@@ -92,9 +94,10 @@ CI runs `.ci/run`, which calls `make formal`, `make lint`, `make elab`, `make te
 ## Measured results
 
 Every figure below was measured on this repository with the command in its row. The `make run`
-figures come from commit 504248d, whose RTL differs from this release only in the spy's settling
-cycle. The `make test`, `make mutants`, `make formal` and `make coverage` figures come from one
-`.ci/run` of commit a41b9e5 on a clean clone with an empty HOME.
+figures come from this release's RTL and testbench. The `make test`, `make mutants`, `make formal`
+and `make coverage` figures come from one `.ci/run` of commit bbf42b7 on a clean clone with an
+empty HOME. Its sources are those of this release, apart from a later refactor of the C model's
+self-test, which passes `make test-model`.
 
 | Target | Requirement | Result | Measured by |
 |---|---|---|---|
@@ -104,12 +107,12 @@ cycle. The `make test`, `make mutants`, `make formal` and `make coverage` figure
 | e/γ ET residual | same, with exact positions | 7,631 of 7,631 candidates (100%), 11,913 e/γ and 226,952 τ objects with no field mismatch | `make run SCENE=pileup N=20000 SEED=11` |
 | Readout | nothing lost, busy never raised at one accept per 40 crossings | 400 events, nothing lost, busy never rose in traffic | `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50` |
 | Readout, three bursts within 39 crossings | busy never raised | 14 events pending, busy low | `make unit` (`l1c_readout`) |
-| Tests | every test passes | 66 of 66 (model self-test, 14 unit testbenches, 51 top-level tests) | `make test` |
+| Tests | every test passes | 78 of 79 (model self-test, 14 unit testbenches, 63 of 64 top-level tests). `counters_strobe_edges` fails, see Known issues | `make test` |
 | Mutants | every one killed or proved equivalent, at most two waived | 45 rows: 42 killed, 19 proved equivalent, 11 and 29 waived as equivalent, none surviving | `make mutants` |
-| Line and branch coverage | 90% each | 97.5% of 688 line points and 98.2% of 883 branch arms in the RTL | `make coverage` |
-| Cover points | every one hit or waived with a reason | 93 of 93 hit, none waived | `make coverage` |
+| Line and branch coverage | 90% each | 97.5% of 693 line points and 98.2% of 882 branch arms in the RTL | `make coverage` |
+| Cover points | every one hit or waived with a reason | 104 of 104 hit, none waived | `make coverage` |
 | Formal | ordering, nothing lost, progress, at small sizes | nine proofs pass, eight unbounded: readout event order and drops only under busy, output frame order, the frame at its fixed slot and header spacing, lane alignment against skew, bank switch at crossing zero, merge sorter rank placement; sink service is bounded at 50 cycles | `make formal` |
-| CI time | half an hour on 8 cores, under 180 CPU-minutes | 12 minutes 36 seconds on this 8-core machine beside one synthesis and one timing run, 57.5 CPU-minutes (3,199 s user, 253 s system), peak 2.5 GB. A run of commit 504248d with nothing else running took 12 minutes 1 second and 59.6 CPU-minutes | `.ci/run` on a clean clone with an empty HOME |
+| CI time | half an hour on 8 cores, under 180 CPU-minutes | 22 minutes 47 seconds on this 8-core machine beside three layouts, 71.6 CPU-minutes (4,016 s user, 278 s system), peak 2.5 GB. An earlier run of commit 504248d with nothing else running took 12 minutes 1 second and 59.6 CPU-minutes | `.ci/run` on a clean clone with an empty HOME |
 
 Every proof runs at a reduced size, which its `dv/formal/*.sby` file states.
 
@@ -122,11 +125,15 @@ units kept as modules, links the unit netlists under it and times the whole in O
 path between units is timed against its real driver and load. A flat run of the whole top was
 not made.
 
-Unit figures (`make synth DESIGN=<unit>`). The units marked with an asterisk have the logic of this
-release but were synthesized at commit 261c324, which differs from it only in the text of
-`l1c_pkg.sv`, whose values at the full geometry are the same. The others were synthesized from
-commit 1f2e453. The window (†) was synthesized from its shared-partials change before a later
+Unit figures (`make synth DESIGN=<unit>`). The units marked with an asterisk were synthesized at
+commit 261c324 and the unmarked ones at commit 1f2e453. Later changes to their sources leave the
+full-size logic as it was. The jet sorter's padded network and the link registers' part group of
+lanes and the calibration's unmapped columns take effect only at the reduced geometry, the
+presort's wider rank comparison was proved equivalent at full size with Yosys, and the control
+unit's highest busy level is still 32. The window (†) was synthesized from its shared-partials change before a later
 commit that only narrowed an internal port of the shared stage. Its ports are those of this release.
+The spy and the readout (‡) were synthesized from this release's RTL, which registers every write
+into their SRAM macros. Their run times exclude the timing step.
 
 | Unit | Worst setup slack | Cells | Registers | Macros | Run time | Peak memory |
 |---|---|---|---|---|---|---|
@@ -140,8 +147,8 @@ commit that only narrowed an internal port of the shared stage. Its ports are th
 | `l1c_merge_sort` (each of two) | +961 ps | 99,783 | 7,297 | 0 | 11:57 | 0.9 GB |
 | `l1c_energy_sums` | +1006 ps | 37,019 | 4,415 | 0 | 3:06 | 0.5 GB |
 | `l1c_out_framer` * | +1474 ps | 37,020 | 7,787 | 0 | 4:31 | 0.4 GB |
-| `l1c_readout` * | +943 ps | 57,040 | 9,377 | 24 | 2:40 | 0.5 GB |
-| `l1c_spy` | +1077 ps | 10,285 | 167 | 18 | 0:55 | 0.3 GB |
+| `l1c_readout` ‡ | +966 ps | 55,975 | 10,750 | 24 | 0:46 | 0.4 GB |
+| `l1c_spy` ‡ | +545 ps | 19,325 | 1,714 | 18 | 0:39 | 0.4 GB |
 | `l1c_ctrl` * | +1065 ps | 6,326 | 1,362 | 0 | 1:12 | 0.3 GB |
 
 Run times are wall clock on this 8-core machine with up to three syntheses side by side
@@ -156,7 +163,8 @@ Yosys generic gates with each module synthesized on its own, the three centre ro
 279,299, 286,803 and 298,591 gates to 166,912, 158,344 and 174,528, and the new shared stage has
 120,958. The three row stages (34,107 gates each) did not change.
 
-The linked top (`make synth` at commit 1f2e453) has 2,007,762 cells (241,342 registers,
+The linked top (`make synth` at commit 1f2e453, before the spy and readout registered their
+macro writes) has 2,007,762 cells (241,342 registers,
 269,184 µm²) and 42 SRAM macros (100,765 µm²). Its unit netlists are those of the table above,
 placed in the build folder and marked current by hand, because `make synth` would otherwise
 synthesize every unit again after the text change of `l1c_pkg.sv`. The worst setup slack at WC
@@ -182,35 +190,45 @@ The elaboration of the glue took 38 s at 0.8 GB and the timing of the linked top
 
 ## Layout
 
-Units are laid out one at a time with `make pnr DESIGN=<unit>` from the one `config.mk` and SDC,
-at the WC and BC corners with hold repaired. A unit that is past about 40,000 cells is laid out at
-the reduced geometry. `make pnr-table` reads the finished layouts named in `syn/pnr_units.txt`.
+Units are laid out one at a time with `make pnr DESIGN=<unit>` from the one `syn/config.mk` and
+`syn/constraints.sdc`, at the WC and BC corners with hold repaired (to 20 ps in the units with
+SRAM macros, because detailed routing lost about 11 ps of hold at the spy's macro data pins after
+the last repair). A unit past 40,000 cells is laid out at the reduced geometry, where it passes its
+own unit testbench. `make pnr-table` reads the finished layouts named in `syn/pnr_units.txt`
+and fails on a missing report or section, an unparsed line, any violation, or a layout whose
+constraints differ from `syn/constraints.sdc`.
 
-| Unit | Size laid out and why | Cells | Area µm² | WC setup ps | WC hold ps | BC setup ps | BC hold ps | DRC | Routing | Measured by |
+| unit | size laid out and why | cells | area µm² | WC setup ps | WC hold ps | BC setup ps | BC hold ps | DRC | routing | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `l1c_ctrl` | full size, 6,326 cells after synthesis | 6,620 | 1,037 | +1073 | +18 | +1320 | +21 | 0 | routed | `make pnr DESIGN=l1c_ctrl` |
-| `l1c_jet_sort` | reduced geometry (12 jet slots), 17,476 cells after synthesis against 41,009 at full size | 19,424 | 2,632 | +1079 | +62 | +1593 | +29 | 0 | routed | `make pnr DESIGN=l1c_jet_sort GEOMETRY=reduced` |
+| l1c_ctrl | Full size, 6,326 cells after synthesis | 6,455 | 1,025 | +1075 | +20 | +1322 | +22 | 0 | routed | `make pnr DESIGN=l1c_ctrl` |
+| l1c_spy | Reduced geometry (6 lanes, 16 crossings), 3,803 cells and 2 SRAM macros after synthesis against 19,325 cells and 18 macros at full size | 5,128 | 610 + 2 macros 5,586 | +1016 | +68 | +1509 | +11 | 0 | routed | `make pnr DESIGN=l1c_spy GEOMETRY=reduced` |
+| l1c_jet_sort | Reduced geometry (4 jet slots, network padded to 16 inputs), 9,461 cells after synthesis against 41,009 at full size | 9,467 | 1,364 | +1016 | +38 | +1619 | +31 | 0 | routed | `make pnr DESIGN=l1c_jet_sort GEOMETRY=reduced` |
+| l1c_jet_finder | Reduced geometry (4 core columns, 4 jet slots), 14,332 cells after synthesis against 86,985 at full size | 15,116 | 2,020 | +475 | +28 | +1290 | +28 | 0 | routed | `make pnr DESIGN=l1c_jet_finder GEOMETRY=reduced` |
+| l1c_energy_sums | Reduced geometry (4 core columns, 4 jet slots), 17,104 cells after synthesis against 37,019 at full size | 17,161 | 2,486 | +931 | +39 | +1503 | +29 | 0 | routed | `make pnr DESIGN=l1c_energy_sums GEOMETRY=reduced` |
+| l1c_pileup | Reduced geometry (4 core columns), 30,560 cells after synthesis against 118,614 at full size | 30,403 | 3,821 | +544 | +84 | +1335 | +50 | 0 | routed | `make pnr DESIGN=l1c_pileup GEOMETRY=reduced` |
 
-The `l1c_jet_sort` row above and the cell counts below were measured at a former reduced geometry
-of 16 η columns (12 input lanes, 12 jet and cluster slots).
+A unit input is timed from the clock at a register of the unit, because the driving register in
+the neighbouring unit sits on the same clock tree. Timed from the ideal clock edge, the inputs
+that go straight into wide register banks (the spy's write words, the framer's object stores)
+needed more hold delay than the repair could insert.
 
-Cells after synthesis at that geometry (`make synth DESIGN=<unit> GEOMETRY=reduced`):
+Cells after synthesis at the reduced geometry:
 
-| Unit | Cells | Worst setup slack |
-|---|---|---|
-| `l1c_spy` | 2,310 and 3 SRAM macros | +1412 ps |
-| `l1c_ctrl` | 6,370 | +1029 ps |
-| `l1c_jet_sort` | 17,476 | +1264 ps |
-| `l1c_energy_sums` | 24,488 | +961 ps |
-| `l1c_out_framer` | 36,520 | +1430 ps |
-| `l1c_jet_finder` | 41,143 | +659 ps |
-| `l1c_merge_sort` | 47,165 | +980 ps |
-| `l1c_cluster` | 50,438 | +1064 ps |
-| `l1c_readout` | 57,040 and 24 SRAM macros | +943 ps |
-| `l1c_pileup` | 59,775 | +716 ps |
-| `l1c_tower_cal` | 136,823 | +1014 ps |
-| `l1c_link_rx` | 180,954 | +1313 ps |
-| `l1c_window` (before its shared partials) | 334,009 | +703 ps |
+| Unit | Cells | Worst setup slack | Measured by |
+|---|---|---|---|
+| `l1c_spy` | 3,803 and 2 SRAM macros | not timed alone | `make pnr DESIGN=l1c_spy GEOMETRY=reduced` |
+| `l1c_ctrl` | 6,402 | +995 ps | `make synth DESIGN=l1c_ctrl GEOMETRY=reduced` |
+| `l1c_jet_sort` | 9,461 | +1345 ps | `make pnr DESIGN=l1c_jet_sort GEOMETRY=reduced`, timed after its synthesis |
+| `l1c_jet_finder` | 14,332 | +776 ps | `make synth DESIGN=l1c_jet_finder GEOMETRY=reduced` |
+| `l1c_energy_sums` | 17,104 | +1021 ps | `make synth DESIGN=l1c_energy_sums GEOMETRY=reduced` |
+| `l1c_cluster` | 17,421 | +1100 ps | `make synth DESIGN=l1c_cluster GEOMETRY=reduced` |
+| `l1c_merge_sort` | 20,517 | +1094 ps | `make synth DESIGN=l1c_merge_sort GEOMETRY=reduced` |
+| `l1c_pileup` | 30,560 | +830 ps | `make synth DESIGN=l1c_pileup GEOMETRY=reduced` |
+| `l1c_readout` | 32,939 and 18 SRAM macros | +902 ps | `make synth DESIGN=l1c_readout GEOMETRY=reduced` |
+| `l1c_out_framer` | 36,386 | +1475 ps | `make pnr DESIGN=l1c_out_framer GEOMETRY=reduced`, timed after its synthesis |
+| `l1c_tower_cal` | 69,421 | +1056 ps | `make synth DESIGN=l1c_tower_cal GEOMETRY=reduced` |
+| `l1c_link_rx` | 91,178 | +1358 ps | `make synth DESIGN=l1c_link_rx GEOMETRY=reduced` |
+| `l1c_window` | 99,261 | +863 ps | `make synth DESIGN=l1c_window GEOMETRY=reduced` |
 
 ## Known issues
 
@@ -219,15 +237,16 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 
 | Issue | Reason |
 |---|---|
-| Only two units are laid out | `make pnr` passed for `l1c_ctrl` at full size and `l1c_jet_sort` at the reduced geometry. The other units were not laid out, so the release checks of `make pnr` are not met. At the reduced geometry `l1c_out_framer` (36,520 cells), `l1c_energy_sums` and `l1c_spy` are under 40,000 cells, while the jet finder, merge sorter, clustering, readout, pileup, tower calibration, link receiver and window stay above it, because their per-crossing work (the framer's words, the twelve held objects, the 1,536-bit record) or their three rows a beat do not shrink with the columns. |
-| The synthesis table does not come from one commit | Six units were synthesized from the release RTL, six from commit 261c324 (the same logic, see Synthesis) and the window from its change before a lint-only commit. Re-synthesizing every unit at one commit takes about two hours of machine time, which did not fit beside the other work. |
-| Spy layout fails hold in clock tree synthesis | In `make pnr DESIGN=l1c_spy GEOMETRY=reduced` the spy's input words drive the SRAM data pins directly. 843 data pins start at −180 ps of hold at the fast corner and were still at −125.6 ps when the repair stopped at its buffer limit. The SDC's 50 ps minimum input delay leaves out the clock delay of the launching register in the neighbouring unit, while the macro clock arrives about 180 ps late. The SDC or the spy's write path must change. |
+| Five units are not laid out | `make pnr` is met by the units in the layout table only. `l1c_tower_cal` (69,421 cells), `l1c_link_rx` (91,178) and `l1c_window` (99,261) stay above 40,000 cells at the reduced geometry, so they were not laid out. In the calibration, the per-tower gain of 24 towers a beat takes 63% and the two-bank per-column tables 37%. In the link receiver, each lane's 32-word elastic buffer of flops takes 10,808 of its 14,438 cells (71% of the unit); the buffer is read in the cycle it is addressed, so it cannot move into a register-file macro without a change of the lane pipeline. In the window, the sums and maxima of its 12 sites a beat take 64%. The readout fails hold (see below). The detailed routing of `l1c_out_framer` was stopped after 45 minutes at 12.5 GB, still in its first optimization pass with 5,686 violations, because it could not finish in the time left. |
+| The synthesis table does not come from one commit | The spy and the readout were synthesized from this release, five units from commit 1f2e453 and five from commit 261c324 (the same full-size logic, see Synthesis) and the window from its change before a lint-only commit. Re-synthesizing every unit at one commit takes about two hours of machine time, which did not fit beside the layouts. The linked top is that of commit 1f2e453, before the spy and the readout registered their macro writes. |
+| Readout layout fails hold in clock tree synthesis | In `make pnr DESIGN=l1c_readout GEOMETRY=reduced` 3,301 endpoints started with hold violations, the worst at −605.7 ps (the stream registers behind `m_axis_tready_i`, whose 50 ps minimum input delay is still timed from the ideal clock edge). The repair stopped at its buffer limit after 9,046 buffers with −131.0 ps left at the record registers' unit inputs, so the register that the unit inputs are timed from has a clock about 150 ps earlier than those registers. One attempt was made. |
 | Full-size gate-level runs not made | The linked top has 2,007,762 cells. A probe of `l1c_link_rx` alone (360,703 cells) grew past 3.5 GB in Verilator after 13 minutes and past 3 GB in Icarus within 21 s, so the whole netlist does not fit in this machine's memory beside other work. `make gls GLS_RTL_UNITS="l1c_link_rx l1c_tower_cal l1c_pileup l1c_window l1c_jet_finder l1c_jet_sort l1c_cluster l1c_merge_sort l1c_energy_sums"` passes: `jet_single` in Verilator (613 crossings, latency 32, every frame and event checked) and the Icarus reset from X with every control output known, with `l1c_ctrl`, `l1c_spy`, `l1c_out_framer` and `l1c_readout` at gate level. These four units drive every checked control output. |
-| SPY_ADDR is narrower at the reduced geometry | The lane and crossing fields of `SPY_ADDR` take the widths of the reduced build (4 bits each), so that build does not follow the register layout of the specification. The full build does. |
+| The reduced build differs in its registers | The lane and crossing fields of `SPY_ADDR` take the widths of the reduced build (3 and 4 bits), and the reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8), so that build does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
 | The sink service proof is bounded | `dv/formal/readout_serve.sby` is a bounded proof of 50 cycles. The other eight proofs are unbounded. |
 | The lane alignment proof's skew properties have no simulation form | They rest on the proof's lane model (offsets, lock and mask held, orbits at least 160 cycles apart). In simulation the checker tests the window membership, the 16 quiet cycles before the window and the start of the first aligned crossing instead. |
 | The link receiver testbench's model differs in one case | A realignment on the edge at which an old crossing starts counts that crossing toward `LOCK_CONFIG.timeout` in the model, while the RTL restarts the count. No test checks the count there. |
-| Some cover points are weak | The two plateau-edge cover points count equal towers of at least 5 GeV across the core and halo boundary, which pileup scenes also hit, so they do not confirm a plateau. `resync_with_accepts_in_flight` is hit only by the `l1c_ctrl` unit test, whose readout is a stub. The error counter saturation points are hit once each, by `rates_saturate`. |
+| Some cover points are weak | The two plateau-edge cover points of the calibration checker count equal towers of at least 5 GeV across the core and halo boundary, which pileup scenes also hit. The testbench's cover points `jet_tie_won_across_phi_edge` to `jet_tie_inside_core` confirm plateaus with equal 9 × 9 sums at the ports in the `ties` tests. |
+| Fast-command counts land after their strobe | `CNT_FC_SINGLE`, `CNT_FC_DOUBLE` and `CNT_FC_PHASE` count two edges after the strobe, and `CNT_L1A`, `CNT_REFUSED` and `CNT_BC0` later still, so a clear that ends one edge after the strobe leaves the count in place. `counters_strobe_edges` fails on this and is listed in `dv/known_issues.txt`. The specification does not give the edge of a count, so either the counters must count at the strobe or the specification must state the delay. |
 | CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. CI was not measured on a 2-core machine. |
 | A fourth serial-indexed store remains | The framer's `l1c_out_store` (with a same-cycle bypass, read on every cycle) is the same mechanism as `l1c_serial_store`. It was not merged into it, because the store's serial-match assertion expects a read only where the consumer uses the data. |
 | Sum overflow is not clamped | No sum can overflow at this geometry, which an elaboration check enforces, so the clamp of the Energy sums section is not built and no test reaches it. |
@@ -236,4 +255,4 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | The testbench does not compare frames read within 20 cycles of a resync | The specification does not fix the edge at which a resync starts on the read side. The spy tests accept either the aligned words or zeros there. |
 | Events of an overloaded readout may be sent with data or as no-data | The specification leaves the copy time of a record open. The testbench accepts either outcome only when every record sent equals the frame that was sent. |
 | `STATUS` and the fast-command counters are predicted by the testbench's own decoder | The C model does not predict them. |
-| Unspecified edges | The specification does not say which interval a `RATE_INTERVAL` or threshold write applies to within a few cycles of an interval's close, or at which edge of an APB read a register other than the rate results is taken. The tests keep clear of these edges. |
+| Unspecified edges | The specification does not say which interval a `RATE_INTERVAL` or threshold write applies to within a few cycles of an interval's close, or at which edge of an APB read a register other than the rate results is taken. The testbench takes every register read at its setup edge, as the Rate counters section gives for the results, and a write at the edge at which `pready_o` is sampled, after the counts of that edge. |
