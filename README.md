@@ -207,6 +207,11 @@ constraints differ from `syn/constraints.sdc`.
 | l1c_energy_sums | Reduced geometry (4 core columns, 4 jet slots), 17,104 cells after synthesis against 37,019 at full size | 17,161 | 2,486 | +931 | +39 | +1503 | +29 | 0 | routed | `make pnr DESIGN=l1c_energy_sums GEOMETRY=reduced` |
 | l1c_pileup | Reduced geometry (4 core columns), 30,560 cells after synthesis against 118,614 at full size | 30,403 | 3,821 | +544 | +84 | +1335 | +50 | 0 | routed | `make pnr DESIGN=l1c_pileup GEOMETRY=reduced` |
 
+The flow took 22 minutes and 3.0 GB for the control unit, 32 minutes and 5.5 GB for the spy,
+24 minutes and 3.6 GB for the jet sorter, 39 minutes and 5.0 GB for the jet finder, 39 minutes
+and 5.7 GB for the energy sums and 52 minutes and 8.5 GB for the pileup unit, with up to three
+layouts side by side on this 8-core machine.
+
 A unit input is timed from the clock at a register of the unit, because the driving register in
 the neighbouring unit sits on the same clock tree. Timed from the ideal clock edge, the inputs
 that go straight into wide register banks (the spy's write words, the framer's object stores)
@@ -237,7 +242,7 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 
 | Issue | Reason |
 |---|---|
-| Five units are not laid out | `make pnr` is met by the units in the layout table only. `l1c_tower_cal` (69,421 cells), `l1c_link_rx` (91,178) and `l1c_window` (99,261) stay above 40,000 cells at the reduced geometry, so they were not laid out. In the calibration, the per-tower gain of 24 towers a beat takes 63% and the two-bank per-column tables 37%. In the link receiver, each lane's 32-word elastic buffer of flops takes 10,808 of its 14,438 cells (71% of the unit); the buffer is read in the cycle it is addressed, so it cannot move into a register-file macro without a change of the lane pipeline. In the window, the sums and maxima of its 12 sites a beat take 64%. The readout fails hold (see below). The detailed routing of `l1c_out_framer` was stopped after 45 minutes at 12.5 GB, still in its first optimization pass with 5,686 violations, because it could not finish in the time left. |
+| Seven units are not laid out | `make pnr` is met by the units in the layout table only. `l1c_tower_cal` (69,421 cells), `l1c_link_rx` (91,178) and `l1c_window` (99,261) stay above 40,000 cells at the reduced geometry, so they were not laid out. In the calibration, the per-tower gain of 24 towers a beat takes 63% and the two-bank per-column tables 37%. In the link receiver, each lane's 32-word elastic buffer of flops takes 10,808 of its 14,438 cells (71% of the unit); the buffer is read in the cycle it is addressed, so it cannot move into a register-file macro without a change of the lane pipeline. In the window, the sums and maxima of its 12 sites a beat take 64%. The readout fails hold (see below). The detailed routing of `l1c_out_framer` was stopped after 45 minutes at 12.5 GB, still in its first optimization pass with 5,686 violations, because it could not finish in the time left. The detailed routing of `l1c_merge_sort` (20,517 cells) and `l1c_cluster` (17,421 cells) was stopped for the same reason, after 76 minutes in its fourth optimization pass (782 violations at 60%) and 55 minutes in its third pass (1,275 violations at 90%) respectively, still converging. |
 | The synthesis table does not come from one commit | The spy and the readout were synthesized from this release, five units from commit 1f2e453 and five from commit 261c324 (the same full-size logic, see Synthesis) and the window from its change before a lint-only commit. Re-synthesizing every unit at one commit takes about two hours of machine time, which did not fit beside the layouts. The linked top is that of commit 1f2e453, before the spy and the readout registered their macro writes. |
 | Readout layout fails hold in clock tree synthesis | In `make pnr DESIGN=l1c_readout GEOMETRY=reduced` 3,301 endpoints started with hold violations, the worst at −605.7 ps (the stream registers behind `m_axis_tready_i`, whose 50 ps minimum input delay is still timed from the ideal clock edge). The repair stopped at its buffer limit after 9,046 buffers with −131.0 ps left at the record registers' unit inputs, so the register that the unit inputs are timed from has a clock about 150 ps earlier than those registers. One attempt was made. |
 | Full-size gate-level runs not made | The linked top has 2,007,762 cells. A probe of `l1c_link_rx` alone (360,703 cells) grew past 3.5 GB in Verilator after 13 minutes and past 3 GB in Icarus within 21 s, so the whole netlist does not fit in this machine's memory beside other work. `make gls GLS_RTL_UNITS="l1c_link_rx l1c_tower_cal l1c_pileup l1c_window l1c_jet_finder l1c_jet_sort l1c_cluster l1c_merge_sort l1c_energy_sums"` passes: `jet_single` in Verilator (613 crossings, latency 32, every frame and event checked) and the Icarus reset from X with every control output known, with `l1c_ctrl`, `l1c_spy`, `l1c_out_framer` and `l1c_readout` at gate level. These four units drive every checked control output. |
