@@ -30,7 +30,8 @@ module l1c_ram_sp #(
   logic [PaddedWidth-1:0] wdata_padded;
   logic [MacroRows-1:0][PaddedWidth-1:0] macro_rdata;
 
-  assign macro_addr = addr_i[MacroAddrWidth-1:0];
+  // Take the low address bits, zero-extended when the memory is shallower than one macro
+  assign macro_addr = MacroAddrWidth'(addr_i);
   always_comb begin
     wdata_padded = '0;
     wdata_padded[Width-1:0] = wdata_i;

@@ -27,21 +27,18 @@ module l1c_readout_derand
     output slot_header_t                 load_header_o
 );
 
-  localparam int unsigned RamAddrWidth = $clog2(DerandRamDepth);
-
   slot_header_t headers_q[DerandEvents];
 
   assign read_grant_o = read_i && !write_i;
 
-  // Size the memory to at least one macro, because the wrapper takes the macro's full address
   l1c_ram_sp #(
-      .Depth(DerandRamDepth),
+      .Depth(DerandDepth),
       .Width(RecordWidth)
   ) u_ram (
       .clk_i  (clk_i),
       .req_i  (write_i || read_i),
       .we_i   (write_i),
-      .addr_i (RamAddrWidth'(write_i ? write_addr_i : read_addr_i)),
+      .addr_i (write_i ? write_addr_i : read_addr_i),
       .wdata_i(write_data_i),
       .rdata_o(read_data_o)
   );

@@ -6,9 +6,6 @@ package l1c_readout_pkg;
   // Memory geometry
   localparam int unsigned RingAddrWidth = $clog2(RingDepth);
   localparam int unsigned DerandDepth = DerandEvents * DerandRowsPerEvent;
-  localparam int unsigned DerandMacroRows = 64;
-  localparam int unsigned DerandRamDepth = (DerandDepth > DerandMacroRows) ? DerandDepth :
-      DerandMacroRows;
   localparam int unsigned DerandAddrWidth = $clog2(DerandDepth);
   localparam int unsigned SlotWidth = $clog2(DerandEvents);
   localparam int unsigned SlotPointerWidth = SlotWidth + 1;
