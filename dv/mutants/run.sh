@@ -35,6 +35,9 @@ run_one() {
   fi
   echo "$verdict" > "$dir/verdict"
   echo "[mutants] $id $test $verdict"
+
+  # Drop the copy's objects, which take about 200 MB a mutant, and keep its logs and sources
+  rm -rf "$dir/build/unit/$test/obj"
 }
 
 # Run the rows of the requested units, a few at a time
