@@ -83,80 +83,42 @@ module l1c_deskew_align_formal
 
   assign within_limit = {1'b0, latest} <= {1'b0, earliest} + (OffsetWidth + 1)'(WindowEdges);
 
-  logic lookup;
-  crossing_t lookup_crossing;
-  crossing_t start_crossing;
-  logic lookup_start;
-  logic lookup_aligned;
-  logic read;
-  beat_t read_beat;
-  logic flip;
-  logic close;
-  tag_t closed_tag;
-  logic closed_any;
-  logic align_done;
-  logic realign_needed;
-  logic [InputLanes-1:0] lane_aligned;
-  logic [InputLanes-1:0] out_of_alignment;
-
-  l1c_deskew u_deskew (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .zero_header_i     (zero_header),
-      .locked_i          (locked),
-      .mask_i            (mask),
-      .stale_i           (stale_i),
-      .timeout_i         (timeout_i),
-      .realign_i         (realign_i),
-      .switch_request_i  (switch_request_i),
-      .orbit_length_i    (orbit_length_i),
-      .lookup_o          (lookup),
-      .lookup_crossing_o (lookup_crossing),
-      .start_crossing_o  (start_crossing),
-      .lookup_start_o    (lookup_start),
-      .lookup_aligned_o  (lookup_aligned),
-      .read_o            (read),
-      .read_beat_o       (read_beat),
-      .tag_o             (tag_o),
-      .flip_o            (flip),
-      .close_o           (close),
-      .closed_tag_o      (closed_tag),
-      .closed_any_o      (closed_any),
-      .align_done_o      (align_done),
-      .realign_needed_o  (realign_needed),
-      .lane_aligned_o    (lane_aligned),
-      .out_of_alignment_o(out_of_alignment)
+  // Read timebase, started in reset
+  l1c_deskew_formal u_timebase (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .zero_header_i   (zero_header),
+      .locked_i        (locked),
+      .mask_i          (mask),
+      .stale_i         (stale_i),
+      .timeout_i       (timeout_i),
+      .realign_i       (realign_i),
+      .switch_request_i(switch_request_i),
+      .orbit_length_i  (orbit_length_i),
+      .tag_o           (tag_o)
   );
-
-  // Start in reset
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  start_in_reset :
-  assume property (@(posedge clk_i) started_q || !rst_ni);
 
   // Note each published alignment result
   logic published_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) published_q <= 1'b0;
-    else published_q <= u_deskew.window_last && !realign_i;
+    else published_q <= u_timebase.u_deskew.window_last && !realign_i;
   end
 
   // Lanes within the skew limit are all aligned
   skew_within_limit_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(published_q && within_limit) || (lane_aligned == lanes_in_use && out_of_alignment == '0));
+      !(published_q && within_limit) ||
+      (u_timebase.lane_aligned == lanes_in_use && u_timebase.out_of_alignment == '0));
 
   // A larger skew leaves some lane out of alignment, and every lane in use is one or the other
   skew_over_limit_flagged :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(published_q && !within_limit) ||
-      (out_of_alignment != '0 && (lane_aligned | out_of_alignment) == lanes_in_use &&
-       (lane_aligned & out_of_alignment) == '0));
+      (u_timebase.out_of_alignment != '0 &&
+       (u_timebase.lane_aligned | u_timebase.out_of_alignment) == lanes_in_use &&
+       (u_timebase.lane_aligned & u_timebase.out_of_alignment) == '0));
 
   // Strengthen the induction with invariants of the alignment and of the checker
   localparam logic [2:0] AlignSearch = 3'd1;
@@ -165,45 +127,53 @@ module l1c_deskew_align_formal
   localparam logic [2:0] AlignDone = 3'd4;
 
   alignment_state_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) u_deskew.state_q <= AlignDone);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_timebase.u_deskew.state_q <= AlignDone);
 
   search_quiet_is_real :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_deskew.state_q != AlignSearch ||
-      u_deskew.quiet_q <= u_deskew.u_deskew_align_checker.quiet_q);
+      u_timebase.u_deskew.state_q != AlignSearch ||
+      u_timebase.u_deskew.quiet_q <= u_timebase.u_deskew.u_deskew_align_checker.quiet_q);
 
   checker_follows_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (u_deskew.state_q == AlignWindow) == u_deskew.u_deskew_align_checker.window_q &&
-      (!u_deskew.u_deskew_align_checker.window_q ||
-       (u_deskew.u_deskew_align_checker.age_q == u_deskew.window_age_q &&
-        u_deskew.u_deskew_align_checker.set_q == u_deskew.window_set_q)));
+      (u_timebase.u_deskew.state_q == AlignWindow) ==
+      u_timebase.u_deskew.u_deskew_align_checker.window_q &&
+      (!u_timebase.u_deskew.u_deskew_align_checker.window_q ||
+       (u_timebase.u_deskew.u_deskew_align_checker.age_q ==
+        u_timebase.u_deskew.window_age_q &&
+        u_timebase.u_deskew.u_deskew_align_checker.set_q == u_timebase.u_deskew.window_set_q)));
 
   checker_counts_from_latest :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(u_deskew.state_q == AlignWindow || u_deskew.state_q == AlignSwitch) ||
-      u_deskew.p_decade_q == '1 ||
-      u_deskew.u_deskew_align_checker.since_q ==
-      7'(u_deskew.p_phase_q) + 7'(u_deskew.p_decade_q) * 7'(BeatsPerCrossing));
+      !(u_timebase.u_deskew.state_q == AlignWindow ||
+        u_timebase.u_deskew.state_q == AlignSwitch) ||
+      u_timebase.u_deskew.p_decade_q == '1 ||
+      u_timebase.u_deskew.u_deskew_align_checker.since_q ==
+      7'(u_timebase.u_deskew.p_phase_q) +
+      7'(u_timebase.u_deskew.p_decade_q) * 7'(BeatsPerCrossing));
 
   phases_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_deskew.phase_q < 4'(BeatsPerCrossing) && u_deskew.p_phase_q < 4'(BeatsPerCrossing));
+      u_timebase.u_deskew.phase_q < 4'(BeatsPerCrossing) &&
+      u_timebase.u_deskew.p_phase_q < 4'(BeatsPerCrossing));
 
   window_age_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_deskew.state_q != AlignWindow ||
-      (u_deskew.window_age_q >= 5'd1 && u_deskew.window_age_q <= 5'(WindowEdges) &&
-       u_deskew.u_deskew_align_checker.since_q <= 7'(u_deskew.window_age_q)));
+      u_timebase.u_deskew.state_q != AlignWindow ||
+      (u_timebase.u_deskew.window_age_q >= 5'd1 &&
+       u_timebase.u_deskew.window_age_q <= 5'(WindowEdges) &&
+       u_timebase.u_deskew.u_deskew_align_checker.since_q <=
+       7'(u_timebase.u_deskew.window_age_q)));
 
   start_pending_until_first_header :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !u_deskew.u_deskew_align_checker.start_pending_q ||
-      (u_deskew.state_q == AlignSwitch && !u_deskew.aligned_q) ||
-      (u_deskew.state_q == AlignDone && tag_o.valid && tag_o.beat == '0 && tag_o.aligned));
+      !u_timebase.u_deskew.u_deskew_align_checker.start_pending_q ||
+      (u_timebase.u_deskew.state_q == AlignSwitch && !u_timebase.u_deskew.aligned_q) ||
+      (u_timebase.u_deskew.state_q == AlignDone &&
+       tag_o.valid && tag_o.beat == '0 && tag_o.aligned));
 
   unaligned_until_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_deskew.state_q == AlignDone || !u_deskew.aligned_q);
+      u_timebase.u_deskew.state_q == AlignDone || !u_timebase.u_deskew.aligned_q);
 
 endmodule

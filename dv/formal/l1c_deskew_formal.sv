@@ -4,17 +4,17 @@ module l1c_deskew_formal
   import l1c_pkg::*;
   import l1c_link_pkg::*;
 (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input logic [InputLanes-1:0] zero_header_i,
-    input logic [InputLanes-1:0] locked_i,
-    input logic [InputLanes-1:0] mask_i,
-    input logic [InputLanes-1:0] stale_i,
-    input timeout_t              timeout_i,
-    input logic                  realign_i,
-    input logic                  switch_request_i,
-    input crossing_t             orbit_length_i,
-    output tag_t                 tag_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic      [InputLanes-1:0] zero_header_i,
+    input  logic      [InputLanes-1:0] locked_i,
+    input  logic      [InputLanes-1:0] mask_i,
+    input  logic      [InputLanes-1:0] stale_i,
+    input  timeout_t                   timeout_i,
+    input  logic                       realign_i,
+    input  logic                       switch_request_i,
+    input  crossing_t                  orbit_length_i,
+    output tag_t                       tag_o
 );
 
   logic lookup;
@@ -63,13 +63,9 @@ module l1c_deskew_formal
   );
 
   // Start in reset
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  start_in_reset :
-  assume property (@(posedge clk_i) started_q || !rst_ni);
+  l1c_formal_reset u_start (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
 endmodule

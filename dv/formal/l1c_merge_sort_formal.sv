@@ -6,15 +6,15 @@ module l1c_merge_sort_formal
     parameter int unsigned Slots = 3,
     parameter int unsigned Kept  = 2
 ) (
-    input logic                                 clk_i,
-    input logic                                 rst_ni,
-    input tag_t                                 tag_i,
-    input logic          [   IsoThrWidth-1:0]   iso_thr_i,
-    input cluster_cand_t [ClusterSlots-1:0]     cand_i,
-    input logic                                 rho_valid_i,
-    input serial_t                              rho_serial_i,
-    input logic          [Columns-1:0][RhoWidth-1:0] rho_i,
-    output logic                                objects_valid_o
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  tag_t                                           tag_i,
+    input  logic          [ IsoThrWidth-1:0]               iso_thr_i,
+    input  cluster_cand_t [ClusterSlots-1:0]               cand_i,
+    input  logic                                           rho_valid_i,
+    input  serial_t                                        rho_serial_i,
+    input  logic          [     Columns-1:0][RhoWidth-1:0] rho_i,
+    output logic                                           objects_valid_o
 );
 
   l1c_cluster_if cand ();
@@ -41,14 +41,10 @@ module l1c_merge_sort_formal
   );
 
   // Start in reset
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  start_in_reset :
-  assume property (@(posedge clk_i) started_q || !rst_ni);
+  l1c_formal_reset u_start (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
   // Narrow the candidate fields to two bits each to keep the rank arithmetic small
   logic narrow;

@@ -27,50 +27,21 @@ module l1c_out_order_formal
   logic [OutputLanes-1:0] tx_ctrl;
   logic [OutputLanes-1:0][LaneWordWidth-1:0] tx_data;
 
-  logic lookup;
-  crossing_t lookup_crossing;
-  crossing_t start_crossing;
-  logic lookup_start;
-  logic lookup_aligned;
-  logic read;
-  beat_t read_beat;
   tag_t read_tag;
-  logic flip;
-  logic close;
-  tag_t closed_tag;
-  logic closed_any;
-  logic align_done;
-  logic realign_needed;
-  logic [InputLanes-1:0] lane_aligned;
-  logic [InputLanes-1:0] out_of_alignment;
 
-  l1c_deskew u_deskew (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .zero_header_i     (zero_header_i),
-      .locked_i          (locked_i),
-      .mask_i            (mask_i),
-      .stale_i           (stale_i),
-      .timeout_i         (timeout_i),
-      .realign_i         (realign_i),
-      .switch_request_i  (switch_request_i),
-      .orbit_length_i    (orbit_length_i),
-      .lookup_o          (lookup),
-      .lookup_crossing_o (lookup_crossing),
-      .start_crossing_o  (start_crossing),
-      .lookup_start_o    (lookup_start),
-      .lookup_aligned_o  (lookup_aligned),
-      .read_o            (read),
-      .read_beat_o       (read_beat),
-      .tag_o             (read_tag),
-      .flip_o            (flip),
-      .close_o           (close),
-      .closed_tag_o      (closed_tag),
-      .closed_any_o      (closed_any),
-      .align_done_o      (align_done),
-      .realign_needed_o  (realign_needed),
-      .lane_aligned_o    (lane_aligned),
-      .out_of_alignment_o(out_of_alignment)
+  // Read timebase, started in reset
+  l1c_deskew_formal u_timebase (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .zero_header_i   (zero_header_i),
+      .locked_i        (locked_i),
+      .mask_i          (mask_i),
+      .stale_i         (stale_i),
+      .timeout_i       (timeout_i),
+      .realign_i       (realign_i),
+      .switch_request_i(switch_request_i),
+      .orbit_length_i  (orbit_length_i),
+      .tag_o           (read_tag)
   );
 
   // Register the tag as the receiver does
@@ -127,33 +98,25 @@ module l1c_out_order_formal
       .record    (record.source)
   );
 
-  // Start in reset
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  start_in_reset :
-  assume property (@(posedge clk_i) started_q || !rst_ni);
-
   // Strengthen the induction with invariants of the read timebase
   localparam logic [2:0] AlignDone = 3'd4;
 
   timebase_orbit_in_rules :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_deskew.orbit_q >= crossing_t'(MinOrbit) && u_deskew.crossing_q < u_deskew.orbit_q);
+      u_timebase.u_deskew.orbit_q >= crossing_t'(MinOrbit) &&
+      u_timebase.u_deskew.crossing_q < u_timebase.u_deskew.orbit_q);
 
   timebase_phase_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_deskew.phase_q < 4'(BeatsPerCrossing) && (!u_deskew.open_q || u_deskew.phase_q != '0));
+      u_timebase.u_deskew.phase_q < 4'(BeatsPerCrossing) &&
+      (!u_timebase.u_deskew.open_q || u_timebase.u_deskew.phase_q != '0));
 
   timebase_state_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) u_deskew.state_q <= AlignDone);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_timebase.u_deskew.state_q <= AlignDone);
 
   timebase_unaligned_until_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_deskew.state_q == AlignDone || !u_deskew.aligned_q);
+      u_timebase.u_deskew.state_q == AlignDone || !u_timebase.u_deskew.aligned_q);
 
   // Note an alignment whose first frame has not reached the lanes yet
   logic restart_on_way_q;
@@ -161,7 +124,7 @@ module l1c_out_order_formal
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       restart_on_way_q <= 1'b0;
-    end else if (u_deskew.new_start) begin
+    end else if (u_timebase.u_deskew.new_start) begin
       restart_on_way_q <= 1'b1;
     end else if (u_out_framer.u_out_order_checker.header &&
                  u_out_framer.u_out_order_checker.restart) begin
@@ -193,6 +156,6 @@ module l1c_out_order_formal
   wrap_matches_orbit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !u_out_framer.u_out_order_checker.wrap_seen_q || restart_on_way_q ||
-      u_out_framer.u_out_order_checker.wrap_from_q + 1'b1 == u_deskew.orbit_q);
+      u_out_framer.u_out_order_checker.wrap_from_q + 1'b1 == u_timebase.u_deskew.orbit_q);
 
 endmodule

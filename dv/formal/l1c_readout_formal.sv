@@ -76,14 +76,10 @@ module l1c_readout_formal
   );
 
   // Start in reset
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  start_in_reset :
-  assume property (@(posedge clk_i) started_q || !rst_ni);
+  l1c_formal_reset u_start (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
 `ifdef ORDER_INDUCTION
 

@@ -11,9 +11,10 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang --no-synthesis-define -D FORMAL -F rtl/l1c.f rtl/check/l1c_merge_rank_checker.sv l1c_merge_sort_formal.sv --top l1c_merge_sort_formal -G Slots=3 -G Kept=2
+read_slang --no-synthesis-define -D FORMAL -F rtl/l1c.f rtl/check/l1c_merge_rank_checker.sv l1c_formal_reset.sv l1c_merge_sort_formal.sv --top l1c_merge_sort_formal -G Slots=3 -G Kept=2
 prep -top l1c_merge_sort_formal
 
 [files]
 rtl
+dv/formal/l1c_formal_reset.sv
 dv/formal/l1c_merge_sort_formal.sv
