@@ -127,7 +127,7 @@ fi
 
 # Start the netlist from X in Icarus and leave reset
 if [[ $mode == icarus || $mode == all ]]; then
-  if measured icarus_build iverilog -g2012 -s tb_gls_reset -o "$work/reset.vvp" \
+  if measured icarus_build iverilog -g2012 -s tb_gls_reset -I dv/tb -o "$work/reset.vvp" \
     "${sources[@]}" dv/tb/l1c_tb_if.sv dv/gls/tb_gls_reset.sv; then
     measured icarus_run vvp -n "$work/reset.vvp" || true
     cat "$work/icarus_run.log" | grep '^\[gls\]' || true
