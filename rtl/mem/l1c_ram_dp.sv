@@ -4,6 +4,7 @@ module l1c_ram_dp #(
     parameter  int unsigned Depth       = 32,
     parameter  int unsigned Width       = 64,
     parameter  int unsigned ReadLatency = 1,
+    parameter  bit          ForceMacros = 1'b0,
     localparam int unsigned AddrWidth   = $clog2(Depth)
 ) (
     input  logic                 clk_i,
@@ -17,6 +18,7 @@ module l1c_ram_dp #(
 
   localparam int unsigned FlopBits = 4096;
   localparam bit Large = Depth * Width > FlopBits;
+  localparam bit MacroMapped = Large || ForceMacros;
 
   // Check the parameters
   if (Depth < 2) begin : g_depth_check
@@ -28,14 +30,15 @@ module l1c_ram_dp #(
   end
 
   // The register file macros only have a registered read port.
-  if (Large && ReadLatency != 1) begin : g_macro_check
+  if (MacroMapped && ReadLatency != 1) begin : g_macro_check
     $error("l1c_ram_dp: %0d x %0d bits map to macros, which need ReadLatency 1", Depth, Width);
   end
 
-  // Arrays of up to 4,096 bits are flops in every build, larger ones are macros in synthesis.
+  // Arrays of up to 4,096 bits are flops in every build unless ForceMacros is set, larger ones
+  // are macros in synthesis.
   // A read and a write of the same address in one cycle return the old word in both mappings.
 `ifdef SYNTHESIS
-  localparam bit UseMacros = Large;
+  localparam bit UseMacros = MacroMapped;
 `else
   localparam bit UseMacros = 1'b0;
 `endif

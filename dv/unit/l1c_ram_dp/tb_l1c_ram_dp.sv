@@ -2,7 +2,7 @@
 
 module tb_l1c_ram_dp;
 
-  localparam int unsigned Cases = 7;
+  localparam int unsigned Cases = 8;
   localparam int unsigned Cycles = 20000;
   localparam int unsigned ReportEvery = 5000;
   localparam int unsigned FlopBits = 4096;
@@ -12,11 +12,13 @@ module tb_l1c_ram_dp;
   localparam bit Synthesis = 1'b0;
 `endif
 
-  // Geometry of each case: the elastic buffer, the descriptor queue, a result store, a small
-  // registered array, and three arrays that map to 32, 64 and 128 word macros in synthesis
-  localparam int unsigned CaseDepth[Cases] = '{32, 32, 2, 16, 32, 48, 300};
-  localparam int unsigned CaseWidth[Cases] = '{64, 99, 400, 40, 200, 100, 20};
-  localparam int unsigned CaseLatency[Cases] = '{0, 0, 0, 1, 1, 1, 1};
+  // Geometry of each case: a small array read in the same cycle, the descriptor queue, a result
+  // store, a small registered array, three arrays that map to 32, 64 and 128 word macros in
+  // synthesis, and the elastic buffer, which is put in macros below the flop limit
+  localparam int unsigned CaseDepth[Cases] = '{32, 32, 2, 16, 32, 48, 300, 32};
+  localparam int unsigned CaseWidth[Cases] = '{64, 99, 400, 40, 200, 100, 20, 64};
+  localparam int unsigned CaseLatency[Cases] = '{0, 0, 0, 1, 1, 1, 1, 1};
+  localparam bit CaseForceMacros[Cases] = '{0, 0, 0, 0, 0, 0, 0, 1};
 
   logic clk = 1'b0;
   logic run = 1'b0;
@@ -31,7 +33,8 @@ module tb_l1c_ram_dp;
     tb_ram_dp_case #(
         .Depth      (CaseDepth[index]),
         .Width      (CaseWidth[index]),
-        .ReadLatency(CaseLatency[index])
+        .ReadLatency(CaseLatency[index]),
+        .ForceMacros(CaseForceMacros[index])
     ) u_case (
         .clk_i       (clk),
         .run_i       (run),
@@ -82,7 +85,8 @@ module tb_l1c_ram_dp;
         $display("  case %0d checked no read or no collision", index);
         total_errors++;
       end
-      if (macros[index] != (Synthesis && CaseDepth[index] * CaseWidth[index] > FlopBits)) begin
+      if (macros[index] != (Synthesis &&
+          (CaseForceMacros[index] || CaseDepth[index] * CaseWidth[index] > FlopBits))) begin
         $display("  case %0d has the wrong mapping", index);
         total_errors++;
       end

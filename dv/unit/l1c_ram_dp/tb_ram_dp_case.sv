@@ -3,7 +3,8 @@
 module tb_ram_dp_case #(
     parameter int unsigned Depth       = 32,
     parameter int unsigned Width       = 64,
-    parameter int unsigned ReadLatency = 0
+    parameter int unsigned ReadLatency = 0,
+    parameter bit          ForceMacros = 1'b0
 ) (
     input  logic        clk_i,
     input  logic        run_i,
@@ -46,7 +47,8 @@ module tb_ram_dp_case #(
   l1c_ram_dp #(
       .Depth      (Depth),
       .Width      (Width),
-      .ReadLatency(ReadLatency)
+      .ReadLatency(ReadLatency),
+      .ForceMacros(ForceMacros)
   ) dut (
       .clk_i       (clk_i),
       .write_i     (write),
