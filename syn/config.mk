@@ -28,9 +28,9 @@ export ADDER_MAP_FILE =
 
 # Memory macros
 #
-# The fakeram Liberty files use ns and pF and come in one corner only, so the
-# same file serves both corners.
-L1C_MACROS = fakeram7_256x256 fakeram7_64x256
+# The fakeram and fakeregfile Liberty files use ns and pF and come in one
+# corner only, so the same file serves both corners.
+L1C_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(L1C_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(L1C_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

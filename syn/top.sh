@@ -7,7 +7,7 @@ set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 work=$root/build/syn/l1c_top
-platform=${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}/platforms/asap7
+: "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}"
 mkdir -p "$work"
 
 if [[ ! -x /usr/bin/time ]]; then
@@ -76,9 +76,15 @@ done
 # Keeping the hierarchy flattens each interface port into one port per signal,
 # named as in the unit runs, so the glue instances match the unit netlists.
 echo "top.sh: elaborating the top, log in $work/glue.log"
+macro_libs=$(make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+  DESIGN_NAME=l1c_top WORK_HOME="$work/flow" print-ADDITIONAL_LIBS | sed -n 's/^ADDITIONAL_LIBS: //p')
+if [[ -z $macro_libs ]]; then
+  echo "top.sh: FAIL, the flow config lists no macro libraries" >&2
+  exit 1
+fi
 files=$("$root/syn/flist.sh" "$root/rtl/l1c.f" l1c_top | tr '\n' ' ')
 measured glue yosys -l "$work/glue.log" -q -p "
-  read_liberty -lib $platform/lib/NLDM/fakeram7_256x256.lib $platform/lib/NLDM/fakeram7_64x256.lib
+  read_liberty -lib $macro_libs
   read_slang --top l1c_top --keep-hierarchy $files
   hierarchy -top l1c_top
   proc

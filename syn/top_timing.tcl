@@ -7,7 +7,7 @@ set path_count 10
 #
 # Silence three library warnings that every ASAP7 run prints: timing groups
 # on output pins (1212), arcs that the FF corner has and SS lacks (1111) and
-# the fakeram files read for both corners (1140). Any other warning fails.
+# the macro files read for both corners (1140). Any other warning fails.
 suppress_msg 1111 1140 1212
 define_corners WC BC
 foreach lib $::env(L1C_WC_LIBS) {
@@ -96,7 +96,7 @@ foreach key [dict keys $counts] {
   lassign $key unit ref
   set number [dict get $counts $key]
   set area [get_property [lindex [get_lib_cells */$ref] 0] area]
-  if { [string match fakeram* $ref] } {
+  if { [string match fake* $ref] } {
     set kind macros
   } elseif { [regexp {^(DFF|DHL|DLL|SDF|ASYNC_DFF|ICG)} $ref] } {
     set kind registers

@@ -78,7 +78,7 @@ libs=$(make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" DESI
   WORK_HOME="$work/flow" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
 cell_libs=()
 for lib in $libs; do
-  [[ $lib == *fakeram* ]] || cell_libs+=("$lib")
+  [[ $lib == */fake* ]] || cell_libs+=("$lib")
 done
 [[ ${#cell_libs[@]} -gt 0 ]] || fail "no standard cell library found"
 yosys -q -l "$work/cells.log" -p "read_liberty -ignore_miss_func ${cell_libs[*]}; opt_clean -purge; write_verilog -noattr $work/cells.v" >/dev/null ||
@@ -95,7 +95,7 @@ yosys -q -l "$work/cells_check.log" -p "read_verilog $work/cells.v; check -asser
 echo "[gls] $(wc -w <<<"$used") cell types modelled"
 
 sources=("$root/rtl/l1c_pkg.sv" "$work/cells.v" "$root/rtl/mem/fakeram7_256x256.sv"
-  "$root/rtl/mem/fakeram7_64x256.sv" "${netlists[@]}")
+  "$root/rtl/mem/fakeram7_64x256.sv" "$root/rtl/mem/fakeregfile_32x46.sv" "${netlists[@]}")
 status=0
 
 # Run the top-level test on the netlist in Verilator

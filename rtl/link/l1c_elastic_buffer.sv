@@ -13,11 +13,14 @@ module l1c_elastic_buffer
     output logic [LaneWordWidth-1:0] read_data_o
 );
 
-  // Write one word every cycle and read in the same cycle
+  // Write one word every cycle and read into the macro's output register. Every port must come
+  // straight from a flop, because the macro clock arrives late enough to break hold at the fast
+  // corner.
   l1c_ram_dp #(
       .Depth      (BufferDepth),
       .Width      (LaneWordWidth),
-      .ReadLatency(0)
+      .ReadLatency(1),
+      .ForceMacros(1'b1)
   ) u_ram (
       .clk_i       (clk_i),
       .write_i     (1'b1),

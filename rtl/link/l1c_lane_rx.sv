@@ -9,7 +9,7 @@ module l1c_lane_rx
     input logic clk_i,
     input logic rst_ni,
 
-    // Port word, registered at the block input
+    // Port word, registered at the block input, zero when not valid
     input logic                       word_valid_i,
     input logic                       word_ctrl_i,
     input logic   [LaneWordWidth-1:0] word_data_i,
@@ -280,14 +280,15 @@ module l1c_lane_rx
     end
   end
 
-  // Store every word, words not received as zero
+  // Store every word. A word not received arrives as zero, so the buffer is written straight
+  // from the port flops.
   logic   [LaneWordWidth-1:0] buffer_data;
   stamp_t                     read_stamp_q;
 
   l1c_elastic_buffer u_buffer (
       .clk_i       (clk_i),
       .write_addr_i(stamp_i[AddrWidth-1:0]),
-      .write_data_i(word_valid_i ? word_data_i : '0),
+      .write_data_i(word_data_i),
       .read_addr_i (read_stamp_q[AddrWidth-1:0]),
       .read_data_o (buffer_data)
   );
@@ -379,14 +380,19 @@ module l1c_lane_rx
     end
   end
 
-  // Read one payload word a beat, row 26 stays zero
+  // Read one payload word a beat, row 26 stays zero. The buffer's output register holds the
+  // word, so only the decision to keep it is registered here.
+  logic keep_q;
+
   always_ff @(posedge clk_i) begin
-    if (read_i && select_hit_q && !(LastRowAbsent && read_beat_i == beat_t'(RowGroups))) begin
-      word_o <= buffer_data;
+    if (!rst_ni) begin
+      keep_q <= 1'b0;
     end else begin
-      word_o <= '0;
+      keep_q <= read_i && select_hit_q && !(LastRowAbsent && read_beat_i == beat_t'(RowGroups));
     end
   end
+
+  assign word_o = keep_q ? buffer_data : '0;
 
   // Rebuild the selected header for the spy port. A recorded header always carries the marker
   // and this lane's id, so only the bits above the crossing number are kept.

@@ -36,8 +36,11 @@ module l1c_link_rx
     end
   end
 
+  // Zero a word not received, so the elastic buffers are written straight from these flops
   always_ff @(posedge clk_i) begin
-    word_data_q <= rx_data_i;
+    for (int unsigned lane = 0; lane < InputLanes; lane++) begin
+      word_data_q[lane] <= rx_valid_i[lane] ? rx_data_i[lane] : '0;
+    end
   end
 
   // Settings from the register block
