@@ -28,9 +28,9 @@ export ADDER_MAP_FILE =
 
 # Memory macros
 #
-# The fakeram Liberty files use ns and pF and come in one corner only, so the
-# same file serves both corners.
-L1C_MACROS = fakeram7_256x256 fakeram7_64x256
+# The fakeram and fakeregfile Liberty files use ns and pF and come in one
+# corner only, so the same file serves both corners.
+L1C_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(L1C_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(L1C_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
@@ -51,12 +51,13 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 
-# Hold margin of the units with SRAM macros
+# Hold margin of the units with memory macros
 #
 # Detailed routing moved the hold slack of the spy's buffer macro data pins
 # down by about 11 ps after the last hold repair, and no repair runs after it,
-# so these units are repaired to 20 ps of hold instead of 0.
-ifneq ($(filter l1c_spy l1c_readout l1c_top,$(DESIGN_NAME)),)
+# so these units are repaired to 20 ps of hold instead of 0. The link
+# receiver's register files have the same 50 ps hold time on their data pins.
+ifneq ($(filter l1c_link_rx l1c_spy l1c_readout l1c_top,$(DESIGN_NAME)),)
 export HOLD_SLACK_MARGIN ?= 20
 endif
 
