@@ -326,7 +326,16 @@ after alignment, ``STATUS.realign_needed`` is set until the next alignment, beca
 resync can move the read timebase without breaking the fixed latency.
 
 Every counter of the register map, per lane or global, is 16 bits wide, saturates at 0xFFFF and
-is cleared by any write. A write in the cycle of a count clears the counter.
+is cleared by any write. A write in the cycle of a count clears the counter. A read returns the
+counter as it stands after the edge at which the read's setup phase is sampled, so it includes a
+count taken at that edge.
+
+A fast-command count is taken at the edge at which its strobe is sampled at the ports. This
+holds for ``CNT_L1A``, ``CNT_REFUSED``, ``CNT_FC_SINGLE``, ``CNT_FC_DOUBLE``, ``CNT_FC_PHASE``,
+``CNT_BC0`` and the event number in ``EVENT_COUNT``. A write whose ``pready_o`` is sampled at
+the edge of a counting strobe therefore clears that count, and a read set up at that edge
+returns it. ``CNT_DROPPED`` is the exception. The readout finds the descriptor queue full at the
+third edge after the strobe of the accept, and the drop is counted at that edge.
 
 
 Fast commands
@@ -377,7 +386,9 @@ after that strobe's update.
 
 An L1 accept is refused, and counted in ``CNT_REFUSED``, before the first BC0, during a phase
 error, during a resync and while readout is disabled. A refused accept does not advance the
-event number. Counter reset clears the orbit counter and the event number.
+event number. Counter reset clears the orbit counter and the event number. A counter reset by
+``CONTROL.counter_reset`` clears the event number like a counter write, after the accepts of
+every strobe up to the edge at which its ``pready_o`` is sampled.
 
 .. list-table:: Fast-command corner cases
    :header-rows: 1

@@ -246,8 +246,11 @@ Error cases
        ``CNT_REFUSED``, ``CNT_FC_SINGLE``, ``CNT_FC_DOUBLE``, ``CNT_FC_PHASE`` and ``CNT_BC0``,
        with the read's last edge or setup edge and the clear's last edge one edge before, on
        and after the strobe)
-     - ``counters_strobe_edges``
-     - none, the test checks that every transfer lands on its planned edge
+     - ``counters_strobe_edges``, ``l1c_ctrl``
+     - ``ctrl_counter_clear_meets_count``. The checker ``l1c_ctrl_checker`` also asserts that
+       every count arrives two edges after its strobe at the ports, that a counter write leaves
+       zero once those edges have passed, and that a read of a control counter or of
+       ``EVENT_COUNT`` returns the value the counter holds when ``pready_o`` is sampled
 
 
 Resets
@@ -536,6 +539,10 @@ then showed, so they confirm a case at the ports rather than a condition inside 
    * - ``ctrl_counter_saturated``, ``ctrl_counter_cleared_at_saturation``
      - ``l1c_ctrl_checker``
      - a control error counter reaches 0xFFFF, and a write clears it from there
+   * - ``ctrl_counter_clear_meets_count``
+     - ``l1c_ctrl_checker``
+     - a counter write clears a control counter at the edge at which a count of a strobe up to
+       the write's own edge arrives
    * - ``spy_idle``, ``spy_armed``, ``spy_capturing``, ``spy_frozen``
      - ``l1c_spy_checker``
      - the spy buffer is in the state

@@ -1,30 +1,40 @@
 // Control unit checker
 
 module l1c_ctrl_checker
+  import l1c_pkg::*;
   import l1c_ctrl_pkg::*;
 (
-    input logic                                                clk_i,
-    input logic                                                rst_ni,
-    input logic                                                psel_i,
-    input logic                                                penable_i,
-    input logic                                                pwrite_i,
-    input logic      [ApbAddrWidth-1:0]                        paddr_i,
-    input logic      [ApbDataWidth-1:0]                        pwdata_i,
-    input logic      [ApbStrbWidth-1:0]                        pstrb_i,
-    input logic                                                pready_i,
-    input logic                                                pslverr_i,
-    input logic                                                busy_i,
-    input logic                                                cfg_valid_i,
-    input logic                                                switch_request_i,
-    input logic                                                bank_flip_i,
-    input logic                                                l1a_i,
-    input logic                                                readout_enable_i,
-    input fc_event_t                                           fc_event_i,
-    input logic                                                refused_i,
-    input logic                                                drained_i,
-    input logic                                                resync_i,
-    input logic                                                rate_close_i,
-    input logic      [CtrlCounters-1:0][ErrorCounterWidth-1:0] counter_i
+    input logic                                                        clk_i,
+    input logic                                                        rst_ni,
+    input logic                                                        psel_i,
+    input logic                                                        penable_i,
+    input logic                                                        pwrite_i,
+    input logic          [    ApbAddrWidth-1:0]                        paddr_i,
+    input logic          [    ApbDataWidth-1:0]                        pwdata_i,
+    input logic          [    ApbStrbWidth-1:0]                        pstrb_i,
+    input logic          [    ApbDataWidth-1:0]                        prdata_i,
+    input logic                                                        pready_i,
+    input logic                                                        pslverr_i,
+    input logic                                                        busy_i,
+    input logic                                                        fc_valid_i,
+    input logic                                                        cfg_valid_i,
+    input logic                                                        switch_request_i,
+    input logic                                                        bank_flip_i,
+    input logic                                                        l1a_i,
+    input logic                                                        readout_enable_i,
+    input fc_event_t                                                   fc_event_i,
+    input logic                                                        refused_i,
+    input logic                                                        drained_i,
+    input logic                                                        resync_i,
+    input logic                                                        rate_close_i,
+    input logic          [    CtrlCounters-1:0][ErrorCounterWidth-1:0] counter_i,
+    input logic          [    CtrlCounters-1:0]                        count_i,
+    input logic          [    CountLatency-1:0][     CtrlCounters-1:0] clear_i,
+    input logic          [EventNumberWidth-1:0]                        event_count_i,
+    input logic                                                        access_write_i,
+    input local_reg_e                                                  local_select_i,
+    input ctrl_counter_e                                               local_counter_i,
+    input logic                                                        local_write_i
 );
 
   // APB master protocol
@@ -158,8 +168,37 @@ module l1c_ctrl_checker
   reset_during_readout :
   cover property (@(posedge clk_i) $past(rst_ni) && !rst_ni && $past(readout_enable_i));
 
+  // Counts arrive a fixed number of edges after the strobe at the ports
+  count_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |count_i |-> $past(
+      fc_valid_i, CountLatency
+  ));
+
+  // A read returns every count of a strobe up to its setup edge
+  event_count_read_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pready_i && !access_write_i && local_select_i == LocalEventCount |->
+      prdata_i == ApbDataWidth'(event_count_i));
+
   // Control error counters at saturation, then cleared by a write
   for (genvar counter = 0; counter < CtrlCounters; counter++) begin : g_counter
+    ctrl_counter_read_current :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pready_i && !access_write_i && local_select_i == LocalCounter &&
+        local_counter_i == ctrl_counter_e'(counter) |->
+        prdata_i == ApbDataWidth'(counter_i[counter]));
+
+    // A write clears every count of a strobe up to its own edge
+    ctrl_counter_write_clears :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        local_write_i && local_select_i == LocalCounter &&
+        local_counter_i == ctrl_counter_e'(counter) |-> ##(CountLatency + 1)
+        counter_i[counter] == '0);
+
+    ctrl_counter_clear_meets_count :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        clear_i[CountLatency-1][counter] && count_i[counter]);
+
     ctrl_counter_saturated :
     cover property (@(posedge clk_i) disable iff (!rst_ni) counter_i[counter] == '1 && $past(
         counter_i[counter]
@@ -182,9 +221,11 @@ bind l1c_ctrl l1c_ctrl_checker u_checker (
     .paddr_i         (paddr_i),
     .pwdata_i        (pwdata_i),
     .pstrb_i         (pstrb_i),
+    .prdata_i        (prdata_o),
     .pready_i        (pready_o),
     .pslverr_i       (pslverr_o),
     .busy_i          (busy_o),
+    .fc_valid_i      (fc_valid_i),
     .cfg_valid_i     (cfg_valid),
     .switch_request_i(switch_request),
     .bank_flip_i     (bank_flip),
@@ -195,5 +236,12 @@ bind l1c_ctrl l1c_ctrl_checker u_checker (
     .drained_i       (fc.drained),
     .resync_i        (fc.resync),
     .rate_close_i    (u_rate_counters.close),
-    .counter_i       (u_regs.counter_q)
+    .counter_i       (u_regs.counter_q),
+    .count_i         (count),
+    .clear_i         (u_regs.clear_q),
+    .event_count_i   (u_regs.event_count_q),
+    .access_write_i  (u_apb_slave.write_q),
+    .local_select_i  (local_select),
+    .local_counter_i (local_counter),
+    .local_write_i   (local_write)
 );

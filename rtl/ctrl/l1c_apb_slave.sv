@@ -95,16 +95,21 @@ module l1c_apb_slave
           result.select = LocalCrossing;
           result.read_only = 1'b1;
         end
-        RegCntRefused, RegCntFcSingle, RegCntFcDouble, RegCntFcPhase, RegCntBc0: begin
+        RegCntL1a, RegCntRefused, RegCntFcSingle, RegCntFcDouble, RegCntFcPhase, RegCntBc0: begin
           result.select  = LocalCounter;
           result.counter = 1'b1;
           case (word)
+            RegCntL1a:      result.counter_index = CountL1a;
             RegCntRefused:  result.counter_index = CountRefused;
             RegCntFcSingle: result.counter_index = CountFcSingle;
             RegCntFcDouble: result.counter_index = CountFcDouble;
             RegCntFcPhase:  result.counter_index = CountFcPhase;
             default:        result.counter_index = CountBc0;
           endcase
+        end
+        RegEventCount: begin
+          result.select = LocalEventCount;
+          result.read_only = 1'b1;
         end
         RegLaneMask, RegLockConfig: result.local_reg = 1'b0;
         RegL1aLatency: begin
@@ -121,7 +126,7 @@ module l1c_apb_slave
           result.run_locked = 1'b1;
           result.window     = 1'b1;
         end
-        RegEventCount, RegLaneLocked, RegLaneAligned: begin
+        RegLaneLocked, RegLaneAligned: begin
           result.local_reg = 1'b0;
           result.read_only = 1'b1;
         end
@@ -157,7 +162,7 @@ module l1c_apb_slave
             default:        result.select = LocalRateBusy;
           endcase
         end
-        RegCntL1a, RegCntDropped, RegCntNoData, RegCntAlignment: begin
+        RegCntDropped, RegCntNoData, RegCntAlignment: begin
           result.local_reg = 1'b0;
           result.counter   = 1'b1;
         end
@@ -180,6 +185,8 @@ module l1c_apb_slave
   logic        [    ApbStrbWidth-1:0] strb_q;
   logic                               bank_q;
   logic        [    ApbDataWidth-1:0] local_rdata_q;
+  logic        [    ApbDataWidth-1:0] local_value;
+  logic                               late_read;
   logic                               pready_q;
   logic                               pslverr_q;
   logic        [    ApbDataWidth-1:0] prdata_q;
@@ -230,7 +237,7 @@ module l1c_apb_slave
       byte_mask[8*lane+:8] = {8{strb_q[lane]}};
     end
   end
-  assign old_value = decode_q.local_reg ? local_rdata_q : unit_rdata_i;
+  assign old_value = decode_q.local_reg ? local_value : unit_rdata_i;
   assign merged = (old_value & ~byte_mask) | (wdata_q & byte_mask);
 
   // Check the value-dependent errors
@@ -296,6 +303,11 @@ module l1c_apb_slave
       local_rdata_q <= local_rdata_i;
     end
   end
+
+  // Take the counters at the end of the access instead. Their counts arrive two edges after the
+  // strobe, and the read must hold every strobe up to its setup edge.
+  assign late_read   = (decode_q.select == LocalCounter) || (decode_q.select == LocalEventCount);
+  assign local_value = late_read ? local_rdata_i : local_rdata_q;
 
   // Answer in the third cycle of the access phase
   always_ff @(posedge clk_i) begin

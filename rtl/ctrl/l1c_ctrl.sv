@@ -66,6 +66,8 @@ module l1c_ctrl
   logic                             l1a;
   crossing_t                        l1a_crossing;
   logic          [CounterWidth-1:0] l1a_orbit;
+  logic                             accepted;
+  logic                             counter_clear;
   logic                             refused;
   logic                             bc0_wrong;
   logic          [CtrlCounters-1:0] count;
@@ -118,6 +120,7 @@ module l1c_ctrl
     count[CountFcDouble] = fc_event.double_error;
     count[CountFcPhase] = fc_event.phase_ignored;
     count[CountBc0] = bc0_wrong;
+    count[CountL1a] = accepted;
   end
 
   l1c_ctrl_regs u_regs (
@@ -137,6 +140,8 @@ module l1c_ctrl
       .crossing_i             (crossing),
       .orbit_count_i          (orbit_count),
       .count_i                (count),
+      .event_step_i           (accepted),
+      .event_clear_i          (counter_clear),
       .bank_flip_i            (bank_flip),
       .readout_enable_o       (readout_enable),
       .quadrant_o             (quadrant),
@@ -180,6 +185,8 @@ module l1c_ctrl
       .l1a_o                  (l1a),
       .l1a_crossing_o         (l1a_crossing),
       .l1a_orbit_o            (l1a_orbit),
+      .accepted_o             (accepted),
+      .counter_clear_o        (counter_clear),
       .refused_o              (refused),
       .bc0_wrong_o            (bc0_wrong)
   );

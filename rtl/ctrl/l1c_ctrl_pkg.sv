@@ -92,9 +92,13 @@ package l1c_ctrl_pkg;
     CountFcSingle = 3'd1,
     CountFcDouble = 3'd2,
     CountFcPhase  = 3'd3,
-    CountBc0      = 3'd4
+    CountBc0      = 3'd4,
+    CountL1a      = 3'd5
   } ctrl_counter_e;
-  localparam int unsigned CtrlCounters = 5;
+  localparam int unsigned CtrlCounters = 6;
+
+  // Edges from the strobe at the ports to its count in a control counter
+  localparam int unsigned CountLatency = 2;
 
   // Registers held by the control unit
   typedef enum logic [4:0] {
@@ -121,7 +125,8 @@ package l1c_ctrl_pkg;
     LocalRateL1a      = 5'd20,
     LocalRateEvents   = 5'd21,
     LocalRateDropped  = 5'd22,
-    LocalRateBusy     = 5'd23
+    LocalRateBusy     = 5'd23,
+    LocalEventCount   = 5'd24
   } local_reg_e;
 
   // Address decode of one APB access

@@ -20,6 +20,8 @@ module l1c_ctrl_regs
     input  crossing_t                        crossing_i,
     input  logic          [CounterWidth-1:0] orbit_count_i,
     input  logic          [CtrlCounters-1:0] count_i,
+    input  logic                             event_step_i,
+    input  logic                             event_clear_i,
     input  logic                             bank_flip_i,
     output logic                             readout_enable_o,
     output logic          [             1:0] quadrant_o,
@@ -35,21 +37,25 @@ module l1c_ctrl_regs
 
   localparam int unsigned DrainWidth = $clog2(BankDrainCycles);
 
-  logic                                                readout_enable_q;
-  logic      [ RegionWidth-1:0]                        region_q;
-  crossing_t                                           orbit_length_q;
-  logic      [RelearnWidth-1:0]                        relearn_q;
-  logic                                                resync_request_q;
-  logic                                                counter_reset_request_q;
-  logic                                                switch_request_q;
-  logic                                                pending_q;
-  logic                                                draining_q;
-  logic      [  DrainWidth-1:0]                        drain_q;
-  logic                                                active_bank_q;
-  logic      [CtrlCounters-1:0][ErrorCounterWidth-1:0] counter_q;
+  logic                                                    readout_enable_q;
+  logic      [     RegionWidth-1:0]                        region_q;
+  crossing_t                                               orbit_length_q;
+  logic      [    RelearnWidth-1:0]                        relearn_q;
+  logic                                                    resync_request_q;
+  logic                                                    counter_reset_request_q;
+  logic                                                    switch_request_q;
+  logic                                                    pending_q;
+  logic                                                    draining_q;
+  logic      [      DrainWidth-1:0]                        drain_q;
+  logic                                                    active_bank_q;
+  logic      [    CtrlCounters-1:0][ErrorCounterWidth-1:0] counter_q;
+  logic      [    CtrlCounters-1:0][ErrorCounterWidth-1:0] counter_next;
+  logic      [    CountLatency-1:0][     CtrlCounters-1:0] clear_q;
+  logic      [EventNumberWidth-1:0]                        event_count_q;
+  logic      [EventNumberWidth-1:0]                        event_count_next;
 
-  logic                                                write_control;
-  logic      [ApbDataWidth-1:0]                        status;
+  logic                                                    write_control;
+  logic      [    ApbDataWidth-1:0]                        status;
 
   assign write_control = write_i && (select_i == LocalControl);
 
@@ -109,18 +115,51 @@ module l1c_ctrl_regs
     end
   end
 
-  // Count events, any write clears
+  // Hold a counter write until the counts of strobes up to its own edge have arrived, so the
+  // write clears them and none that came later
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      counter_q <= '0;
+      clear_q <= '0;
     end else begin
       for (int unsigned index = 0; index < CtrlCounters; index++) begin
-        if (write_i && select_i == LocalCounter && counter_i == ctrl_counter_e'(index)) begin
-          counter_q[index] <= '0;
-        end else if (count_i[index] && counter_q[index] != '1) begin
-          counter_q[index] <= counter_q[index] + 1'b1;
-        end
+        clear_q[0][index] <= write_i && select_i == LocalCounter &&
+            counter_i == ctrl_counter_e'(index);
       end
+      for (int unsigned stage = 1; stage < CountLatency; stage++) begin
+        clear_q[stage] <= clear_q[stage-1];
+      end
+    end
+  end
+
+  // Count events, any write clears
+  always_comb begin
+    for (int unsigned index = 0; index < CtrlCounters; index++) begin
+      counter_next[index] = counter_q[index];
+      if (clear_q[CountLatency-1][index]) begin
+        counter_next[index] = '0;
+      end else if (count_i[index] && counter_q[index] != '1) begin
+        counter_next[index] = counter_q[index] + 1'b1;
+      end
+    end
+  end
+
+  // Number the accepts for EVENT_COUNT in step with the counters
+  always_comb begin
+    event_count_next = event_count_q;
+    if (event_clear_i) begin
+      event_count_next = '0;
+    end else if (event_step_i) begin
+      event_count_next = event_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      counter_q     <= '0;
+      event_count_q <= '0;
+    end else begin
+      counter_q     <= counter_next;
+      event_count_q <= event_count_next;
     end
   end
 
@@ -137,7 +176,8 @@ module l1c_ctrl_regs
     status[StatusResyncActive] = resync_active_i;
   end
 
-  // Select the read value
+  // Select the read value. A counter gives its next value, which the APB slave takes at the end
+  // of the access, when the counts of strobes up to the setup edge have arrived.
   always_comb begin
     rdata_o = '0;
     case (select_i)
@@ -155,7 +195,8 @@ module l1c_ctrl_regs
       LocalFcConfig: rdata_o[RelearnWidth-1:0] = relearn_q;
       LocalOrbitCount: rdata_o = orbit_count_i;
       LocalCrossing: rdata_o[CrossingWidth-1:0] = crossing_i;
-      LocalCounter: rdata_o = ApbDataWidth'(counter_q[counter_i]);
+      LocalCounter: rdata_o = ApbDataWidth'(counter_next[counter_i]);
+      LocalEventCount: rdata_o = ApbDataWidth'(event_count_next);
       default: rdata_o = '0;
     endcase
   end

@@ -26,6 +26,8 @@ module l1c_timebase
     output logic                         l1a_o,
     output crossing_t                    l1a_crossing_o,
     output logic      [CounterWidth-1:0] l1a_orbit_o,
+    output logic                         accepted_o,
+    output logic                         counter_clear_o,
     output logic                         refused_o,
     output logic                         bc0_wrong_o
 );
@@ -43,8 +45,6 @@ module l1c_timebase
   logic                         l1a_q;
   crossing_t                    l1a_crossing_q;
   logic      [CounterWidth-1:0] l1a_orbit_q;
-  logic                         refused_q;
-  logic                         bc0_wrong_q;
 
   logic                         bc0;
   logic                         bc0_seen_base;
@@ -52,6 +52,7 @@ module l1c_timebase
   crossing_t                    crossing_next;
   logic      [CounterWidth-1:0] orbit_stepped;
   logic                         accept_allowed;
+  logic                         accepted;
   logic                         resync_start;
   logic                         counter_reset;
   logic                         resync_done;
@@ -88,6 +89,7 @@ module l1c_timebase
   // Refuse accepts that the timebase or the readout cannot serve
   assign accept_allowed = bc0_seen_next && !event_i.phase_error && !resync_active_q &&
       readout_enable_i;
+  assign accepted = event_i.strobe && event_i.cmd.l1a && accept_allowed;
 
   // Clear the orbit counter after any accept of the same word
   assign counter_reset = (event_i.strobe && event_i.cmd.counter_reset) || counter_reset_request_i;
@@ -100,20 +102,16 @@ module l1c_timebase
       l1a_q           <= 1'b0;
       l1a_crossing_q  <= '0;
       l1a_orbit_q     <= '0;
-      refused_q       <= 1'b0;
-      bc0_wrong_q     <= 1'b0;
       counter_reset_q <= 1'b0;
     end else begin
       crossing_q <= crossing_next;
       orbit_q <= counter_reset ? '0 : orbit_stepped;
       bc0_seen_q <= bc0_seen_next;
-      l1a_q <= event_i.strobe && event_i.cmd.l1a && accept_allowed;
-      refused_q <= event_i.strobe && event_i.cmd.l1a && !accept_allowed;
+      l1a_q <= accepted;
       if (event_i.strobe && event_i.cmd.l1a) begin
         l1a_crossing_q <= crossing_next;
         l1a_orbit_q    <= orbit_stepped;
       end
-      bc0_wrong_q <= bc0 && bc0_seen_base && (crossing_q != length_last_q);
       counter_reset_q <= counter_reset;
     end
   end
@@ -153,7 +151,11 @@ module l1c_timebase
   assign l1a_o = l1a_q;
   assign l1a_crossing_o = l1a_crossing_q;
   assign l1a_orbit_o = l1a_orbit_q;
-  assign refused_o = refused_q;
-  assign bc0_wrong_o = bc0_wrong_q;
+
+  // Give the counters each outcome in the cycle it is decided, one edge ahead of the pulses
+  assign accepted_o = accepted;
+  assign counter_clear_o = counter_reset;
+  assign refused_o = event_i.strobe && event_i.cmd.l1a && !accept_allowed;
+  assign bc0_wrong_o = bc0 && bc0_seen_base && (crossing_q != length_last_q);
 
 endmodule

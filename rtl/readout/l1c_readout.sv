@@ -27,7 +27,6 @@ module l1c_readout
   logic [LevelWidth-1:0] high;
   logic [LevelWidth-1:0] low;
   event_number_t event_count;
-  logic accept;
   logic drop;
   logic kept;
   logic no_data_sent;
@@ -89,8 +88,6 @@ module l1c_readout
       .pre_o         (pre),
       .high_o        (high),
       .low_o         (low),
-      .event_count_i (event_count),
-      .accept_i      (accept),
       .drop_i        (drop),
       .no_data_sent_i(no_data_sent)
   );
@@ -112,7 +109,6 @@ module l1c_readout
       .reserve_o        (push_reserve),
       .push_o           (push),
       .push_descriptor_o(push_descriptor),
-      .accept_o         (accept),
       .drop_o           (drop),
       .event_count_o    (event_count)
   );

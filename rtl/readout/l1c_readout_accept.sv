@@ -30,7 +30,6 @@ module l1c_readout_accept
     output descriptor_t push_descriptor_o,
 
     // Counted events
-    output logic          accept_o,
     output logic          drop_o,
     output event_number_t event_count_o
 );
@@ -72,7 +71,6 @@ module l1c_readout_accept
                                      : crossing_t'(difference);
   endfunction
 
-  assign accept_o = l1a_i;
   assign drop_o = l1a_i && queue_full_i;
   assign reserve_o = l1a_i && !queue_full_i;
   assign event_count_o = event_count_q;

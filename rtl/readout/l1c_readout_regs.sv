@@ -22,10 +22,8 @@ module l1c_readout_regs
     output logic          [  LevelWidth-1:0] low_o,
 
     // Counted events
-    input event_number_t event_count_i,
-    input logic          accept_i,
-    input logic          drop_i,
-    input logic          no_data_sent_i
+    input logic drop_i,
+    input logic no_data_sent_i
 );
 
   typedef enum logic [2:0] {
@@ -33,15 +31,12 @@ module l1c_readout_regs
     SelLatency,
     SelWindow,
     SelLevels,
-    SelEventCount,
-    SelAccepts,
     SelDropped,
     SelNoData
   } select_e;
 
   select_e select;
   logic write;
-  logic [CounterWidth-1:0] accepts_q;
   logic [CounterWidth-1:0] dropped_q;
   logic [CounterWidth-1:0] no_data_q;
   logic [CfgDataWidth-1:0] read_value;
@@ -56,8 +51,6 @@ module l1c_readout_regs
       RegL1aLatency[CfgAddrWidth-1:2]: select = SelLatency;
       RegWindow[CfgAddrWidth-1:2]:     select = SelWindow;
       RegBusyLevels[CfgAddrWidth-1:2]: select = SelLevels;
-      RegEventCount[CfgAddrWidth-1:2]: select = SelEventCount;
-      RegCntL1a[CfgAddrWidth-1:2]:     select = SelAccepts;
       RegCntDropped[CfgAddrWidth-1:2]: select = SelDropped;
       RegCntNoData[CfgAddrWidth-1:2]:  select = SelNoData;
       default:                         select = SelNone;
@@ -90,13 +83,9 @@ module l1c_readout_regs
   // Count, saturate, clear on any write
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      accepts_q <= '0;
       dropped_q <= '0;
       no_data_q <= '0;
     end else begin
-      if (write && select == SelAccepts) accepts_q <= '0;
-      else if (accept_i && accepts_q != '1) accepts_q <= accepts_q + 1'b1;
-
       if (write && select == SelDropped) dropped_q <= '0;
       else if (drop_i && dropped_q != '1) dropped_q <= dropped_q + 1'b1;
 
@@ -109,7 +98,7 @@ module l1c_readout_regs
   always_comb begin
     read_value = '0;
     case (select)
-      SelLatency:    read_value[LatencyWidth-1:0] = latency_o;
+      SelLatency: read_value[LatencyWidth-1:0] = latency_o;
       SelWindow: begin
         read_value[WindowFieldWidth-1:0] = length_o;
         read_value[WindowPreLsb+:WindowFieldWidth] = pre_o;
@@ -118,11 +107,9 @@ module l1c_readout_regs
         read_value[LevelWidth-1:0] = high_o;
         read_value[LevelLowLsb+:LevelWidth] = low_o;
       end
-      SelEventCount: read_value[EventNumberWidth-1:0] = event_count_i;
-      SelAccepts:    read_value[CounterWidth-1:0] = accepts_q;
-      SelDropped:    read_value[CounterWidth-1:0] = dropped_q;
-      SelNoData:     read_value[CounterWidth-1:0] = no_data_q;
-      default:       read_value = '0;
+      SelDropped: read_value[CounterWidth-1:0] = dropped_q;
+      SelNoData:  read_value[CounterWidth-1:0] = no_data_q;
+      default:    read_value = '0;
     endcase
   end
 

@@ -11,8 +11,8 @@ package tb_ctrl_pkg;
       16'h0028,
       16'h002C,
       16'h0030,
-      16'h0044,
-      16'h0060,
+      16'h0068,
+      16'h0064,
       16'h1000,
       16'h116C,
       16'h15FC,
@@ -40,7 +40,7 @@ package tb_ctrl_pkg;
       32'h0,
       32'h5EED_DA7A
   };
-  localparam bit StubCounter[StubEntries] = '{0, 0, 1, 0, 0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0, 0};
+  localparam bit StubCounter[StubEntries] = '{0, 0, 1, 0, 0, 0, 1, 1, 0, 0, 0, 0, 0, 0, 0, 0};
   localparam bit StubBanked[StubEntries] = '{0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 0, 0, 0, 0, 0};
   localparam logic [StubEntries-1:0] OwnLink = 16'b0000_0000_0000_0111;
   localparam logic [StubEntries-1:0] OwnReadout = 16'b0000_0000_1111_1000;
@@ -87,11 +87,11 @@ package tb_ctrl_pkg;
     info.spy_data = 0;
     info.target = 16'(a);
     case (a)
-      'h00, 'h04, 'h0C, 'h40, 'h48: begin
+      'h00, 'h04, 'h0C, 'h40, 'h44, 'h48: begin
         info.cls = ClsRo;
         info.ctrl_owned = 1;
       end
-      'h44, 'h4C, 'h50: info.cls = ClsRo;
+      'h4C, 'h50: info.cls = ClsRo;
       'h08, 'h18, 'h24: begin
         info.cls = ClsRw;
         info.ctrl_owned = 1;
@@ -108,8 +108,8 @@ package tb_ctrl_pkg;
         info.run_locked = 1;
         info.window = a == 'h2C;
       end
-      'h60, 'h64, 'h68, 'h80: info.cls = ClsCounter;
-      'h6C, 'h70, 'h74, 'h78, 'h7C: begin
+      'h64, 'h68, 'h80: info.cls = ClsCounter;
+      'h60, 'h6C, 'h70, 'h74, 'h78, 'h7C: begin
         info.cls = ClsCounter;
         info.ctrl_owned = 1;
       end

@@ -14,6 +14,8 @@ module tb_l1c_ctrl;
   localparam int MDouble = 2;
   localparam int MPhase = 3;
   localparam int MBc0 = 4;
+  localparam int ML1a = 5;
+  localparam int EventNumberMask = 'hFF_FFFF;
 
   // Command bits
   localparam logic [3:0] CmdIdle = 4'b0000;
@@ -192,7 +194,8 @@ module tb_l1c_ctrl;
   int m_crossing, m_length, m_length_reg;
   int unsigned m_orbit;
   bit m_bc0_seen, m_enable, m_resync, m_pending, m_active;
-  int unsigned m_count[5];
+  int unsigned m_count[6];
+  int m_event;
   logic [2:0] m_region;
   logic [31:0] exp_stub[2][StubEntries];
 
@@ -343,6 +346,7 @@ module tb_l1c_ctrl;
     m_active = 0;
     m_region = '0;
     foreach (m_count[i]) m_count[i] = 0;
+    m_event = 0;
     for (int entry = 0; entry < StubEntries; entry++) begin
       exp_stub[0][entry] = StubReset[entry];
       exp_stub[1][entry] = StubReset[entry];
@@ -418,6 +422,8 @@ module tb_l1c_ctrl;
     if (command[1]) begin
       allowed = m_bc0_seen && !m_error && !m_resync && m_enable;
       if (allowed) begin
+        m_count[ML1a]++;
+        m_event = (m_event + 1) & EventNumberMask;
         l1a_expected.push_back('{t, m_crossing, m_orbit});
         rm_l1a.push_back(t);
         rm_accepts.push_back(t);
@@ -431,6 +437,7 @@ module tb_l1c_ctrl;
     end
     if (command[3]) begin
       m_orbit = 0;
+      m_event = 0;
       counter_reset_expected.push_back(t);
     end
   endtask
@@ -720,7 +727,9 @@ module tb_l1c_ctrl;
         16'h0018: value = {30'b0, m_active, m_pending};
         16'h0024: value = 32'(m_relearn);
         16'h0040: value = m_orbit;
+        16'h0044: value = 32'(m_event);
         16'h0048: value = 32'(m_crossing);
+        16'h0060: value = m_count[ML1a];
         16'h006C: value = m_count[MRefused];
         16'h0070: value = m_count[MSingle];
         16'h0074: value = m_count[MDouble];
@@ -792,6 +801,7 @@ module tb_l1c_ctrl;
       end
       if (merged[2]) begin
         m_orbit = 0;
+        m_event = 0;
         counter_reset_expected.push_back(cycle + 5);
       end
     end
@@ -833,6 +843,7 @@ module tb_l1c_ctrl;
         16'h0014: m_length_reg = int'(merged[11:0]);
         16'h0018: if (merged[0] && !m_pending) m_pending = 1;
         16'h0024: m_relearn = int'(merged[3:0]);
+        16'h0060: m_count[ML1a] = 0;
         16'h006C: m_count[MRefused] = 0;
         16'h0070: m_count[MSingle] = 0;
         16'h0074: m_count[MDouble] = 0;
@@ -884,11 +895,14 @@ module tb_l1c_ctrl;
     reg_read(16'h000C);
     reg_read(16'h0040);
     reg_read(16'h0048);
+    reg_read(16'h0044);
+    reg_read(16'h0060);
     for (int addr = 'h6C; addr <= 'h7C; addr += 4) reg_read(16'(addr));
     if (busy != model_busy()) fail($sformatf("busy %0d, expected %0d", busy, model_busy()));
-    $display("[%0d] %s: crossing %0d orbit %0d refused %0d single %0d double %0d phase %0d bc0 %0d",
-             cycle, label, m_crossing, m_orbit, m_count[MRefused], m_count[MSingle],
-             m_count[MDouble], m_count[MPhase], m_count[MBc0]);
+    $display(
+        "[%0d] %s: crossing %0d orbit %0d events %0d accepts %0d refused %0d single %0d double %0d phase %0d bc0 %0d",
+        cycle, label, m_crossing, m_orbit, m_event, m_count[ML1a], m_count[MRefused],
+        m_count[MSingle], m_count[MDouble], m_count[MPhase], m_count[MBc0]);
     fc_run = 1;
   endtask
 

@@ -531,6 +531,12 @@ module tb_l1c_readout;
       fail($sformatf("%s reads %h, expected %h", name, cfg_rdata, expected));
   endtask
 
+  // The control unit answers EVENT_COUNT, so check the readout's own numbering inside it
+  task automatic event_number_check(int expected, string name);
+    if (u_dut.event_count !== EventNumberWidth'(expected))
+      fail($sformatf("%s: next event number %0d, expected %0d", name, u_dut.event_count, expected));
+  endtask
+
   task automatic cfg_write(logic [15:0] addr, logic [31:0] data);
     cfg_access(1'b1, addr, data);
     tick();
@@ -623,20 +629,17 @@ module tb_l1c_readout;
     $display("[%0d] phase %s", cycle, name);
   endtask
 
-  task automatic check_counters(int expected_accepts, int expected_dropped, int expected_empty);
-    cfg_read_check(RegCntL1a, unsigned'(expected_accepts), "CNT_L1A");
+  task automatic check_counters(int expected_dropped, int expected_empty);
     cfg_read_check(RegCntDropped, unsigned'(expected_dropped), "CNT_DROPPED");
     if (dropped_pulses != expected_dropped)
       fail($sformatf("%0d drop pulses, expected %0d", dropped_pulses, expected_dropped));
     cfg_read_check(RegCntNoData, unsigned'(expected_empty), "CNT_NODATA");
-    cfg_read_check(RegEventCount, unsigned'(event_number), "EVENT_COUNT");
+    event_number_check(event_number, "counters");
   endtask
 
   task automatic clear_counters();
-    cfg_write(RegCntL1a, 32'hdead_beef);
-    cfg_write(RegCntDropped, '0);
+    cfg_write(RegCntDropped, 32'hdead_beef);
     cfg_write(RegCntNoData, 32'h1);
-    cfg_read_check(RegCntL1a, '0, "CNT_L1A after clear");
     cfg_read_check(RegCntDropped, '0, "CNT_DROPPED after clear");
     cfg_read_check(RegCntNoData, '0, "CNT_NODATA after clear");
     accepts = 0;
@@ -664,9 +667,11 @@ module tb_l1c_readout;
     cfg_read_check(RegL1aLatency, 32'd128, "L1A_LATENCY after reset");
     cfg_read_check(RegWindow, 32'h25, "WINDOW after reset");
     cfg_read_check(RegBusyLevels, LevelsReset, "BUSY_LEVELS after reset");
-    cfg_read_check(RegEventCount, '0, "EVENT_COUNT after reset");
+    event_number_check(0, "after reset");
     cfg_read_check(RegId, '0, "an address of another unit");
-    check_counters(0, 0, 0);
+    cfg_read_check(RegEventCount, '0, "EVENT_COUNT, a register of the control unit");
+    cfg_read_check(RegCntL1a, '0, "CNT_L1A, a register of the control unit");
+    check_counters(0, 0);
     if (!fc.busy || !fc.drained) fail("busy low or drained low after reset");
     source_run = 1'b1;
   endtask
@@ -755,7 +760,7 @@ module tb_l1c_readout;
     wait_serial(700);
     traffic(100, 1, 3);
     drain();
-    check_counters(accepts, 0, no_data_sent);
+    check_counters(0, no_data_sent);
 
     // Windows of five crossings on a short orbit
     start_phase("window 5");
@@ -775,7 +780,7 @@ module tb_l1c_readout;
     accept_age(0);
     traffic(700, 2, 10);
     drain();
-    check_counters(accepts, 0, no_data_sent);
+    check_counters(0, no_data_sent);
 
     // Latency spanning several short orbits
     start_phase("long latency");
@@ -783,7 +788,7 @@ module tb_l1c_readout;
     clear_counters();
     traffic(400, 2, 12);
     drain();
-    check_counters(accepts, 0, no_data_sent);
+    check_counters(0, no_data_sent);
 
     // Windows older than the ring
     start_phase("old windows");
@@ -796,7 +801,7 @@ module tb_l1c_readout;
     end
     drain();
     if (no_data_sent != 6) fail($sformatf("%0d no-data events of 6", no_data_sent));
-    check_counters(accepts, 0, no_data_sent);
+    check_counters(0, no_data_sent);
 
     // Hysteresis without drops
     start_phase("busy levels");
@@ -818,7 +823,7 @@ module tb_l1c_readout;
     end
     check_levels_exact = 1'b0;
     check_drained = 1'b0;
-    check_counters(accepts, 0, no_data_sent);
+    check_counters(0, no_data_sent);
 
     // Drops on a full queue while the sink stalls
     start_phase("drops");
@@ -835,7 +840,7 @@ module tb_l1c_readout;
     drain();
     if (dropped_seen != StallDrops)
       fail($sformatf("%0d drops seen, expected %0d", dropped_seen, StallDrops));
-    check_counters(accepts, StallDrops, no_data_sent);
+    check_counters(StallDrops, no_data_sent);
 
     // Ring lifetime guard
     start_phase("lifetime");
@@ -859,7 +864,7 @@ module tb_l1c_readout;
     drain();
     tick(5);
     if (fc.busy) fail("busy still high after draining");
-    check_counters(accepts, 0, no_data_sent);
+    check_counters(0, no_data_sent);
 
     // Resync during a burst
     start_phase("resync");
@@ -879,7 +884,7 @@ module tb_l1c_readout;
     drain();
     if (!fc.drained) fail("not drained after the resync");
     check_drained = 1'b0;
-    check_counters(accepts, 0, no_data_sent);
+    check_counters(0, no_data_sent);
 
     // Counter reset, alone and with an accept
     start_phase("counter reset");
@@ -889,14 +894,14 @@ module tb_l1c_readout;
     tick();
     fc.counter_reset <= 1'b0;
     tick();
-    cfg_read_check(RegEventCount, '0, "EVENT_COUNT after counter reset");
+    event_number_check(0, "after counter reset");
     accept_age(2);
     tick(15);
     accept_age(1, 1'b1);
     tick(15);
     accept_age(0);
     drain();
-    cfg_read_check(RegEventCount, 32'd1, "EVENT_COUNT after a shared counter reset");
+    event_number_check(1, "after a shared counter reset");
 
     // Accept model at one accept per 40 crossings
     start_phase("accept model");
@@ -912,7 +917,7 @@ module tb_l1c_readout;
     check_never_busy = 1'b0;
     $display("[%0d] accept model: %0d accepts, peak of %0d events outstanding, %0d dropped", cycle,
              accepts, peak_outstanding, dropped_seen);
-    check_counters(accepts, ModelTarget ? 0 : dropped_seen, no_data_sent);
+    check_counters(ModelTarget ? 0 : dropped_seen, no_data_sent);
 
     // Three bursts starting within 39 crossings of each other
     start_phase("three bursts");
@@ -939,7 +944,7 @@ module tb_l1c_readout;
     $display("[%0d] three bursts: peak of %0d events outstanding", cycle, peak_outstanding);
     if (ModelTarget && peak_outstanding < 12)
       fail("three bursts did not pile up past the old watermark");
-    check_counters(accepts, ModelTarget ? 0 : dropped_seen, no_data_sent);
+    check_counters(ModelTarget ? 0 : dropped_seen, no_data_sent);
 
     // Serials past sixteen bits
     start_phase("serial wrap");
@@ -969,7 +974,7 @@ module tb_l1c_readout;
     end
     traffic(600, 1, 5);
     drain();
-    check_counters(accepts, 0, no_data_sent);
+    check_counters(0, no_data_sent);
 
     tick(10);
     $display(
