@@ -1334,6 +1334,32 @@ module tb_l1c_ctrl;
     end
   endtask
 
+  // Counter reads and clears at every offset from a counting strobe, judged by the checker
+  task automatic test_counter_edges();
+    logic [15:0] counters[] = '{16'h0044, 16'h0060, 16'h006C, 16'h0070};
+    $display("[%0d] counter reads and clears next to strobes", cycle);
+    for (int word = 0; word < 200; word++) begin
+      fc_send(word % 2 == 0 ? fc_encode(CmdL1a) : fc_encode(CmdIdle) ^ 8'h10);
+    end
+    foreach (counters[index]) begin
+      for (int offset = 0; offset < StrobeSpacing; offset++) begin
+        while ((cycle - fc_phase) % StrobeSpacing != offset) @(negedge clk);
+        reg_read(counters[index], 0);
+        if (counters[index] == 16'h0044) continue;
+        while ((cycle - fc_phase) % StrobeSpacing != offset) @(negedge clk);
+        reg_write(counters[index], '0);
+      end
+    end
+
+    // Clear again with the strobes paused, so the model follows
+    fc_wait();
+    fc_run = 0;
+    repeat (4) @(negedge clk);
+    foreach (counters[index]) if (counters[index] != 16'h0044) reg_write(counters[index], '0);
+    fc_run = 1;
+    check_state("counter edges");
+  endtask
+
   task automatic fc_mid_slot();
     @(negedge clk);
     while ((cycle - fc_phase) % StrobeSpacing != 5) @(negedge clk);
@@ -1544,6 +1570,7 @@ module tb_l1c_ctrl;
     test_timebase();
     test_resync();
     test_hamming();
+    test_counter_edges();
     test_phase();
     test_spy_decode();
     test_rates();
