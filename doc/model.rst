@@ -326,8 +326,8 @@ first, then the lane words and sink handshakes of that edge, and the APB transfe
 is reported at the edge at which ``pready_o`` is sampled and takes effect after every count of
 that edge, because a write in the cycle of a count clears the counter. A read is reported at
 the edge at which its setup phase is sampled, where it takes its value, so it sees every count
-up to and including that edge. The Rate counters section of the specification gives this edge
-for the result registers, and the testbench applies it to every register. A strobe one edge
+up to and including that edge. The specification gives this edge for the counters and for the
+rate result registers, and the testbench applies it to every register. A strobe one edge
 after a transfer therefore always reaches the model after it, and the ``counters_strobe_edges``
 test places reads and clears one edge before, on and after a counting strobe.
 
