@@ -48,18 +48,6 @@ module l1c_window
     );
   end
 
-  // Pick the tower at c + 4 of each arriving site, zero past column 31
-  total_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_far;
-
-  always_comb begin
-    arriving_far = '0;
-    for (int row = 0; row < RowsPerGroup; row++) begin
-      for (int column = CoreColumnFirst + JetRadius; column < Columns; column++) begin
-        arriving_far[row][column-CoreColumnFirst-JetRadius] = arriving_column[row][column].total;
-      end
-    end
-  end
-
   // Window row masks for the group leaving the row stages
   logic [WindowRows-1:0] row_valid;
   logic [RowsPerGroup-1:0][WindowRows-1:0] row_upper;
@@ -87,15 +75,16 @@ module l1c_window
 
   // Nine-wide partials of the arriving rows, for the line buffer and the column stages
   row_done_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_wide;
+  half_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_half;
 
   always_comb begin
     for (int row = 0; row < RowsPerGroup; row++) begin
       for (int column = 0; column < CoreColumns; column++) begin
-        arriving_wide[row][column].max9 =
-            max_total(arriving[row][column].max8, arriving_far[row][column]);
-        arriving_wide[row][column].sum9 = Row9SumWidth'(arriving[row][column].sum8) +
-            Row9SumWidth'(arriving_far[row][column]);
+        arriving_wide[row][column].max9 = arriving[row][column].max9;
+        arriving_wide[row][column].sum9 = arriving[row][column].sum9;
         arriving_wide[row][column].sat9 = arriving[row][column].sat9;
+        arriving_half[row][column].low  = arriving[row][column].half_low;
+        arriving_half[row][column].high = arriving[row][column].half_high;
       end
     end
   end
@@ -106,7 +95,7 @@ module l1c_window
   row_done_t [BufferRows-1:0][CoreColumns-1:0] wide_q;
   row5_sum_t [BufferRows-1:Row5First][CoreColumns-1:0] sum5_q;
   column_t [BufferRows-1:TowerRowFirst][Columns-1:EdgeColumn] tower_q;
-  total_t [BufferRows-1:CentreRowFirst][EdgeColumn-1:0] outer_total_q;
+  half_t [BufferRows-1:CentreRowFirst][CoreColumns-1:0] half_q;
 
   always_ff @(posedge clk_i) begin
     // Move the held rows up by one group
@@ -120,7 +109,7 @@ module l1c_window
       tower_q[row] <= tower_q[row+RowsPerGroup];
     end
     for (int row = CentreRowFirst; row + RowsPerGroup < BufferRows; row++) begin
-      outer_total_q[row] <= outer_total_q[row+RowsPerGroup];
+      half_q[row] <= half_q[row+RowsPerGroup];
     end
 
     // Load the arriving group as the newest rows
@@ -132,9 +121,7 @@ module l1c_window
       for (int column = EdgeColumn; column < Columns; column++) begin
         tower_q[NewestRow+row][column] <= arriving_column[row][column];
       end
-      for (int column = 0; column < EdgeColumn; column++) begin
-        outer_total_q[NewestRow+row][column] <= arriving_column[row][column].total;
-      end
+      half_q[NewestRow+row] <= arriving_half[row];
     end
   end
 
@@ -142,6 +129,7 @@ module l1c_window
   row_done_t [WindowRows-1:0][CoreColumns-1:0] wide_row;
   row5_sum_t [WindowRows-1:Row5First][CoreColumns-1:0] sum5_row;
   column_t [BufferRows-1:TowerRowFirst][Columns-1:EdgeColumn] tower_row;
+  half_t [CentreRowFirst+Centres-1:CentreRowFirst][CoreColumns-1:0] half_row;
 
   always_comb begin
     for (int row = 0; row < WindowRows; row++) begin
@@ -163,11 +151,15 @@ module l1c_window
     for (int row = TowerRowFirst; row < BufferRows; row++) begin
       tower_row[row] = row_valid_q[row] ? tower_q[row] : '0;
     end
+    for (int row = CentreRowFirst; row < CentreRowFirst + Centres; row++) begin
+      half_row[row] = row_valid_q[row] ? half_q[row] : '0;
+    end
   end
 
   // Partials that several centre rows read
   shared_site_t [CoreColumns-1:0] shared;
-  class_flip_t [RowsPerGroup-1:0] flip;
+  run_max_t [CoreColumns-1:0] run_max;
+  row3_max_t [BufferRows-1:TowerRowFirst][CoreColumns-1:0] row3_max;
   column_sum_t [RowsPerGroup-1:0][Columns-1:EdgeColumn] column_sum;
 
   l1c_window_shared u_shared (
@@ -175,9 +167,9 @@ module l1c_window
       .wide_i      (wide_row),
       .sum5_i      (sum5_row[CentreRowFirst+RowsPerGroup-1:CentreRowFirst]),
       .tower_i     (tower_row),
-      .row_upper_i (row_upper_q),
       .shared_o    (shared),
-      .flip_o      (flip),
+      .run_max_o   (run_max),
+      .row3_max_o  (row3_max),
       .column_sum_o(column_sum)
   );
 
@@ -188,18 +180,19 @@ module l1c_window
     l1c_window_centre #(
         .CentreIndex(centre)
     ) u_centre (
-        .clk_i        (clk_i),
-        .wide_i       (wide_row),
-        .sum5_i       (sum5_row),
-        .tower_i      (tower_q),
-        .outer_total_i(outer_total_q),
-        .shared_i     (shared),
-        .flip_i       (flip[centre]),
-        .column_sum_i (column_sum[centre]),
-        .row_valid_i  (row_valid_q),
-        .row_upper_i  (row_upper_q[centre]),
-        .eta_side_i   (eta_side_q[1]),
-        .site_o       (centre_site[centre])
+        .clk_i       (clk_i),
+        .wide_i      (wide_row),
+        .sum5_i      (sum5_row),
+        .tower_i     (tower_q),
+        .half_i      (half_row[CentreRowFirst+centre]),
+        .shared_i    (shared),
+        .run_max_i   (run_max),
+        .row3_max_i  (row3_max),
+        .column_sum_i(column_sum[centre]),
+        .row_valid_i (row_valid_q),
+        .row_upper_i (row_upper_q[centre]),
+        .eta_side_i  (eta_side_q[1]),
+        .site_o      (centre_site[centre])
     );
   end
 

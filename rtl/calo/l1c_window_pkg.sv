@@ -20,7 +20,6 @@ package l1c_window_pkg;
   localparam int unsigned PairSumWidth = TowerSumWidth + 1;
   localparam int unsigned QuadSumWidth = TowerSumWidth + 2;
   localparam int unsigned Row5SumWidth = TowerSumWidth + 3;
-  localparam int unsigned Row8SumWidth = TowerSumWidth + 3;
   localparam int unsigned Row9SumWidth = TowerSumWidth + 4;
 
   typedef logic [TowerSumWidth-1:0] total_t;
@@ -38,11 +37,19 @@ package l1c_window_pkg;
 
   // Arriving row after the row stages, one entry per core column c
   typedef struct packed {
-    total_t                  max8;  // T max over c-4..c+3
-    logic [Row8SumWidth-1:0] sum8;  // T over c-4..c+3
+    total_t                  half_low;   // T max over c-4..c-1
+    total_t                  half_high;  // T max over c+1..c+4
+    total_t                  max9;
+    logic [Row9SumWidth-1:0] sum9;
     row5_sum_t               sum5;
     logic                    sat9;
   } row_site_t;
+
+  // Centre row halves of one site
+  typedef struct packed {
+    total_t low;
+    total_t high;
+  } half_t;
 
   // Nine-wide partials of a completed row
   typedef struct packed {
@@ -52,44 +59,50 @@ package l1c_window_pkg;
   } row_done_t;
 
   // Window rows shared between centres
-  // Every centre reads rows 2 to 8 of the window. Centres 0 and 1 also share rows 1 and 6, and
-  // centres 1 and 2 share rows 4 and 9.
   localparam int unsigned Centres = RowsPerGroup;
 
   typedef logic [Sum9Width-1:0] sum9_t;
   typedef logic [Sum5Width-1:0] sum5_t;
 
-  // Strict and loose maxima of a row set, classed as seen from one reference centre
+  // Strict and loose maxima of a row set, classed as seen from one centre
   typedef struct packed {
     total_t strict;
     total_t loose;
   } class_max_t;
 
-  // Shared 9 x 9 and 5 x 5 partials of one site
+  // Shared 9 x 9 and 5 x 5 sums of one site
   typedef struct packed {
-    class_max_t max_all;      // rows 2, 3 and 8, classed for centre 0
-    class_max_t max_low;      // rows 1, 6 and 7 of centres 0 and 1, classed for centre 0
-    class_max_t max_high;     // rows 4 and 9 of centres 1 and 2, classed for centre 1
-    sum9_t      sum9_low;     // rows 2 to 5
-    sum9_t      sum9_high;    // rows 6 to 8
-    sum5_t      sum5_middle;  // rows 4 to 6
-    logic       sat9;         // rows 2 to 8
+    sum9_t sum9_low;     // rows 2 to 5
+    sum9_t sum9_high;    // rows 6 to 8
+    sum5_t sum5_middle;  // rows 4 to 6
+    logic  sat9;         // rows 2 to 8
   } shared_site_t;
 
-  // Swap bits of the shared maxima for one centre
+  // Row maxima of one site, by runs of window rows that never straddle the quadrant seam
+  // The seam falls before window rows 0, 3, 6 and 9 only, because it lies before chip row 4 or 22
+  // and a beat brings three rows starting at a multiple of three.
   typedef struct packed {
-    logic all;
-    logic low;
-    logic high;
-  } class_flip_t;
+    total_t rows_0_2;
+    total_t rows_1_2;
+    total_t rows_3_4;
+    total_t rows_3_5;
+    total_t rows_6_8;
+    total_t rows_7_8;
+    total_t rows_9_10;
+  } run_max_t;
+
+  // Maxima of the two 3 x 3 neighbour rows of a site, in T and ECAL
+  typedef struct packed {
+    total_t t_max;
+    cal_t   e_max;
+  } row3_max_t;
 
   // Column sums of one 3 x 3 window column
   typedef struct packed {
-    logic [TowerSumWidth+1:0] t_sum;
-    logic [CalWidth+1:0]      e_sum;
-    logic [CalWidth+1:0]      h_sum;
-    logic                     sat;
-    logic                     ecal_sat;
+    logic [CalWidth+1:0] e_sum;
+    logic [CalWidth+1:0] h_sum;
+    logic                sat;
+    logic                ecal_sat;
   } column_sum_t;
 
   // One site of the site bus

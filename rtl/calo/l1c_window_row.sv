@@ -10,7 +10,7 @@ module l1c_window_row
     output column_t    [    Columns-1:0] column_o
 );
 
-  localparam int unsigned Quads = Columns;
+  localparam int unsigned Quads = Columns + 1;
   localparam int unsigned Pairs = Quads + 2;
 
   typedef logic [PairSumWidth-1:0] pair_sum_t;
@@ -69,9 +69,13 @@ module l1c_window_row
     for (int site = 0; site < CoreColumns; site++) begin
       int column;
       column = site + CoreColumnFirst;
-      site_o[site].max8 <= max_total(quad_max[column-JetRadius], quad_max[column]);
-      site_o[site].sum8 <= Row8SumWidth'(quad_sum[column-JetRadius]) +
-          Row8SumWidth'(quad_sum[column]);
+      site_o[site].half_low <= quad_max[column-JetRadius];
+      site_o[site].half_high <= quad_max[column+1];
+      site_o[site].max9 <= max_total(
+          quad_max[column-JetRadius], max_total(held_total[column], quad_max[column+1])
+      );
+      site_o[site].sum9 <= Row9SumWidth'(quad_sum[column-JetRadius]) +
+          Row9SumWidth'(quad_sum[column]) + Row9SumWidth'(held_total[column+JetRadius]);
       site_o[site].sum5 <= Row5SumWidth'(quad_sum[column-2]) + Row5SumWidth'(held_total[column+2]);
       site_o[site].sat9 <= |held_sat[column+JetRadius-:2*JetRadius+1];
     end

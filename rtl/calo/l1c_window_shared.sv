@@ -8,13 +8,12 @@ module l1c_window_shared
     input row_done_t [WindowRows-1:0][CoreColumns-1:0] wide_i,
     input row5_sum_t [CentreRowFirst+Centres-1:CentreRowFirst][CoreColumns-1:0] sum5_i,
     input column_t [BufferRows-1:TowerRowFirst][Columns-1:EdgeColumn] tower_i,
-    input logic [Centres-1:0][WindowRows-1:0] row_upper_i,
     output shared_site_t [CoreColumns-1:0] shared_o,
-    output class_flip_t [Centres-1:0] flip_o,
+    output run_max_t [CoreColumns-1:0] run_max_o,
+    output row3_max_t [BufferRows-1:TowerRowFirst][CoreColumns-1:0] row3_max_o,
     output column_sum_t [Centres-1:0][Columns-1:EdgeColumn] column_sum_o
 );
 
-  localparam int unsigned ColumnSumWidth = TowerSumWidth + 2;
   localparam int unsigned CalColumnSumWidth = CalWidth + 2;
 
   // Reject a window shape the row sets below were not drawn for
@@ -22,44 +21,11 @@ module l1c_window_shared
     $error("l1c_window_shared: row sets need a nine-row window and three centre rows");
   end
 
-  // Stage 2: shared 9 x 9 and 5 x 5 partials
-  // A shared maximum only takes rows outside the span of the centres that read it, because such a
-  // row has the same class for all of them unless the quadrant seam lies between two of them, and
-  // then every row of the set changes class together, so one swap bit per centre restores it.
+  // Stage 2: shared 9 x 9 and 5 x 5 sums
   shared_site_t [CoreColumns-1:0] shared;
 
   always_comb begin
     for (int site = 0; site < CoreColumns; site++) begin
-      shared[site].max_all = max_class(
-        max_class(
-          split(
-            wide_i[2][site].max9, row_upper_i[0][2]
-          ),
-          split(
-            wide_i[3][site].max9, row_upper_i[0][3])
-        ),
-        split(
-          wide_i[8][site].max9, row_upper_i[0][8])
-      );
-      shared[site].max_low = max_class(
-        max_class(
-          split(
-            wide_i[1][site].max9, row_upper_i[0][1]
-          ),
-          split(
-            wide_i[6][site].max9, row_upper_i[0][6])
-        ),
-        split(
-          wide_i[7][site].max9, row_upper_i[0][7])
-      );
-      shared[site].max_high = max_class(
-        split(
-          wide_i[4][site].max9, row_upper_i[1][4]
-        ),
-        split(
-          wide_i[9][site].max9, row_upper_i[1][9])
-      );
-
       shared[site].sum9_low = (sum9_t'(wide_i[2][site].sum9) + sum9_t'(wide_i[3][site].sum9)) +
           (sum9_t'(wide_i[4][site].sum9) + sum9_t'(wide_i[5][site].sum9));
       shared[site].sum9_high = (sum9_t'(wide_i[6][site].sum9) + sum9_t'(wide_i[7][site].sum9)) +
@@ -74,18 +40,54 @@ module l1c_window_shared
     end
   end
 
-  // Compare each centre's class of one row of a set with the reference centre's
-  class_flip_t [Centres-1:0] flip;
-
+  // Stage 2: row maxima by runs of rows that share a class
   always_comb begin
-    for (int centre = 0; centre < Centres; centre++) begin
-      flip[centre].all  = row_upper_i[centre][2] ^ row_upper_i[0][2];
-      flip[centre].low  = row_upper_i[centre][1] ^ row_upper_i[0][1];
-      flip[centre].high = row_upper_i[centre][4] ^ row_upper_i[1][4];
+    for (int site = 0; site < CoreColumns; site++) begin
+      run_max_o[site].rows_1_2  = max_total(wide_i[1][site].max9, wide_i[2][site].max9);
+      run_max_o[site].rows_0_2  = max_total(wide_i[0][site].max9, run_max_o[site].rows_1_2);
+      run_max_o[site].rows_3_4  = max_total(wide_i[3][site].max9, wide_i[4][site].max9);
+      run_max_o[site].rows_3_5  = max_total(run_max_o[site].rows_3_4, wide_i[5][site].max9);
+      run_max_o[site].rows_7_8  = max_total(wide_i[7][site].max9, wide_i[8][site].max9);
+      run_max_o[site].rows_6_8  = max_total(wide_i[6][site].max9, run_max_o[site].rows_7_8);
+      run_max_o[site].rows_9_10 = max_total(wide_i[9][site].max9, wide_i[10][site].max9);
     end
   end
 
-  // Stage 2: column sums of the 3 x 3 windows
+  // Stage 2: three-wide maxima of the 3 x 3 rows, each formed once for both centres that read it
+  // Pairs start at even offsets from the edge column, so each pair serves two sites.
+  always_comb begin
+    for (int row = TowerRowFirst; row < BufferRows; row++) begin
+      total_t [Columns:EdgeColumn] t_value;
+      cal_t [Columns:EdgeColumn] e_value;
+      total_t t_pair;
+      cal_t e_pair;
+
+      t_value = '0;
+      e_value = '0;
+      for (int column = EdgeColumn; column < Columns; column++) begin
+        t_value[column] = tower_i[row][column].total;
+        e_value[column] = tower_i[row][column].ecal;
+      end
+
+      for (int site = 0; site < CoreColumns; site++) begin
+        int column;
+        column = site + int'(CoreColumnFirst);
+        if (site % 2 == 0) begin
+          t_pair = max_total(t_value[column-1], t_value[column]);
+          e_pair = max_cal(e_value[column-1], e_value[column]);
+          row3_max_o[row][site].t_max = max_total(t_pair, t_value[column+1]);
+          row3_max_o[row][site].e_max = max_cal(e_pair, e_value[column+1]);
+        end else begin
+          t_pair = max_total(t_value[column], t_value[column+1]);
+          e_pair = max_cal(e_value[column], e_value[column+1]);
+          row3_max_o[row][site].t_max = max_total(t_value[column-1], t_pair);
+          row3_max_o[row][site].e_max = max_cal(e_value[column-1], e_pair);
+        end
+      end
+    end
+  end
+
+  // Stage 2: ECAL and HCAL column sums of the 3 x 3 windows
   // Centres 0 and 1 both read rows 4 and 5, and centres 1 and 2 both read rows 5 and 6.
   column_sum_t [Columns-1:EdgeColumn] pair_low;
   column_sum_t [Columns-1:EdgeColumn] pair_high;
@@ -93,7 +95,6 @@ module l1c_window_shared
 
   function automatic column_sum_t add_column(column_sum_t a, column_sum_t b);
     column_sum_t result;
-    result.t_sum = a.t_sum + b.t_sum;
     result.e_sum = a.e_sum + b.e_sum;
     result.h_sum = a.h_sum + b.h_sum;
     result.sat = a.sat || b.sat;
@@ -101,29 +102,43 @@ module l1c_window_shared
     return result;
   endfunction
 
-  function automatic column_sum_t widen(column_t tower);
+  function automatic column_sum_t widen(cal_t ecal, cal_t hcal, logic sat, logic ecal_sat);
     column_sum_t result;
-    result.t_sum = ColumnSumWidth'(tower.total);
-    result.e_sum = CalColumnSumWidth'(tower.ecal);
-    result.h_sum = CalColumnSumWidth'(tower.hcal);
-    result.sat = tower.sat;
-    result.ecal_sat = tower.ecal_sat;
+    result.e_sum = CalColumnSumWidth'(ecal);
+    result.h_sum = CalColumnSumWidth'(hcal);
+    result.sat = sat;
+    result.ecal_sat = ecal_sat;
     return result;
   endfunction
 
+  // Widened towers of the 3 x 3 rows
+  column_sum_t [BufferRows-1:TowerRowFirst][Columns-1:EdgeColumn] wide_tower;
+
+  always_comb begin
+    for (int row = TowerRowFirst; row < BufferRows; row++) begin
+      for (int column = EdgeColumn; column < Columns; column++) begin
+        wide_tower[row][column] = widen(
+          tower_i[row][column].ecal,
+          tower_i[row][column].hcal,
+          tower_i[row][column].sat,
+          tower_i[row][column].ecal_sat
+        );
+      end
+    end
+  end
+
   always_comb begin
     for (int column = EdgeColumn; column < Columns; column++) begin
-      pair_low[column] = add_column(widen(tower_i[4][column]), widen(tower_i[5][column]));
-      pair_high[column] = add_column(widen(tower_i[5][column]), widen(tower_i[6][column]));
-      column_sum[0][column] = add_column(widen(tower_i[3][column]), pair_low[column]);
-      column_sum[1][column] = add_column(pair_low[column], widen(tower_i[6][column]));
-      column_sum[2][column] = add_column(pair_high[column], widen(tower_i[7][column]));
+      pair_low[column] = add_column(wide_tower[4][column], wide_tower[5][column]);
+      pair_high[column] = add_column(wide_tower[5][column], wide_tower[6][column]);
+      column_sum[0][column] = add_column(wide_tower[3][column], pair_low[column]);
+      column_sum[1][column] = add_column(pair_low[column], wide_tower[6][column]);
+      column_sum[2][column] = add_column(pair_high[column], wide_tower[7][column]);
     end
   end
 
   always_ff @(posedge clk_i) begin
     shared_o <= shared;
-    flip_o <= flip;
     column_sum_o <= column_sum;
   end
 

@@ -100,35 +100,28 @@ module l1c_window_checker
   saturation_nested :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bad_flags == '0);
 
-  // Rows of a shared maximum change class together between the centres that read it
-  logic [2:0] mixed_class;
+  // Row runs change class together, and the rows outside them never change class
+  logic [Centres-1:0] run_mixed;
+  logic [Centres-1:0] fixed_moved;
 
   always_comb begin
-    mixed_class = '0;
-    for (int centre = 0; centre < int'(RowsPerGroup); centre++) begin
-      for (int row = 2; row <= 8; row++) begin
-        if (row <= 3 || row == 8) begin
-          mixed_class[0] |= (row_upper_i[centre][row] ^ row_upper_i[0][row]) !=
-              (row_upper_i[centre][2] ^ row_upper_i[0][2]);
-        end
-      end
-      if (centre <= 1) begin
-        for (int row = 1; row <= 7; row++) begin
-          if (row == 1 || row >= 6) begin
-            mixed_class[1] |= (row_upper_i[centre][row] ^ row_upper_i[0][row]) !=
-                (row_upper_i[centre][1] ^ row_upper_i[0][1]);
-          end
-        end
-      end
-      if (centre >= 1) begin
-        mixed_class[2] |= (row_upper_i[centre][9] ^ row_upper_i[1][9]) !=
-            (row_upper_i[centre][4] ^ row_upper_i[1][4]);
-      end
-    end
+    run_mixed[0] = row_upper_i[0][1] != row_upper_i[0][0] ||
+        row_upper_i[0][2] != row_upper_i[0][0] || row_upper_i[0][7] != row_upper_i[0][6] ||
+        row_upper_i[0][8] != row_upper_i[0][6];
+    run_mixed[1] = row_upper_i[1][2] != row_upper_i[1][1] ||
+        row_upper_i[1][7] != row_upper_i[1][6] || row_upper_i[1][8] != row_upper_i[1][6];
+    run_mixed[2] = row_upper_i[2][4] != row_upper_i[2][3] ||
+        row_upper_i[2][5] != row_upper_i[2][3] || row_upper_i[2][10] != row_upper_i[2][9];
+    fixed_moved[0] = row_upper_i[0][3] || !row_upper_i[0][5];
+    fixed_moved[1] = row_upper_i[1][3] || row_upper_i[1][4];
+    fixed_moved[2] = !row_upper_i[2][7] || !row_upper_i[2][8];
   end
 
-  shared_class_swap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mixed_class == '0);
+  row_runs_share_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_mixed == '0);
+
+  fixed_rows_keep_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fixed_moved == '0);
 
 endmodule
 
