@@ -76,15 +76,18 @@ module l1c_window
   // Nine-wide partials of the arriving rows, for the line buffer and the column stages
   row_done_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_wide;
   half_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_half;
+  row3_max_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_row3;
 
   always_comb begin
     for (int row = 0; row < RowsPerGroup; row++) begin
       for (int column = 0; column < CoreColumns; column++) begin
-        arriving_wide[row][column].max9 = arriving[row][column].max9;
-        arriving_wide[row][column].sum9 = arriving[row][column].sum9;
-        arriving_wide[row][column].sat9 = arriving[row][column].sat9;
-        arriving_half[row][column].low  = arriving[row][column].half_low;
-        arriving_half[row][column].high = arriving[row][column].half_high;
+        arriving_wide[row][column].max9  = arriving[row][column].max9;
+        arriving_wide[row][column].sum9  = arriving[row][column].sum9;
+        arriving_wide[row][column].sat9  = arriving[row][column].sat9;
+        arriving_half[row][column].low   = arriving[row][column].half_low;
+        arriving_half[row][column].high  = arriving[row][column].half_high;
+        arriving_row3[row][column].t_max = arriving[row][column].t3_max;
+        arriving_row3[row][column].e_max = arriving[row][column].e3_max;
       end
     end
   end
@@ -96,6 +99,7 @@ module l1c_window
   row5_sum_t [BufferRows-1:Row5First][CoreColumns-1:0] sum5_q;
   column_t [BufferRows-1:TowerRowFirst][Columns-1:EdgeColumn] tower_q;
   half_t [BufferRows-1:CentreRowFirst][CoreColumns-1:0] half_q;
+  row3_max_t [BufferRows-1:TowerRowFirst][CoreColumns-1:0] row3_q;
 
   always_ff @(posedge clk_i) begin
     // Move the held rows up by one group
@@ -107,6 +111,7 @@ module l1c_window
     end
     for (int row = TowerRowFirst; row + RowsPerGroup < BufferRows; row++) begin
       tower_q[row] <= tower_q[row+RowsPerGroup];
+      row3_q[row]  <= row3_q[row+RowsPerGroup];
     end
     for (int row = CentreRowFirst; row + RowsPerGroup < BufferRows; row++) begin
       half_q[row] <= half_q[row+RowsPerGroup];
@@ -122,6 +127,7 @@ module l1c_window
         tower_q[NewestRow+row][column] <= arriving_column[row][column];
       end
       half_q[NewestRow+row] <= arriving_half[row];
+      row3_q[NewestRow+row] <= arriving_row3[row];
     end
   end
 
@@ -130,6 +136,7 @@ module l1c_window
   row5_sum_t [WindowRows-1:Row5First][CoreColumns-1:0] sum5_row;
   column_t [BufferRows-1:TowerRowFirst][Columns-1:EdgeColumn] tower_row;
   half_t [CentreRowFirst+Centres-1:CentreRowFirst][CoreColumns-1:0] half_row;
+  row3_max_t [BufferRows-1:TowerRowFirst][CoreColumns-1:0] row3_row;
 
   always_comb begin
     for (int row = 0; row < WindowRows; row++) begin
@@ -150,6 +157,7 @@ module l1c_window
     end
     for (int row = TowerRowFirst; row < BufferRows; row++) begin
       tower_row[row] = row_valid_q[row] ? tower_q[row] : '0;
+      row3_row[row]  = row_valid_q[row] ? row3_q[row] : '0;
     end
     for (int row = CentreRowFirst; row < CentreRowFirst + Centres; row++) begin
       half_row[row] = row_valid_q[row] ? half_q[row] : '0;
@@ -159,7 +167,6 @@ module l1c_window
   // Partials that several centre rows read
   shared_site_t [CoreColumns-1:0] shared;
   run_max_t [CoreColumns-1:0] run_max;
-  row3_max_t [BufferRows-1:TowerRowFirst][CoreColumns-1:0] row3_max;
   column_sum_t [RowsPerGroup-1:0][Columns-1:EdgeColumn] column_sum;
 
   l1c_window_shared u_shared (
@@ -169,7 +176,6 @@ module l1c_window
       .tower_i     (tower_row),
       .shared_o    (shared),
       .run_max_o   (run_max),
-      .row3_max_o  (row3_max),
       .column_sum_o(column_sum)
   );
 
@@ -187,7 +193,7 @@ module l1c_window
         .half_i      (half_row[CentreRowFirst+centre]),
         .shared_i    (shared),
         .run_max_i   (run_max),
-        .row3_max_i  (row3_max),
+        .row3_max_i  (row3_row),
         .column_sum_i(column_sum[centre]),
         .row_valid_i (row_valid_q),
         .row_upper_i (row_upper_q[centre]),

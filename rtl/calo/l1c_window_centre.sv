@@ -42,9 +42,9 @@ module l1c_window_centre
     cal_t       e3_loose;
     total_t     t_centre;
     cal_t       e_centre;
-    sum9_t      sum9;
-    sum5_t      sum5;
-    logic       sat9;
+    sum9_t      t_9x9;
+    sum5_t      t_5x5;
+    logic       t9_sat;
   } partial_t;
 
   function automatic cal_t keep_cal(cal_t value, logic keep);
@@ -61,7 +61,7 @@ module l1c_window_centre
     end
   end
 
-  // Stage 2: class the row maxima of the 9 x 9 and 3 x 3 windows
+  // Stage 2: class the row maxima of the 9 x 9 and 3 x 3 windows, finish the 9 x 9 and 5 x 5 sums
   // Only the row runs that the quadrant seam can reach take their class from the row masks. The
   // other rows keep their class on every beat.
   partial_t [CoreColumns-1:0] partial;
@@ -162,10 +162,12 @@ module l1c_window_centre
       partial[site].t_centre = centre_tower[column].total;
       partial[site].e_centre = centre_tower[column].ecal;
 
-      partial[site].sum9 = sum9_t'(wide_i[OwnSumFirst][site].sum9) +
+      partial[site].t_9x9 = shared_i[site].sum9 + sum9_t'(wide_i[OwnSumFirst][site].sum9) +
           sum9_t'(wide_i[OwnSumSecond][site].sum9);
-      partial[site].sum5 = sum5_t'(sum5_i[Own5First][site]) + sum5_t'(sum5_i[Own5Second][site]);
-      partial[site].sat9 = wide_i[OwnSumFirst][site].sat9 || wide_i[OwnSumSecond][site].sat9;
+      partial[site].t_5x5 = shared_i[site].sum5 + sum5_t'(sum5_i[Own5First][site]) +
+          sum5_t'(sum5_i[Own5Second][site]);
+      partial[site].t9_sat = shared_i[site].sat9 || wide_i[OwnSumFirst][site].sat9 ||
+          wide_i[OwnSumSecond][site].sat9;
     end
   end
 
@@ -180,7 +182,7 @@ module l1c_window_centre
 
   assign held_sum = {column_sum_t'('0), column_sum_i};
 
-  // Stage 3: finish the 9 x 9 and 5 x 5 windows, add across the 3 x 3 columns
+  // Stage 3: add across the 3 x 3 columns
   always_ff @(posedge clk_i) begin
     for (int site = 0; site < CoreColumns; site++) begin
       int column;
@@ -196,9 +198,8 @@ module l1c_window_centre
       site_o[site].t_centre <= partial_q[site].t_centre;
       site_o[site].e_centre <= partial_q[site].e_centre;
       site_o[site].t_3x3 <= Sum3Width'(e_sum) + Sum3Width'(h_sum);
-      site_o[site].t_5x5 <= shared_i[site].sum5_middle + partial_q[site].sum5;
-      site_o[site].t_9x9 <= (shared_i[site].sum9_low + shared_i[site].sum9_high) +
-          partial_q[site].sum9;
+      site_o[site].t_5x5 <= partial_q[site].t_5x5;
+      site_o[site].t_9x9 <= partial_q[site].t_9x9;
       site_o[site].e_3x3 <= e_sum;
       site_o[site].h_3x3 <= h_sum;
       site_o[site].e_strip <= StripWidth'(held_sum[column].e_sum);
@@ -212,7 +213,7 @@ module l1c_window_centre
       site_o[site].e3_max_loose <= partial_q[site].e3_loose;
       site_o[site].t3_max_strict <= partial_q[site].t3_strict;
       site_o[site].t3_max_loose <= partial_q[site].t3_loose;
-      site_o[site].t9_sat <= shared_i[site].sat9 || partial_q[site].sat9;
+      site_o[site].t9_sat <= partial_q[site].t9_sat;
       site_o[site].t3_sat <= held_sum[column-1].sat || held_sum[column].sat ||
           held_sum[column+1].sat;
       site_o[site].e3_sat <= held_sum[column-1].ecal_sat || held_sum[column].ecal_sat ||

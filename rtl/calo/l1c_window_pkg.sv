@@ -39,6 +39,8 @@ package l1c_window_pkg;
   typedef struct packed {
     total_t                  half_low;   // T max over c-4..c-1
     total_t                  half_high;  // T max over c+1..c+4
+    total_t                  t3_max;     // T max over c-1..c+1
+    cal_t                    e3_max;     // ECAL max over c-1..c+1
     total_t                  max9;
     logic [Row9SumWidth-1:0] sum9;
     row5_sum_t               sum5;
@@ -72,10 +74,9 @@ package l1c_window_pkg;
 
   // Shared 9 x 9 and 5 x 5 sums of one site
   typedef struct packed {
-    sum9_t sum9_low;     // rows 2 to 5
-    sum9_t sum9_high;    // rows 6 to 8
-    sum5_t sum5_middle;  // rows 4 to 6
-    logic  sat9;         // rows 2 to 8
+    sum9_t sum9;  // rows 2 to 8
+    sum5_t sum5;  // rows 4 to 6
+    logic  sat9;  // rows 2 to 8
   } shared_site_t;
 
   // Row maxima of one site, by runs of window rows that never straddle the quadrant seam

@@ -45,17 +45,20 @@ module l1c_window_row
     end
   end
 
-  // Stage 1: quads, eight-wide partials and the five-wide sum
+  // Stage 1: quads, nine-wide, five-wide and three-wide partials
   total_t    [SpanColumns-1:0] held_total;
+  cal_t      [SpanColumns-1:0] held_ecal;
   logic      [SpanColumns-1:0] held_sat;
   total_t    [      Quads-1:0] quad_max;
   quad_sum_t [      Quads-1:0] quad_sum;
 
   always_comb begin
     held_total = '0;
+    held_ecal  = '0;
     held_sat   = '0;
     for (int column = 0; column < Columns; column++) begin
       held_total[column] = column_q[column].total;
+      held_ecal[column]  = column_q[column].ecal;
       held_sat[column]   = column_q[column].sat;
     end
     for (int column = 0; column < Quads; column++) begin
@@ -64,11 +67,30 @@ module l1c_window_row
     end
   end
 
+  // ECAL pairs start at even offsets from the first core column, so each pair serves two sites
+  cal_t [CoreColumns-1:0] e3_max;
+
+  always_comb begin
+    for (int site = 0; site < CoreColumns; site++) begin
+      int column;
+      column = site + CoreColumnFirst;
+      if (site % 2 == 0) begin
+        e3_max[site] =
+            max_cal(held_ecal[column-1], max_cal(held_ecal[column], held_ecal[column+1]));
+      end else begin
+        e3_max[site] =
+            max_cal(max_cal(held_ecal[column-1], held_ecal[column]), held_ecal[column+1]);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     column_o <= column_q;
     for (int site = 0; site < CoreColumns; site++) begin
       int column;
       column = site + CoreColumnFirst;
+      site_o[site].t3_max <= max_total(pair_max_q[column-1], held_total[column+1]);
+      site_o[site].e3_max <= e3_max[site];
       site_o[site].half_low <= quad_max[column-JetRadius];
       site_o[site].half_high <= quad_max[column+1];
       site_o[site].max9 <= max_total(

@@ -10,7 +10,6 @@ module l1c_window_shared
     input column_t [BufferRows-1:TowerRowFirst][Columns-1:EdgeColumn] tower_i,
     output shared_site_t [CoreColumns-1:0] shared_o,
     output run_max_t [CoreColumns-1:0] run_max_o,
-    output row3_max_t [BufferRows-1:TowerRowFirst][CoreColumns-1:0] row3_max_o,
     output column_sum_t [Centres-1:0][Columns-1:EdgeColumn] column_sum_o
 );
 
@@ -22,20 +21,18 @@ module l1c_window_shared
   end
 
   // Stage 2: shared 9 x 9 and 5 x 5 sums
-  shared_site_t [CoreColumns-1:0] shared;
-
   always_comb begin
     for (int site = 0; site < CoreColumns; site++) begin
-      shared[site].sum9_low = (sum9_t'(wide_i[2][site].sum9) + sum9_t'(wide_i[3][site].sum9)) +
-          (sum9_t'(wide_i[4][site].sum9) + sum9_t'(wide_i[5][site].sum9));
-      shared[site].sum9_high = (sum9_t'(wide_i[6][site].sum9) + sum9_t'(wide_i[7][site].sum9)) +
+      shared_o[site].sum9 = sum9_t'(wide_i[2][site].sum9) + sum9_t'(wide_i[3][site].sum9) +
+          sum9_t'(wide_i[4][site].sum9) + sum9_t'(wide_i[5][site].sum9) +
+          sum9_t'(wide_i[6][site].sum9) + sum9_t'(wide_i[7][site].sum9) +
           sum9_t'(wide_i[8][site].sum9);
-      shared[site].sum5_middle = (sum5_t'(sum5_i[4][site]) + sum5_t'(sum5_i[5][site])) +
+      shared_o[site].sum5 = sum5_t'(sum5_i[4][site]) + sum5_t'(sum5_i[5][site]) +
           sum5_t'(sum5_i[6][site]);
 
-      shared[site].sat9 = 1'b0;
+      shared_o[site].sat9 = 1'b0;
       for (int row = 2; row <= 8; row++) begin
-        shared[site].sat9 |= wide_i[row][site].sat9;
+        shared_o[site].sat9 |= wide_i[row][site].sat9;
       end
     end
   end
@@ -50,40 +47,6 @@ module l1c_window_shared
       run_max_o[site].rows_7_8  = max_total(wide_i[7][site].max9, wide_i[8][site].max9);
       run_max_o[site].rows_6_8  = max_total(wide_i[6][site].max9, run_max_o[site].rows_7_8);
       run_max_o[site].rows_9_10 = max_total(wide_i[9][site].max9, wide_i[10][site].max9);
-    end
-  end
-
-  // Stage 2: three-wide maxima of the 3 x 3 rows, each formed once for both centres that read it
-  // Pairs start at even offsets from the edge column, so each pair serves two sites.
-  always_comb begin
-    for (int row = TowerRowFirst; row < BufferRows; row++) begin
-      total_t [Columns:EdgeColumn] t_value;
-      cal_t [Columns:EdgeColumn] e_value;
-      total_t t_pair;
-      cal_t e_pair;
-
-      t_value = '0;
-      e_value = '0;
-      for (int column = EdgeColumn; column < Columns; column++) begin
-        t_value[column] = tower_i[row][column].total;
-        e_value[column] = tower_i[row][column].ecal;
-      end
-
-      for (int site = 0; site < CoreColumns; site++) begin
-        int column;
-        column = site + int'(CoreColumnFirst);
-        if (site % 2 == 0) begin
-          t_pair = max_total(t_value[column-1], t_value[column]);
-          e_pair = max_cal(e_value[column-1], e_value[column]);
-          row3_max_o[row][site].t_max = max_total(t_pair, t_value[column+1]);
-          row3_max_o[row][site].e_max = max_cal(e_pair, e_value[column+1]);
-        end else begin
-          t_pair = max_total(t_value[column], t_value[column+1]);
-          e_pair = max_cal(e_value[column], e_value[column+1]);
-          row3_max_o[row][site].t_max = max_total(t_value[column-1], t_pair);
-          row3_max_o[row][site].e_max = max_cal(e_value[column-1], e_pair);
-        end
-      end
     end
   end
 
@@ -138,7 +101,6 @@ module l1c_window_shared
   end
 
   always_ff @(posedge clk_i) begin
-    shared_o <= shared;
     column_sum_o <= column_sum;
   end
 
