@@ -35,6 +35,18 @@ module l1c_window
     end
   end
 
+  // Clear the arriving rows that lie outside the crossing
+  cal_tower_t [RowsPerGroup-1:0][Columns-1:0] tower_kept;
+
+  always_comb begin
+    for (int row = 0; row < RowsPerGroup; row++) begin
+      int chip_row;
+      chip_row = RowsPerGroup * (int'(tower.tag.beat) - 1) + row;
+      tower_kept[row] = (tower.tag.valid && chip_row >= 0 && chip_row < int'(Rows)) ?
+          tower.tower[row] : '0;
+    end
+  end
+
   // Row stages of the arriving group
   row_site_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving;
   column_t [RowsPerGroup-1:0][Columns-1:0] arriving_column;
@@ -42,22 +54,22 @@ module l1c_window
   for (genvar row = 0; row < RowsPerGroup; row++) begin : g_row
     l1c_window_row u_row (
         .clk_i   (clk_i),
-        .tower_i (tower.tower[row]),
+        .tower_i (tower_kept[row]),
         .site_o  (arriving[row]),
         .column_o(arriving_column[row])
     );
   end
 
   // Window row masks for the group leaving the row stages
-  logic [WindowRows-1:0] row_valid;
+  logic [Row5First-1:0] row_valid;
   logic [RowsPerGroup-1:0][WindowRows-1:0] row_upper;
-  logic [WindowRows-1:0] row_valid_q;
+  logic [Row5First-1:0] row_valid_q;
   logic [RowsPerGroup-1:0][WindowRows-1:0] row_upper_q;
 
   always_comb begin
     int first_row;
     first_row = RowsPerGroup * int'(tag_q[0].beat) - int'(RowsPerGroup) - int'(BufferRows);
-    for (int row = 0; row < WindowRows; row++) begin
+    for (int row = 0; row < Row5First; row++) begin
       row_valid[row] = first_row + row >= 0 && first_row + row < int'(Rows);
     end
     for (int centre = 0; centre < RowsPerGroup; centre++) begin
@@ -131,36 +143,31 @@ module l1c_window
     end
   end
 
-  // Window rows with the rows outside the crossing cleared
+  // Window rows
+  // Rows outside the crossing arrive cleared. Only window rows 0 and 1 can still hold a row from
+  // before the crossing's first beat when a site of the crossing reads them, so they alone keep
+  // the row mask.
   row_done_t [WindowRows-1:0][CoreColumns-1:0] wide_row;
   row5_sum_t [WindowRows-1:Row5First][CoreColumns-1:0] sum5_row;
-  column_t [BufferRows-1:TowerRowFirst][Columns-1:EdgeColumn] tower_row;
-  half_t [CentreRowFirst+Centres-1:CentreRowFirst][CoreColumns-1:0] half_row;
-  row3_max_t [BufferRows-1:TowerRowFirst][CoreColumns-1:0] row3_row;
 
   always_comb begin
     for (int row = 0; row < WindowRows; row++) begin
-      if (row < BufferRows) begin
+      if (row < Row5First) begin
         wide_row[row] = row_valid_q[row] ? wide_q[row] : '0;
+      end else if (row < BufferRows) begin
+        wide_row[row] = wide_q[row];
       end else begin
-        wide_row[row] = row_valid_q[row] ? arriving_wide[row-BufferRows] : '0;
+        wide_row[row] = arriving_wide[row-BufferRows];
       end
     end
     for (int row = Row5First; row < WindowRows; row++) begin
       for (int column = 0; column < CoreColumns; column++) begin
         if (row < BufferRows) begin
-          sum5_row[row][column] = row_valid_q[row] ? sum5_q[row][column] : '0;
+          sum5_row[row][column] = sum5_q[row][column];
         end else begin
-          sum5_row[row][column] = row_valid_q[row] ? arriving[row-BufferRows][column].sum5 : '0;
+          sum5_row[row][column] = arriving[row-BufferRows][column].sum5;
         end
       end
-    end
-    for (int row = TowerRowFirst; row < BufferRows; row++) begin
-      tower_row[row] = row_valid_q[row] ? tower_q[row] : '0;
-      row3_row[row]  = row_valid_q[row] ? row3_q[row] : '0;
-    end
-    for (int row = CentreRowFirst; row < CentreRowFirst + Centres; row++) begin
-      half_row[row] = row_valid_q[row] ? half_q[row] : '0;
     end
   end
 
@@ -173,7 +180,7 @@ module l1c_window
       .clk_i       (clk_i),
       .wide_i      (wide_row),
       .sum5_i      (sum5_row[CentreRowFirst+RowsPerGroup-1:CentreRowFirst]),
-      .tower_i     (tower_row),
+      .tower_i     (tower_q),
       .shared_o    (shared),
       .run_max_o   (run_max),
       .column_sum_o(column_sum)
@@ -190,12 +197,11 @@ module l1c_window
         .wide_i      (wide_row),
         .sum5_i      (sum5_row),
         .tower_i     (tower_q),
-        .half_i      (half_row[CentreRowFirst+centre]),
+        .half_i      (half_q[CentreRowFirst+centre]),
         .shared_i    (shared),
         .run_max_i   (run_max),
-        .row3_max_i  (row3_row),
+        .row3_max_i  (row3_q),
         .column_sum_i(column_sum[centre]),
-        .row_valid_i (row_valid_q),
         .row_upper_i (row_upper_q[centre]),
         .eta_side_i  (eta_side_q[1]),
         .site_o      (centre_site[centre])

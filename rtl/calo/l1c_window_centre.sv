@@ -15,7 +15,6 @@ module l1c_window_centre
     input run_max_t [CoreColumns-1:0] run_max_i,
     input row3_max_t [BufferRows-1:TowerRowFirst][CoreColumns-1:0] row3_max_i,
     input column_sum_t [Columns-1:EdgeColumn] column_sum_i,
-    input logic [WindowRows-1:0] row_valid_i,
     input logic [WindowRows-1:0] row_upper_i,
     input logic eta_side_i,
     output site_t [CoreColumns-1:0] site_o
@@ -87,10 +86,10 @@ module l1c_window_centre
       // Centre row neighbours along eta
       half_strict = eta_side_i ? half_i[site].high : half_i[site].low;
       half_loose = eta_side_i ? half_i[site].low : half_i[site].high;
-      t_high = row_valid_i[Centre] ? centre_tower[column+1].total : '0;
-      t_low = row_valid_i[Centre] ? centre_tower[column-1].total : '0;
-      e_high = row_valid_i[Centre] ? centre_tower[column+1].ecal : '0;
-      e_low = row_valid_i[Centre] ? centre_tower[column-1].ecal : '0;
+      t_high = centre_tower[column+1].total;
+      t_low = centre_tower[column-1].total;
+      e_high = centre_tower[column+1].ecal;
+      e_low = centre_tower[column-1].ecal;
       t_strict = eta_side_i ? t_high : t_low;
       t_loose = eta_side_i ? t_low : t_high;
       e_strict = eta_side_i ? e_high : e_low;
