@@ -64,6 +64,8 @@ module l1c_window
   logic [Row5First-1:0] row_valid;
   logic [RowsPerGroup-1:0][WindowRows-1:0] row_upper;
   logic [Row5First-1:0] row_valid_q;
+  logic run_valid;
+  logic run_valid_q;
   logic [RowsPerGroup-1:0][WindowRows-1:0] row_upper_q;
 
   always_comb begin
@@ -72,6 +74,7 @@ module l1c_window
     for (int row = 0; row < Row5First; row++) begin
       row_valid[row] = first_row + row >= 0 && first_row + row < int'(Rows);
     end
+    run_valid = first_row + 2 >= 0;
     for (int centre = 0; centre < RowsPerGroup; centre++) begin
       for (int row = 0; row < WindowRows; row++) begin
         row_upper[centre][row] = phi_key(first_row + row, quadrant_q) >
@@ -82,6 +85,7 @@ module l1c_window
 
   always_ff @(posedge clk_i) begin
     row_valid_q <= row_valid;
+    run_valid_q <= run_valid;
     row_upper_q <= row_upper;
   end
 
@@ -181,6 +185,7 @@ module l1c_window
       .wide_i      (wide_row),
       .sum5_i      (sum5_row[CentreRowFirst+RowsPerGroup-1:CentreRowFirst]),
       .tower_i     (tower_q),
+      .run_valid_i (run_valid_q),
       .shared_o    (shared),
       .run_max_o   (run_max),
       .column_sum_o(column_sum)

@@ -8,6 +8,7 @@ module l1c_window_shared
     input row_done_t [WindowRows-1:0][CoreColumns-1:0] wide_i,
     input row5_sum_t [CentreRowFirst+Centres-1:CentreRowFirst][CoreColumns-1:0] sum5_i,
     input column_t [BufferRows-1:TowerRowFirst][Columns-1:EdgeColumn] tower_i,
+    input logic run_valid_i,
     output shared_site_t [CoreColumns-1:0] shared_o,
     output run_max_t [CoreColumns-1:0] run_max_o,
     output column_sum_t [Centres-1:0][Columns-1:EdgeColumn] column_sum_o
@@ -38,15 +39,39 @@ module l1c_window_shared
   end
 
   // Stage 2: row maxima by runs of rows that share a class
+  // A run over rows 0 to 5 is the run over rows 6 to 10 of one or two beats before, so only the
+  // newest runs are compared and the rest are kept. The runs that end at row 2 are cleared while
+  // row 2 lies before the crossing, because rows 0 and 1 can then hold rows from before it.
+  total_t [CoreColumns-1:0] rows_6_8;
+  total_t [CoreColumns-1:0] rows_7_8;
+  total_t [CoreColumns-1:0] rows_9_10;
+  total_t [1:0][CoreColumns-1:0] rows_6_8_q;
+  total_t [1:0][CoreColumns-1:0] rows_7_8_q;
+  total_t [1:0][CoreColumns-1:0] rows_9_10_q;
+
   always_comb begin
     for (int site = 0; site < CoreColumns; site++) begin
-      run_max_o[site].rows_1_2  = max_total(wide_i[1][site].max9, wide_i[2][site].max9);
-      run_max_o[site].rows_0_2  = max_total(wide_i[0][site].max9, run_max_o[site].rows_1_2);
-      run_max_o[site].rows_3_4  = max_total(wide_i[3][site].max9, wide_i[4][site].max9);
-      run_max_o[site].rows_3_5  = max_total(run_max_o[site].rows_3_4, wide_i[5][site].max9);
-      run_max_o[site].rows_7_8  = max_total(wide_i[7][site].max9, wide_i[8][site].max9);
-      run_max_o[site].rows_6_8  = max_total(wide_i[6][site].max9, run_max_o[site].rows_7_8);
-      run_max_o[site].rows_9_10 = max_total(wide_i[9][site].max9, wide_i[10][site].max9);
+      rows_7_8[site]  = max_total(wide_i[7][site].max9, wide_i[8][site].max9);
+      rows_6_8[site]  = max_total(wide_i[6][site].max9, rows_7_8[site]);
+      rows_9_10[site] = max_total(wide_i[9][site].max9, wide_i[10][site].max9);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rows_6_8_q  <= {rows_6_8_q[0], rows_6_8};
+    rows_7_8_q  <= {rows_7_8_q[0], rows_7_8};
+    rows_9_10_q <= {rows_9_10_q[0], rows_9_10};
+  end
+
+  always_comb begin
+    for (int site = 0; site < CoreColumns; site++) begin
+      run_max_o[site].rows_0_2  = run_valid_i ? rows_6_8_q[1][site] : '0;
+      run_max_o[site].rows_1_2  = run_valid_i ? rows_7_8_q[1][site] : '0;
+      run_max_o[site].rows_3_4  = rows_9_10_q[1][site];
+      run_max_o[site].rows_3_5  = rows_6_8_q[0][site];
+      run_max_o[site].rows_6_8  = rows_6_8[site];
+      run_max_o[site].rows_7_8  = rows_7_8[site];
+      run_max_o[site].rows_9_10 = rows_9_10[site];
     end
   end
 
