@@ -92,7 +92,7 @@ module l1c_window
   // Nine-wide partials of the arriving rows, for the line buffer and the column stages
   row_done_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_wide;
   half_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_half;
-  row3_max_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_row3;
+  row3_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_row3;
 
   always_comb begin
     for (int row = 0; row < RowsPerGroup; row++) begin
@@ -104,6 +104,7 @@ module l1c_window
         arriving_half[row][column].high  = arriving[row][column].half_high;
         arriving_row3[row][column].t_max = arriving[row][column].t3_max;
         arriving_row3[row][column].e_max = arriving[row][column].e3_max;
+        arriving_row3[row][column].t_sum = arriving[row][column].sum3;
       end
     end
   end
@@ -115,7 +116,7 @@ module l1c_window
   row5_sum_t [BufferRows-1:Row5First][CoreColumns-1:0] sum5_q;
   column_t [BufferRows-1:TowerRowFirst][Columns-1:EdgeColumn] tower_q;
   half_t [BufferRows-1:CentreRowFirst][CoreColumns-1:0] half_q;
-  row3_max_t [BufferRows-1:TowerRowFirst][CoreColumns-1:0] row3_q;
+  row3_t [BufferRows-1:TowerRowFirst][CoreColumns-1:0] row3_q;
 
   always_ff @(posedge clk_i) begin
     // Move the held rows up by one group
@@ -205,7 +206,7 @@ module l1c_window
         .half_i      (half_q[CentreRowFirst+centre]),
         .shared_i    (shared),
         .run_max_i   (run_max),
-        .row3_max_i  (row3_q),
+        .row3_i      (row3_q),
         .column_sum_i(column_sum[centre]),
         .row_upper_i (row_upper_q[centre]),
         .eta_side_i  (eta_side_q[1]),

@@ -13,7 +13,7 @@ module l1c_window_centre
     input half_t [CoreColumns-1:0] half_i,
     input shared_site_t [CoreColumns-1:0] shared_i,
     input run_max_t [CoreColumns-1:0] run_max_i,
-    input row3_max_t [BufferRows-1:TowerRowFirst][CoreColumns-1:0] row3_max_i,
+    input row3_t [BufferRows-1:TowerRowFirst][CoreColumns-1:0] row3_i,
     input column_sum_t [Columns-1:EdgeColumn] column_sum_i,
     input logic [WindowRows-1:0] row_upper_i,
     input logic eta_side_i,
@@ -33,17 +33,18 @@ module l1c_window_centre
 
   // Partials between the two column stages
   typedef struct packed {
-    class_max_t max9_fixed;
-    class_max_t max9_moving;
-    total_t     t3_strict;
-    total_t     t3_loose;
-    cal_t       e3_strict;
-    cal_t       e3_loose;
-    total_t     t_centre;
-    cal_t       e_centre;
-    sum9_t      t_9x9;
-    sum5_t      t_5x5;
-    logic       t9_sat;
+    class_max_t           max9_fixed;
+    class_max_t           max9_moving;
+    total_t               t3_strict;
+    total_t               t3_loose;
+    cal_t                 e3_strict;
+    cal_t                 e3_loose;
+    total_t               t_centre;
+    cal_t                 e_centre;
+    logic [Sum3Width-1:0] t_3x3;
+    sum9_t                t_9x9;
+    sum5_t                t_5x5;
+    logic                 t9_sat;
   } partial_t;
 
   function automatic cal_t keep_cal(cal_t value, logic keep);
@@ -60,7 +61,7 @@ module l1c_window_centre
     end
   end
 
-  // Stage 2: class the row maxima of the 9 x 9 and 3 x 3 windows, finish the 9 x 9 and 5 x 5 sums
+  // Stage 2: class the row maxima of the 9 x 9 and 3 x 3 windows, finish the T sums
   // Only the row runs that the quadrant seam can reach take their class from the row masks. The
   // other rows keep their class on every beat.
   partial_t [CoreColumns-1:0] partial;
@@ -78,8 +79,8 @@ module l1c_window_centre
       total_t t_loose;
       cal_t e_strict;
       cal_t e_loose;
-      row3_max_t below;
-      row3_max_t above;
+      row3_t below;
+      row3_t above;
 
       column = site + int'(CoreColumnFirst);
 
@@ -95,8 +96,8 @@ module l1c_window_centre
       e_strict = eta_side_i ? e_high : e_low;
       e_loose = eta_side_i ? e_low : e_high;
 
-      below = row3_max_i[Centre-1][site];
-      above = row3_max_i[Centre+1][site];
+      below = row3_i[Centre-1][site];
+      above = row3_i[Centre+1][site];
 
       case (CentreIndex)
         0: begin
@@ -158,6 +159,8 @@ module l1c_window_centre
         end
       endcase
 
+      partial[site].t_3x3 = Sum3Width'(below.t_sum) + Sum3Width'(row3_i[Centre][site].t_sum) +
+          Sum3Width'(above.t_sum);
       partial[site].t_centre = centre_tower[column].total;
       partial[site].e_centre = centre_tower[column].ecal;
 
@@ -181,26 +184,25 @@ module l1c_window_centre
 
   assign held_sum = {column_sum_t'('0), column_sum_i};
 
-  // Stage 3: add across the 3 x 3 columns
+  // Stage 3: add across the 3 x 3 ECAL columns
+  // The HCAL sum is taken as the T sum less the ECAL sum, because every tower total is exactly
+  // its ECAL plus its HCAL value.
   always_ff @(posedge clk_i) begin
     for (int site = 0; site < CoreColumns; site++) begin
       int column;
       logic [Ecal3Width-1:0] e_sum;
-      logic [Hcal3Width-1:0] h_sum;
 
       column = site + int'(CoreColumnFirst);
       e_sum = Ecal3Width'(held_sum[column-1].e_sum) + Ecal3Width'(held_sum[column].e_sum) +
           Ecal3Width'(held_sum[column+1].e_sum);
-      h_sum = Hcal3Width'(held_sum[column-1].h_sum) + Hcal3Width'(held_sum[column].h_sum) +
-          Hcal3Width'(held_sum[column+1].h_sum);
 
       site_o[site].t_centre <= partial_q[site].t_centre;
       site_o[site].e_centre <= partial_q[site].e_centre;
-      site_o[site].t_3x3 <= Sum3Width'(e_sum) + Sum3Width'(h_sum);
+      site_o[site].t_3x3 <= partial_q[site].t_3x3;
       site_o[site].t_5x5 <= partial_q[site].t_5x5;
       site_o[site].t_9x9 <= partial_q[site].t_9x9;
       site_o[site].e_3x3 <= e_sum;
-      site_o[site].h_3x3 <= h_sum;
+      site_o[site].h_3x3 <= Hcal3Width'(partial_q[site].t_3x3 - Sum3Width'(e_sum));
       site_o[site].e_strip <= StripWidth'(held_sum[column].e_sum);
       site_o[site].t9_max_strict <= max_total(
           partial_q[site].max9_fixed.strict, partial_q[site].max9_moving.strict

@@ -18,6 +18,7 @@ package l1c_window_pkg;
 
   // Row sum widths
   localparam int unsigned PairSumWidth = TowerSumWidth + 1;
+  localparam int unsigned Row3SumWidth = TowerSumWidth + 2;
   localparam int unsigned QuadSumWidth = TowerSumWidth + 2;
   localparam int unsigned Row5SumWidth = TowerSumWidth + 3;
   localparam int unsigned Row9SumWidth = TowerSumWidth + 4;
@@ -30,7 +31,6 @@ package l1c_window_pkg;
   typedef struct packed {
     total_t total;
     cal_t   ecal;
-    cal_t   hcal;
     logic   sat;
     logic   ecal_sat;
   } column_t;
@@ -41,6 +41,7 @@ package l1c_window_pkg;
     total_t                  half_high;  // T max over c+1..c+4
     total_t                  t3_max;     // T max over c-1..c+1
     cal_t                    e3_max;     // ECAL max over c-1..c+1
+    logic [Row3SumWidth-1:0] sum3;
     total_t                  max9;
     logic [Row9SumWidth-1:0] sum9;
     row5_sum_t               sum5;
@@ -92,16 +93,16 @@ package l1c_window_pkg;
     total_t rows_9_10;
   } run_max_t;
 
-  // Maxima of the two 3 x 3 neighbour rows of a site, in T and ECAL
+  // Three-wide partials of one 3 x 3 row of a site
   typedef struct packed {
-    total_t t_max;
-    cal_t   e_max;
-  } row3_max_t;
+    total_t                  t_max;
+    cal_t                    e_max;
+    logic [Row3SumWidth-1:0] t_sum;
+  } row3_t;
 
   // Column sums of one 3 x 3 window column
   typedef struct packed {
     logic [CalWidth+1:0] e_sum;
-    logic [CalWidth+1:0] h_sum;
     logic                sat;
     logic                ecal_sat;
   } column_sum_t;

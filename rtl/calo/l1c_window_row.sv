@@ -35,7 +35,6 @@ module l1c_window_row
     for (int column = 0; column < Columns; column++) begin
       column_q[column].total <= total[column];
       column_q[column].ecal <= tower_i[column].ecal;
-      column_q[column].hcal <= tower_i[column].hcal;
       column_q[column].sat <= tower_i[column].ecal_sat || tower_i[column].hcal_sat;
       column_q[column].ecal_sat <= tower_i[column].ecal_sat;
     end
@@ -91,6 +90,7 @@ module l1c_window_row
       column = site + CoreColumnFirst;
       site_o[site].t3_max <= max_total(pair_max_q[column-1], held_total[column+1]);
       site_o[site].e3_max <= e3_max[site];
+      site_o[site].sum3 <= Row3SumWidth'(pair_sum_q[column-1]) + Row3SumWidth'(held_total[column+1]);
       site_o[site].half_low <= quad_max[column-JetRadius];
       site_o[site].half_high <= quad_max[column+1];
       site_o[site].max9 <= max_total(

@@ -75,7 +75,7 @@ module l1c_window_shared
     end
   end
 
-  // Stage 2: ECAL and HCAL column sums of the 3 x 3 windows
+  // Stage 2: ECAL column sums of the 3 x 3 windows
   // Centres 0 and 1 both read rows 4 and 5, and centres 1 and 2 both read rows 5 and 6.
   column_sum_t [Columns-1:EdgeColumn] pair_low;
   column_sum_t [Columns-1:EdgeColumn] pair_high;
@@ -84,16 +84,14 @@ module l1c_window_shared
   function automatic column_sum_t add_column(column_sum_t a, column_sum_t b);
     column_sum_t result;
     result.e_sum = a.e_sum + b.e_sum;
-    result.h_sum = a.h_sum + b.h_sum;
     result.sat = a.sat || b.sat;
     result.ecal_sat = a.ecal_sat || b.ecal_sat;
     return result;
   endfunction
 
-  function automatic column_sum_t widen(cal_t ecal, cal_t hcal, logic sat, logic ecal_sat);
+  function automatic column_sum_t widen(cal_t ecal, logic sat, logic ecal_sat);
     column_sum_t result;
     result.e_sum = CalColumnSumWidth'(ecal);
-    result.h_sum = CalColumnSumWidth'(hcal);
     result.sat = sat;
     result.ecal_sat = ecal_sat;
     return result;
@@ -105,12 +103,8 @@ module l1c_window_shared
   always_comb begin
     for (int row = TowerRowFirst; row < BufferRows; row++) begin
       for (int column = EdgeColumn; column < Columns; column++) begin
-        wide_tower[row][column] = widen(
-          tower_i[row][column].ecal,
-          tower_i[row][column].hcal,
-          tower_i[row][column].sat,
-          tower_i[row][column].ecal_sat
-        );
+        wide_tower[row][column] = widen(tower_i[row][column].ecal, tower_i[row][column].sat,
+                                        tower_i[row][column].ecal_sat);
       end
     end
   end
