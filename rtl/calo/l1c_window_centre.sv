@@ -63,7 +63,8 @@ module l1c_window_centre
 
   // Stage 2: class the row maxima of the 9 x 9 and 3 x 3 windows, finish the T sums
   // Only the row runs that the quadrant seam can reach take their class from the row masks. The
-  // other rows keep their class on every beat.
+  // other rows keep their class on every beat. A window holds one seam at most, so the classes of
+  // the moving runs come in a few patterns only, and each pattern takes one shared maximum.
   partial_t [CoreColumns-1:0] partial;
 
   always_comb begin
@@ -81,6 +82,9 @@ module l1c_window_centre
       cal_t e_loose;
       row3_t below;
       row3_t above;
+      total_t pair_max;
+      total_t other_max;
+      total_t all_max;
 
       column = site + int'(CoreColumnFirst);
 
@@ -98,18 +102,19 @@ module l1c_window_centre
 
       below = row3_i[Centre-1][site];
       above = row3_i[Centre+1][site];
+      pair_max = '0;
+      other_max = '0;
+      all_max = '0;
 
       case (CentreIndex)
         0: begin
           partial[site].max9_fixed.strict = max_total(wide_i[5][site].max9, half_strict);
           partial[site].max9_fixed.loose = max_total(wide_i[3][site].max9, half_loose);
-          partial[site].max9_moving = max_class(
-            split(
-              run_max_i[site].rows_0_2, row_upper_i[0]
-            ),
-            split(
-              run_max_i[site].rows_6_8, row_upper_i[6])
-          );
+          pair_max = max_total(run_max_i[site].rows_0_2, run_max_i[site].rows_6_8);
+          partial[site].max9_moving.strict = row_upper_i[0] ? pair_max :
+              row_upper_i[6] ? run_max_i[site].rows_6_8 : '0;
+          partial[site].max9_moving.loose = !row_upper_i[6] ? pair_max :
+              !row_upper_i[0] ? run_max_i[site].rows_0_2 : '0;
           partial[site].t3_strict = max_total(above.t_max, t_strict);
           partial[site].t3_loose = max_total(below.t_max, t_loose);
           partial[site].e3_strict = max_cal(above.e_max, e_strict);
@@ -118,17 +123,13 @@ module l1c_window_centre
         1: begin
           partial[site].max9_fixed.strict = half_strict;
           partial[site].max9_fixed.loose = max_total(run_max_i[site].rows_3_4, half_loose);
-          partial[site].max9_moving = max_class(
-            max_class(
-              split(
-                run_max_i[site].rows_1_2, row_upper_i[1]
-              ),
-              split(
-                run_max_i[site].rows_6_8, row_upper_i[6])
-            ),
-            split(
-              wide_i[9][site].max9, row_upper_i[9])
-          );
+          pair_max = max_total(run_max_i[site].rows_6_8, wide_i[9][site].max9);
+          other_max = max_total(run_max_i[site].rows_1_2, wide_i[9][site].max9);
+          all_max = max_total(run_max_i[site].rows_1_2, pair_max);
+          partial[site].max9_moving.strict = row_upper_i[1] ? all_max : row_upper_i[9] ? pair_max :
+              row_upper_i[6] ? run_max_i[site].rows_6_8 : '0;
+          partial[site].max9_moving.loose = !row_upper_i[6] ? all_max : !row_upper_i[9] ? other_max :
+              !row_upper_i[1] ? run_max_i[site].rows_1_2 : '0;
           partial[site].t3_strict = max_total(t_strict, row_upper_i[Centre+1] ? above.t_max : '0);
           partial[site].t3_loose =
               max_total(max_total(below.t_max, t_loose), row_upper_i[Centre+1] ? '0 : above.t_max);
@@ -139,17 +140,13 @@ module l1c_window_centre
         default: begin
           partial[site].max9_fixed.strict = max_total(run_max_i[site].rows_7_8, half_strict);
           partial[site].max9_fixed.loose = half_loose;
-          partial[site].max9_moving = max_class(
-            max_class(
-              split(
-                wide_i[2][site].max9, row_upper_i[2]
-              ),
-              split(
-                run_max_i[site].rows_3_5, row_upper_i[3])
-            ),
-            split(
-              run_max_i[site].rows_9_10, row_upper_i[9])
-          );
+          pair_max = max_total(wide_i[2][site].max9, run_max_i[site].rows_3_5);
+          other_max = max_total(wide_i[2][site].max9, run_max_i[site].rows_9_10);
+          all_max = max_total(pair_max, run_max_i[site].rows_9_10);
+          partial[site].max9_moving.strict = row_upper_i[3] ? all_max : row_upper_i[2] ? other_max :
+              row_upper_i[9] ? run_max_i[site].rows_9_10 : '0;
+          partial[site].max9_moving.loose = !row_upper_i[9] ? all_max : !row_upper_i[2] ? pair_max :
+              !row_upper_i[3] ? run_max_i[site].rows_3_5 : '0;
           partial[site].t3_strict =
               max_total(max_total(above.t_max, t_strict), row_upper_i[Centre-1] ? below.t_max : '0);
           partial[site].t3_loose = max_total(t_loose, row_upper_i[Centre-1] ? '0 : below.t_max);

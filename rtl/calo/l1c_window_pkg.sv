@@ -136,22 +136,6 @@ package l1c_window_pkg;
     return (a > b) ? a : b;
   endfunction
 
-  // Class a row maximum as strict or loose
-  function automatic class_max_t split(total_t value, logic upper);
-    class_max_t result;
-    result.strict = upper ? value : '0;
-    result.loose  = upper ? '0 : value;
-    return result;
-  endfunction
-
-  // Merge two classed maxima
-  function automatic class_max_t max_class(class_max_t a, class_max_t b);
-    class_max_t result;
-    result.strict = max_total(a.strict, b.strict);
-    result.loose  = max_total(a.loose, b.loose);
-    return result;
-  endfunction
-
   // Global phi key of a chip row
   function automatic logic [PhiKeyWidth-1:0] phi_key(int row, logic [1:0] quadrant);
     int key;

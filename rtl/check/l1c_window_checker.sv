@@ -123,6 +123,20 @@ module l1c_window_checker
   fixed_rows_keep_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fixed_moved == '0);
 
+  // Moving runs take only the class patterns of one seam or none
+  logic [Centres-1:0] odd_pattern;
+
+  always_comb begin
+    odd_pattern[0] = row_upper_i[0][0] && !row_upper_i[0][6];
+    odd_pattern[1] = (row_upper_i[1][1] && !row_upper_i[1][9]) ||
+        (row_upper_i[1][9] && !row_upper_i[1][6]);
+    odd_pattern[2] = (row_upper_i[2][3] && !(row_upper_i[2][2] && row_upper_i[2][9])) ||
+        (row_upper_i[2][2] && !row_upper_i[2][9]);
+  end
+
+  moving_runs_one_seam :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) odd_pattern == '0);
+
 endmodule
 
 bind l1c_window l1c_window_checker u_window_checker (
