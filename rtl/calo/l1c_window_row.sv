@@ -16,20 +16,17 @@ module l1c_window_row
   typedef logic [PairSumWidth-1:0] pair_sum_t;
   typedef logic [QuadSumWidth-1:0] quad_sum_t;
 
-  // Tower totals, padded with zero towers past column 31
-  total_t [SpanColumns-1:0] total;
+  // Tower totals
+  total_t [Columns-1:0] total;
 
   always_comb begin
-    total = '0;
     for (int column = 0; column < Columns; column++) begin
       total[column] = total_t'(tower_i[column].ecal) + total_t'(tower_i[column].hcal);
     end
   end
 
-  // Stage 0: towers, pair maxima and sums
-  column_t   [Columns-1:0] column_q;
-  total_t    [  Pairs-1:0] pair_max_q;
-  pair_sum_t [  Pairs-1:0] pair_sum_q;
+  // Stage 0: towers
+  column_t [Columns-1:0] column_q;
 
   always_ff @(posedge clk_i) begin
     for (int column = 0; column < Columns; column++) begin
@@ -38,16 +35,14 @@ module l1c_window_row
       column_q[column].sat <= tower_i[column].ecal_sat || tower_i[column].hcal_sat;
       column_q[column].ecal_sat <= tower_i[column].ecal_sat;
     end
-    for (int column = 0; column < Pairs; column++) begin
-      pair_max_q[column] <= max_total(total[column], total[column+1]);
-      pair_sum_q[column] <= pair_sum_t'(total[column]) + pair_sum_t'(total[column+1]);
-    end
   end
 
-  // Stage 1: quads, nine-wide, five-wide and three-wide partials
+  // Stage 1: pairs, quads, nine-wide, five-wide and three-wide partials, zero past column 31
   total_t    [SpanColumns-1:0] held_total;
   cal_t      [SpanColumns-1:0] held_ecal;
   logic      [SpanColumns-1:0] held_sat;
+  total_t    [      Pairs-1:0] pair_max;
+  pair_sum_t [      Pairs-1:0] pair_sum;
   total_t    [      Quads-1:0] quad_max;
   quad_sum_t [      Quads-1:0] quad_sum;
 
@@ -60,9 +55,13 @@ module l1c_window_row
       held_ecal[column]  = column_q[column].ecal;
       held_sat[column]   = column_q[column].sat;
     end
+    for (int column = 0; column < Pairs; column++) begin
+      pair_max[column] = max_total(held_total[column], held_total[column+1]);
+      pair_sum[column] = pair_sum_t'(held_total[column]) + pair_sum_t'(held_total[column+1]);
+    end
     for (int column = 0; column < Quads; column++) begin
-      quad_max[column] = max_total(pair_max_q[column], pair_max_q[column+2]);
-      quad_sum[column] = quad_sum_t'(pair_sum_q[column]) + quad_sum_t'(pair_sum_q[column+2]);
+      quad_max[column] = max_total(pair_max[column], pair_max[column+2]);
+      quad_sum[column] = quad_sum_t'(pair_sum[column]) + quad_sum_t'(pair_sum[column+2]);
     end
   end
 
@@ -88,9 +87,9 @@ module l1c_window_row
     for (int site = 0; site < CoreColumns; site++) begin
       int column;
       column = site + CoreColumnFirst;
-      site_o[site].t3_max <= max_total(pair_max_q[column-1], held_total[column+1]);
+      site_o[site].t3_max <= max_total(pair_max[column-1], held_total[column+1]);
       site_o[site].e3_max <= e3_max[site];
-      site_o[site].sum3 <= Row3SumWidth'(pair_sum_q[column-1]) + Row3SumWidth'(held_total[column+1]);
+      site_o[site].sum3 <= Row3SumWidth'(pair_sum[column-1]) + Row3SumWidth'(held_total[column+1]);
       site_o[site].half_low <= quad_max[column-JetRadius];
       site_o[site].half_high <= quad_max[column+1];
       site_o[site].max9 <= max_total(
