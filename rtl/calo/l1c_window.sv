@@ -110,13 +110,13 @@ module l1c_window
   end
 
   // Line buffer by window row
-  // A field is held only from the first row that a window reads it. The rows of the 3 x 3
-  // windows are held as towers, because the column stages derive their sums and maxima.
+  // A field is held only from the first row that a window reads it. The 3 x 3 rows are held one
+  // group longer, because stage 3 reads their maxima and the centre towers one cycle later.
   row_done_t [BufferRows-1:0][CoreColumns-1:0] wide_q;
   row5_sum_t [BufferRows-1:Row5First][CoreColumns-1:0] sum5_q;
-  column_t [BufferRows-1:TowerRowFirst][Columns-1:EdgeColumn] tower_q;
+  column_t [BufferRows-1:CentreLateFirst][Columns-1:EdgeColumn] tower_q;
   half_t [BufferRows-1:CentreRowFirst][CoreColumns-1:0] half_q;
-  row3_t [BufferRows-1:TowerRowFirst][CoreColumns-1:0] row3_q;
+  row3_t [BufferRows-1:Row3LateFirst][CoreColumns-1:0] row3_q;
 
   always_ff @(posedge clk_i) begin
     // Move the held rows up by one group
@@ -126,9 +126,11 @@ module l1c_window
     for (int row = Row5First; row + RowsPerGroup < BufferRows; row++) begin
       sum5_q[row] <= sum5_q[row+RowsPerGroup];
     end
-    for (int row = TowerRowFirst; row + RowsPerGroup < BufferRows; row++) begin
+    for (int row = CentreLateFirst; row + RowsPerGroup < BufferRows; row++) begin
       tower_q[row] <= tower_q[row+RowsPerGroup];
-      row3_q[row]  <= row3_q[row+RowsPerGroup];
+    end
+    for (int row = Row3LateFirst; row + RowsPerGroup < BufferRows; row++) begin
+      row3_q[row] <= row3_q[row+RowsPerGroup];
     end
     for (int row = CentreRowFirst; row + RowsPerGroup < BufferRows; row++) begin
       half_q[row] <= half_q[row+RowsPerGroup];
@@ -185,7 +187,7 @@ module l1c_window
       .clk_i       (clk_i),
       .wide_i      (wide_row),
       .sum5_i      (sum5_row[CentreRowFirst+RowsPerGroup-1:CentreRowFirst]),
-      .tower_i     (tower_q),
+      .tower_i     (tower_q[BufferRows-1:TowerRowFirst]),
       .run_valid_i (run_valid_q),
       .shared_o    (shared),
       .run_max_o   (run_max),

@@ -16,6 +16,10 @@ package l1c_window_pkg;
   localparam int unsigned CentreRowFirst = JetRadius;
   localparam int unsigned EdgeColumn = CoreColumnFirst - 1;
 
+  // First line buffer rows that stage 3 reads, one group after stage 2
+  localparam int unsigned Row3LateFirst = TowerRowFirst - RowsPerGroup;
+  localparam int unsigned CentreLateFirst = CentreRowFirst - RowsPerGroup;
+
   // Row sum widths
   localparam int unsigned PairSumWidth = TowerSumWidth + 1;
   localparam int unsigned Row3SumWidth = TowerSumWidth + 2;
