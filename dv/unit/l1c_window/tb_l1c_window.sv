@@ -70,6 +70,7 @@ module tb_l1c_window;
   int mode_count[SceneModes];
   int region_count[8];
   int tie_sites = 0;
+  int cut_crossings = 0;
   tag_t tag_history[HistoryDepth];
   scene_c scenes[int];
 
@@ -382,10 +383,10 @@ module tb_l1c_window;
     return towers;
   endfunction
 
-  task automatic drive_scene(scene_c s, int serial);
+  task automatic drive_scene(scene_c s, int serial, int beats);
     tag_t tag;
     cal_tower_t [RowsPerGroup-1:0][Columns-1:0] towers;
-    for (int beat = 0; beat < int'(BeatsPerCrossing); beat++) begin
+    for (int beat = 0; beat < beats; beat++) begin
       tag = '0;
       tag.valid = 1'b1;
       tag.beat = beat_t'(beat);
@@ -423,6 +424,7 @@ module tb_l1c_window;
   initial begin
     scene_c s;
     int seed;
+    int beats;
     int errors_before = 0;
     void'($value$plusargs("crossings=%d", crossings));
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -439,7 +441,14 @@ module tb_l1c_window;
       scenes[serial] = s;
       mode_count[s.mode]++;
       region_count[4*s.eta_side+s.quadrant]++;
-      drive_scene(s, serial);
+
+      // Cut a crossing short now and then, so that the next one starts with its rows in the window
+      beats = int'(BeatsPerCrossing);
+      if ($urandom_range(7) == 0) begin
+        beats = int'($urandom_range(2, BeatsPerCrossing - 1));
+        cut_crossings++;
+      end
+      drive_scene(s, serial, beats);
       if (errors != errors_before) begin
         int shown;
         // Name the crossing itself when the errors came before any earlier crossing
@@ -473,7 +482,12 @@ module tb_l1c_window;
       $display("ERROR no site was checked");
       errors++;
     end
-    $display("tb_l1c_window: %0d sites, %0d ties with the centre", sites_checked, tie_sites);
+    if (cut_crossings == 0) begin
+      $display("ERROR no crossing was cut short");
+      errors++;
+    end
+    $display("tb_l1c_window: %0d sites, %0d ties with the centre, %0d crossings cut short",
+             sites_checked, tie_sites, cut_crossings);
     $display("tb_l1c_window: %0d passed, %0d failed", checks - errors, errors);
     if (errors == 0) begin
       $display("PASS");
