@@ -35,6 +35,18 @@ module l1c_window
     end
   end
 
+  // Clear the arriving rows that lie outside the crossing
+  cal_tower_t [RowsPerGroup-1:0][Columns-1:0] tower_kept;
+
+  always_comb begin
+    for (int row = 0; row < RowsPerGroup; row++) begin
+      int chip_row;
+      chip_row = RowsPerGroup * (int'(tower.tag.beat) - 1) + row;
+      tower_kept[row] = (tower.tag.valid && chip_row >= 0 && chip_row < int'(Rows)) ?
+          tower.tower[row] : '0;
+    end
+  end
+
   // Row stages of the arriving group
   row_site_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving;
   column_t [RowsPerGroup-1:0][Columns-1:0] arriving_column;
@@ -42,36 +54,27 @@ module l1c_window
   for (genvar row = 0; row < RowsPerGroup; row++) begin : g_row
     l1c_window_row u_row (
         .clk_i   (clk_i),
-        .tower_i (tower.tower[row]),
+        .tower_i (tower_kept[row]),
         .site_o  (arriving[row]),
         .column_o(arriving_column[row])
     );
   end
 
-  // Pick the tower at c + 4 of each arriving site, zero past column 31
-  total_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_far;
-
-  always_comb begin
-    arriving_far = '0;
-    for (int row = 0; row < RowsPerGroup; row++) begin
-      for (int column = CoreColumnFirst + JetRadius; column < Columns; column++) begin
-        arriving_far[row][column-CoreColumnFirst-JetRadius] = arriving_column[row][column].total;
-      end
-    end
-  end
-
   // Window row masks for the group leaving the row stages
-  logic [WindowRows-1:0] row_valid;
+  logic [Row5First-1:0] row_valid;
   logic [RowsPerGroup-1:0][WindowRows-1:0] row_upper;
-  logic [WindowRows-1:0] row_valid_q;
+  logic [Row5First-1:0] row_valid_q;
+  logic run_valid;
+  logic run_valid_q;
   logic [RowsPerGroup-1:0][WindowRows-1:0] row_upper_q;
 
   always_comb begin
     int first_row;
     first_row = RowsPerGroup * int'(tag_q[0].beat) - int'(RowsPerGroup) - int'(BufferRows);
-    for (int row = 0; row < WindowRows; row++) begin
+    for (int row = 0; row < Row5First; row++) begin
       row_valid[row] = first_row + row >= 0 && first_row + row < int'(Rows);
     end
+    run_valid = first_row + 2 >= 0;
     for (int centre = 0; centre < RowsPerGroup; centre++) begin
       for (int row = 0; row < WindowRows; row++) begin
         row_upper[centre][row] = phi_key(first_row + row, quadrant_q) >
@@ -82,31 +85,38 @@ module l1c_window
 
   always_ff @(posedge clk_i) begin
     row_valid_q <= row_valid;
+    run_valid_q <= run_valid;
     row_upper_q <= row_upper;
   end
 
   // Nine-wide partials of the arriving rows, for the line buffer and the column stages
   row_done_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_wide;
+  half_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_half;
+  row3_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_row3;
 
   always_comb begin
     for (int row = 0; row < RowsPerGroup; row++) begin
       for (int column = 0; column < CoreColumns; column++) begin
-        arriving_wide[row][column].max9 =
-            max_total(arriving[row][column].max8, arriving_far[row][column]);
-        arriving_wide[row][column].sum9 = Row9SumWidth'(arriving[row][column].sum8) +
-            Row9SumWidth'(arriving_far[row][column]);
-        arriving_wide[row][column].sat9 = arriving[row][column].sat9;
+        arriving_wide[row][column].max9  = arriving[row][column].max9;
+        arriving_wide[row][column].sum9  = arriving[row][column].sum9;
+        arriving_wide[row][column].sat9  = arriving[row][column].sat9;
+        arriving_half[row][column].low   = arriving[row][column].half_low;
+        arriving_half[row][column].high  = arriving[row][column].half_high;
+        arriving_row3[row][column].t_max = arriving[row][column].t3_max;
+        arriving_row3[row][column].e_max = arriving[row][column].e3_max;
+        arriving_row3[row][column].t_sum = arriving[row][column].sum3;
       end
     end
   end
 
   // Line buffer by window row
-  // A field is held only from the first row that a window reads it. The rows of the 3 x 3
-  // windows are held as towers, because the column stages derive their sums and maxima.
+  // A field is held only from the first row that a window reads it. The 3 x 3 rows are held one
+  // group longer, because stage 3 reads their maxima and the centre towers one cycle later.
   row_done_t [BufferRows-1:0][CoreColumns-1:0] wide_q;
   row5_sum_t [BufferRows-1:Row5First][CoreColumns-1:0] sum5_q;
-  column_t [BufferRows-1:TowerRowFirst][Columns-1:EdgeColumn] tower_q;
-  total_t [BufferRows-1:CentreRowFirst][EdgeColumn-1:0] outer_total_q;
+  column_t [BufferRows-1:CentreLateFirst][Columns-1:EdgeColumn] tower_q;
+  half_t [BufferRows-1:CentreRowFirst][CoreColumns-1:0] half_q;
+  row3_t [BufferRows-1:Row3LateFirst][CoreColumns-1:0] row3_q;
 
   always_ff @(posedge clk_i) begin
     // Move the held rows up by one group
@@ -116,11 +126,14 @@ module l1c_window
     for (int row = Row5First; row + RowsPerGroup < BufferRows; row++) begin
       sum5_q[row] <= sum5_q[row+RowsPerGroup];
     end
-    for (int row = TowerRowFirst; row + RowsPerGroup < BufferRows; row++) begin
+    for (int row = CentreLateFirst; row + RowsPerGroup < BufferRows; row++) begin
       tower_q[row] <= tower_q[row+RowsPerGroup];
     end
+    for (int row = Row3LateFirst; row + RowsPerGroup < BufferRows; row++) begin
+      row3_q[row] <= row3_q[row+RowsPerGroup];
+    end
     for (int row = CentreRowFirst; row + RowsPerGroup < BufferRows; row++) begin
-      outer_total_q[row] <= outer_total_q[row+RowsPerGroup];
+      half_q[row] <= half_q[row+RowsPerGroup];
     end
 
     // Load the arriving group as the newest rows
@@ -132,52 +145,52 @@ module l1c_window
       for (int column = EdgeColumn; column < Columns; column++) begin
         tower_q[NewestRow+row][column] <= arriving_column[row][column];
       end
-      for (int column = 0; column < EdgeColumn; column++) begin
-        outer_total_q[NewestRow+row][column] <= arriving_column[row][column].total;
-      end
+      half_q[NewestRow+row] <= arriving_half[row];
+      row3_q[NewestRow+row] <= arriving_row3[row];
     end
   end
 
-  // Window rows with the rows outside the crossing cleared
+  // Window rows
+  // Rows outside the crossing arrive cleared. Only window rows 0 and 1 can still hold a row from
+  // before the crossing's first beat when a site of the crossing reads them, so they alone keep
+  // the row mask.
   row_done_t [WindowRows-1:0][CoreColumns-1:0] wide_row;
   row5_sum_t [WindowRows-1:Row5First][CoreColumns-1:0] sum5_row;
-  column_t [BufferRows-1:TowerRowFirst][Columns-1:EdgeColumn] tower_row;
 
   always_comb begin
     for (int row = 0; row < WindowRows; row++) begin
-      if (row < BufferRows) begin
+      if (row < Row5First) begin
         wide_row[row] = row_valid_q[row] ? wide_q[row] : '0;
+      end else if (row < BufferRows) begin
+        wide_row[row] = wide_q[row];
       end else begin
-        wide_row[row] = row_valid_q[row] ? arriving_wide[row-BufferRows] : '0;
+        wide_row[row] = arriving_wide[row-BufferRows];
       end
     end
     for (int row = Row5First; row < WindowRows; row++) begin
       for (int column = 0; column < CoreColumns; column++) begin
         if (row < BufferRows) begin
-          sum5_row[row][column] = row_valid_q[row] ? sum5_q[row][column] : '0;
+          sum5_row[row][column] = sum5_q[row][column];
         end else begin
-          sum5_row[row][column] = row_valid_q[row] ? arriving[row-BufferRows][column].sum5 : '0;
+          sum5_row[row][column] = arriving[row-BufferRows][column].sum5;
         end
       end
-    end
-    for (int row = TowerRowFirst; row < BufferRows; row++) begin
-      tower_row[row] = row_valid_q[row] ? tower_q[row] : '0;
     end
   end
 
   // Partials that several centre rows read
   shared_site_t [CoreColumns-1:0] shared;
-  class_flip_t [RowsPerGroup-1:0] flip;
+  run_max_t [CoreColumns-1:0] run_max;
   column_sum_t [RowsPerGroup-1:0][Columns-1:EdgeColumn] column_sum;
 
   l1c_window_shared u_shared (
       .clk_i       (clk_i),
       .wide_i      (wide_row),
       .sum5_i      (sum5_row[CentreRowFirst+RowsPerGroup-1:CentreRowFirst]),
-      .tower_i     (tower_row),
-      .row_upper_i (row_upper_q),
+      .tower_i     (tower_q[BufferRows-1:TowerRowFirst]),
+      .run_valid_i (run_valid_q),
       .shared_o    (shared),
-      .flip_o      (flip),
+      .run_max_o   (run_max),
       .column_sum_o(column_sum)
   );
 
@@ -188,18 +201,18 @@ module l1c_window
     l1c_window_centre #(
         .CentreIndex(centre)
     ) u_centre (
-        .clk_i        (clk_i),
-        .wide_i       (wide_row),
-        .sum5_i       (sum5_row),
-        .tower_i      (tower_q),
-        .outer_total_i(outer_total_q),
-        .shared_i     (shared),
-        .flip_i       (flip[centre]),
-        .column_sum_i (column_sum[centre]),
-        .row_valid_i  (row_valid_q),
-        .row_upper_i  (row_upper_q[centre]),
-        .eta_side_i   (eta_side_q[1]),
-        .site_o       (centre_site[centre])
+        .clk_i       (clk_i),
+        .wide_i      (wide_row),
+        .sum5_i      (sum5_row),
+        .tower_i     (tower_q),
+        .half_i      (half_q[CentreRowFirst+centre]),
+        .shared_i    (shared),
+        .run_max_i   (run_max),
+        .row3_i      (row3_q),
+        .column_sum_i(column_sum[centre]),
+        .row_upper_i (row_upper_q[centre]),
+        .eta_side_i  (eta_side_q[1]),
+        .site_o      (centre_site[centre])
     );
   end
 

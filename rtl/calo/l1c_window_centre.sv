@@ -9,12 +9,12 @@ module l1c_window_centre
     input logic clk_i,
     input row_done_t [WindowRows-1:0][CoreColumns-1:0] wide_i,
     input row5_sum_t [WindowRows-1:Row5First][CoreColumns-1:0] sum5_i,
-    input column_t [BufferRows-1:TowerRowFirst][Columns-1:EdgeColumn] tower_i,
-    input total_t [BufferRows-1:CentreRowFirst][EdgeColumn-1:0] outer_total_i,
+    input column_t [BufferRows-1:CentreLateFirst][Columns-1:EdgeColumn] tower_i,
+    input half_t [CoreColumns-1:0] half_i,
     input shared_site_t [CoreColumns-1:0] shared_i,
-    input class_flip_t flip_i,
+    input run_max_t [CoreColumns-1:0] run_max_i,
+    input row3_t [BufferRows-1:Row3LateFirst][CoreColumns-1:0] row3_i,
     input column_sum_t [Columns-1:EdgeColumn] column_sum_i,
-    input logic [WindowRows-1:0] row_valid_i,
     input logic [WindowRows-1:0] row_upper_i,
     input logic eta_side_i,
     output site_t [CoreColumns-1:0] site_o
@@ -24,7 +24,9 @@ module l1c_window_centre
   localparam int unsigned Centre = CentreIndex + JetRadius;
   localparam int unsigned WindowFirst = CentreIndex;
   localparam int unsigned WindowLast = CentreIndex + 2 * JetRadius;
-  localparam int unsigned HalfLeaves = JetRadius;
+
+  // Buffer row of the centre in stage 3, one group after stage 2
+  localparam int unsigned CentreLate = Centre - RowsPerGroup;
 
   // Rows of the 9 x 9 and 5 x 5 sums that no other centre reads
   localparam int unsigned OwnSumFirst = (CentreIndex < Centres - 1) ? WindowFirst : WindowLast - 1;
@@ -32,241 +34,200 @@ module l1c_window_centre
   localparam int unsigned Own5First = (CentreIndex < Centres - 1) ? Centre - 2 : Centre + 1;
   localparam int unsigned Own5Second = (CentreIndex == 0) ? Centre - 1 : Centre + 2;
 
-  // Column maxima of the 3 x 3 rows between the two column stages
+  // Partials between the two column stages
   typedef struct packed {
-    total_t t_upper;
-    total_t t_lower;
-    cal_t   e_upper;
-    cal_t   e_lower;
-    total_t t_centre;
-    cal_t   e_centre;
-  } column_max_t;
-
-  // Own partials between the two column stages
-  typedef struct packed {
-    class_max_t max_own;
-    class_max_t max_centre;
-    sum9_t      sum9;
-    sum5_t      sum5;
-    logic       sat9;
+    total_t               t9_strict;
+    total_t               t9_loose;
+    logic [Sum3Width-1:0] t_3x3;
+    sum9_t                t_9x9;
+    sum5_t                t_5x5;
+    logic                 t9_sat;
   } partial_t;
 
-  function automatic class_max_t swap(class_max_t value, logic flip);
-    class_max_t result;
-    result.strict = flip ? value.loose : value.strict;
-    result.loose  = flip ? value.strict : value.loose;
-    return result;
+  function automatic cal_t keep_cal(cal_t value, logic keep);
+    return keep ? value : '0;
   endfunction
 
-  // Centre row totals, zero past column 31
-  total_t [SpanColumns-1:0] centre_total;
+  // Centre row towers in stage 3, zero past column 31
+  column_t [Columns:EdgeColumn] centre_tower;
 
   always_comb begin
-    centre_total = '0;
-    for (int column = 0; column < EdgeColumn; column++) begin
-      centre_total[column] = outer_total_i[Centre][column];
-    end
+    centre_tower = '0;
     for (int column = EdgeColumn; column < Columns; column++) begin
-      centre_total[column] = tower_i[Centre][column].total;
+      centre_tower[column] = tower_i[CentreLate][column];
     end
   end
 
-  // Stage 2: reduce the rows of the 9 x 9 and 5 x 5 windows that only this centre reads
+  // Stage 2: class the row maxima of the 9 x 9 windows, finish the T sums
+  // Only the row runs that the quadrant seam can reach take their class from the row masks. The
+  // other rows keep their class on every beat. A window holds one seam at most, so the classes of
+  // the moving runs come in a few patterns only, and each pattern takes one shared maximum.
   partial_t [CoreColumns-1:0] partial;
 
   always_comb begin
     for (int site = 0; site < CoreColumns; site++) begin
-      class_max_t [HalfLeaves-1:0] half;
-      total_t high;
-      total_t low;
-      int column;
-
-      column = site + int'(CoreColumnFirst);
-
-      // Rows left over from the shared maxima
-      case (CentreIndex)
-        0: begin
-          partial[site].max_own = max_class(
-            split(
-              wide_i[0][site].max9, row_upper_i[0]
-            ),
-            split(
-              wide_i[Centre+1][site].max9, row_upper_i[Centre+1])
-          );
-        end
-        2: begin
-          partial[site].max_own = max_class(
-            max_class(
-              split(
-                wide_i[Centre-1][site].max9, row_upper_i[Centre-1]
-              ),
-              split(
-                wide_i[Centre+1][site].max9, row_upper_i[Centre+1])
-            ),
-            split(
-              wide_i[WindowLast][site].max9, row_upper_i[WindowLast])
-          );
-        end
-        default: partial[site].max_own = '0;
-      endcase
+      total_t half_strict;
+      total_t half_loose;
+      total_t pair_max;
+      total_t other_max;
+      total_t all_max;
+      class_max_t fixed;
+      class_max_t moving;
 
       // Centre row halves along eta
-      for (int offset = 1; offset <= JetRadius; offset++) begin
-        high = row_valid_i[Centre] ? centre_total[column+offset] : '0;
-        low = row_valid_i[Centre] ? centre_total[column-offset] : '0;
-        half[offset-1].strict = eta_side_i ? high : low;
-        half[offset-1].loose = eta_side_i ? low : high;
-      end
-      partial[site].max_centre =
-          max_class(max_class(half[0], half[1]), max_class(half[2], half[3]));
+      half_strict = eta_side_i ? half_i[site].high : half_i[site].low;
+      half_loose = eta_side_i ? half_i[site].low : half_i[site].high;
+      pair_max = '0;
+      other_max = '0;
+      all_max = '0;
 
-      partial[site].sum9 = sum9_t'(wide_i[OwnSumFirst][site].sum9) +
-          sum9_t'(wide_i[OwnSumSecond][site].sum9);
-      partial[site].sum5 = sum5_t'(sum5_i[Own5First][site]) + sum5_t'(sum5_i[Own5Second][site]);
-      partial[site].sat9 = wide_i[OwnSumFirst][site].sat9 || wide_i[OwnSumSecond][site].sat9;
-    end
-  end
-
-  // Stage 2: compare down each column of the 3 x 3 rows
-  column_max_t [Columns-1:EdgeColumn] column_max;
-
-  always_comb begin
-    for (int column = EdgeColumn; column < Columns; column++) begin
-      column_max[column] = '0;
-      for (int row = Centre - 1; row <= Centre + 1; row += 2) begin
-        if (row_valid_i[row]) begin
-          if (row_upper_i[row]) begin
-            column_max[column].t_upper =
-                max_total(column_max[column].t_upper, tower_i[row][column].total);
-            column_max[column].e_upper =
-                max_cal(column_max[column].e_upper, tower_i[row][column].ecal);
-          end else begin
-            column_max[column].t_lower =
-                max_total(column_max[column].t_lower, tower_i[row][column].total);
-            column_max[column].e_lower =
-                max_cal(column_max[column].e_lower, tower_i[row][column].ecal);
-          end
+      case (CentreIndex)
+        0: begin
+          fixed.strict = max_total(wide_i[5][site].max9, half_strict);
+          fixed.loose = max_total(wide_i[3][site].max9, half_loose);
+          pair_max = max_total(run_max_i[site].rows_0_2, run_max_i[site].rows_6_8);
+          moving.strict = row_upper_i[0] ? pair_max :
+              row_upper_i[6] ? run_max_i[site].rows_6_8 : '0;
+          moving.loose = !row_upper_i[6] ? pair_max :
+              !row_upper_i[0] ? run_max_i[site].rows_0_2 : '0;
         end
-      end
-      column_max[column].t_centre = tower_i[Centre][column].total;
-      column_max[column].e_centre = tower_i[Centre][column].ecal;
+        1: begin
+          fixed.strict = half_strict;
+          fixed.loose = max_total(run_max_i[site].rows_3_4, half_loose);
+          pair_max = max_total(run_max_i[site].rows_6_8, wide_i[9][site].max9);
+          other_max = max_total(run_max_i[site].rows_1_2, wide_i[9][site].max9);
+          all_max = max_total(run_max_i[site].rows_1_2, pair_max);
+          moving.strict = row_upper_i[1] ? all_max : row_upper_i[9] ? pair_max :
+              row_upper_i[6] ? run_max_i[site].rows_6_8 : '0;
+          moving.loose = !row_upper_i[6] ? all_max : !row_upper_i[9] ? other_max :
+              !row_upper_i[1] ? run_max_i[site].rows_1_2 : '0;
+        end
+        default: begin
+          fixed.strict = max_total(run_max_i[site].rows_7_8, half_strict);
+          fixed.loose = half_loose;
+          pair_max = max_total(wide_i[2][site].max9, run_max_i[site].rows_3_5);
+          other_max = max_total(wide_i[2][site].max9, run_max_i[site].rows_9_10);
+          all_max = max_total(pair_max, run_max_i[site].rows_9_10);
+          moving.strict = row_upper_i[3] ? all_max : row_upper_i[2] ? other_max :
+              row_upper_i[9] ? run_max_i[site].rows_9_10 : '0;
+          moving.loose = !row_upper_i[9] ? all_max : !row_upper_i[2] ? pair_max :
+              !row_upper_i[3] ? run_max_i[site].rows_3_5 : '0;
+        end
+      endcase
+
+      partial[site].t9_strict = max_total(fixed.strict, moving.strict);
+      partial[site].t9_loose = max_total(fixed.loose, moving.loose);
+
+      partial[site].t_3x3 = Sum3Width'(row3_i[Centre-1][site].t_sum) +
+          Sum3Width'(row3_i[Centre][site].t_sum) + Sum3Width'(row3_i[Centre+1][site].t_sum);
+
+      partial[site].t_9x9 = shared_i[site].sum9 + sum9_t'(wide_i[OwnSumFirst][site].sum9) +
+          sum9_t'(wide_i[OwnSumSecond][site].sum9);
+      partial[site].t_5x5 = shared_i[site].sum5 + sum5_t'(sum5_i[Own5First][site]) +
+          sum5_t'(sum5_i[Own5Second][site]);
+      partial[site].t9_sat = shared_i[site].sat9 || wide_i[OwnSumFirst][site].sat9 ||
+          wide_i[OwnSumSecond][site].sat9;
     end
   end
 
   partial_t [CoreColumns-1:0] partial_q;
-  column_max_t [Columns-1:EdgeColumn] column_max_q;
-  logic centre_valid_q;
+  logic below_upper_q;
+  logic above_upper_q;
   logic eta_side_q;
 
   always_ff @(posedge clk_i) begin
     partial_q <= partial;
-    column_max_q <= column_max;
-    centre_valid_q <= row_valid_i[Centre];
+    below_upper_q <= row_upper_i[Centre-1];
+    above_upper_q <= row_upper_i[Centre+1];
     eta_side_q <= eta_side_i;
   end
 
-  // Stage 3 reads one column past the chip edge, which holds zero
-  column_max_t [Columns:EdgeColumn] held;
-  column_sum_t [Columns:EdgeColumn] held_sum;
-
-  assign held = {column_max_t'('0), column_max_q};
-  assign held_sum = {column_sum_t'('0), column_sum_i};
-
-  // Shared maxima as seen from this centre
-  class_max_t [CoreColumns-1:0] max_all;
-  class_max_t [CoreColumns-1:0] max_first;
-  class_max_t [CoreColumns-1:0] max_second;
+  // Stage 3: class the 3 x 3 neighbours
+  // Stage 3 reads the 3 x 3 rows from the line buffer one group after stage 2, so that the maxima
+  // need no stage register. Only the row that the quadrant seam can reach takes its class from
+  // the row mask.
+  total_t [CoreColumns-1:0] t3_strict;
+  total_t [CoreColumns-1:0] t3_loose;
+  cal_t   [CoreColumns-1:0] e3_strict;
+  cal_t   [CoreColumns-1:0] e3_loose;
 
   always_comb begin
     for (int site = 0; site < CoreColumns; site++) begin
-      max_all[site] = swap(shared_i[site].max_all, flip_i.all);
+      int column;
+      total_t t_strict;
+      total_t t_loose;
+      cal_t e_strict;
+      cal_t e_loose;
+      total_t t_below;
+      total_t t_above;
+      cal_t e_below;
+      cal_t e_above;
+
+      column   = site + int'(CoreColumnFirst);
+      t_strict = eta_side_q ? centre_tower[column+1].total : centre_tower[column-1].total;
+      t_loose  = eta_side_q ? centre_tower[column-1].total : centre_tower[column+1].total;
+      e_strict = eta_side_q ? centre_tower[column+1].ecal : centre_tower[column-1].ecal;
+      e_loose  = eta_side_q ? centre_tower[column-1].ecal : centre_tower[column+1].ecal;
+      t_below  = row3_i[CentreLate-1][site].t_max;
+      t_above  = row3_i[CentreLate+1][site].t_max;
+      e_below  = row3_i[CentreLate-1][site].e_max;
+      e_above  = row3_i[CentreLate+1][site].e_max;
+
       case (CentreIndex)
         0: begin
-          max_first[site]  = swap(shared_i[site].max_low, flip_i.low);
-          max_second[site] = partial_q[site].max_own;
+          t3_strict[site] = max_total(t_above, t_strict);
+          t3_loose[site]  = max_total(t_below, t_loose);
+          e3_strict[site] = max_cal(e_above, e_strict);
+          e3_loose[site]  = max_cal(e_below, e_loose);
         end
-        2: begin
-          max_first[site]  = swap(shared_i[site].max_high, flip_i.high);
-          max_second[site] = partial_q[site].max_own;
+        1: begin
+          t3_strict[site] = max_total(t_strict, above_upper_q ? t_above : '0);
+          t3_loose[site]  = max_total(max_total(t_below, t_loose), above_upper_q ? '0 : t_above);
+          e3_strict[site] = max_cal(e_strict, keep_cal(e_above, above_upper_q));
+          e3_loose[site]  = max_cal(max_cal(e_below, e_loose), keep_cal(e_above, !above_upper_q));
         end
         default: begin
-          max_first[site]  = swap(shared_i[site].max_low, flip_i.low);
-          max_second[site] = swap(shared_i[site].max_high, flip_i.high);
+          t3_strict[site] = max_total(max_total(t_above, t_strict), below_upper_q ? t_below : '0);
+          t3_loose[site]  = max_total(t_loose, below_upper_q ? '0 : t_below);
+          e3_strict[site] = max_cal(max_cal(e_above, e_strict), keep_cal(e_below, below_upper_q));
+          e3_loose[site]  = max_cal(e_loose, keep_cal(e_below, !below_upper_q));
         end
       endcase
     end
   end
 
-  // Stage 3: finish the 9 x 9 and 5 x 5 windows, add and compare across the 3 x 3 columns
+  // Stage 3 reads one column past the chip edge, which holds zero
+  column_sum_t [Columns:EdgeColumn] held_sum;
+
+  assign held_sum = {column_sum_t'('0), column_sum_i};
+
+  // Stage 3: add across the 3 x 3 ECAL columns
+  // The HCAL sum is taken as the T sum less the ECAL sum, because every tower total is exactly
+  // its ECAL plus its HCAL value.
   always_ff @(posedge clk_i) begin
     for (int site = 0; site < CoreColumns; site++) begin
       int column;
-      total_t t_high;
-      total_t t_low;
-      cal_t e_high;
-      cal_t e_low;
+      logic [Ecal3Width-1:0] e_sum;
 
       column = site + int'(CoreColumnFirst);
-      t_high = centre_valid_q ? held[column+1].t_centre : '0;
-      t_low  = centre_valid_q ? held[column-1].t_centre : '0;
-      e_high = centre_valid_q ? held[column+1].e_centre : '0;
-      e_low  = centre_valid_q ? held[column-1].e_centre : '0;
+      e_sum = Ecal3Width'(held_sum[column-1].e_sum) + Ecal3Width'(held_sum[column].e_sum) +
+          Ecal3Width'(held_sum[column+1].e_sum);
 
-      site_o[site].t_centre <= held[column].t_centre;
-      site_o[site].e_centre <= held[column].e_centre;
-      site_o[site].t_3x3 <= Sum3Width'(held_sum[column-1].t_sum) +
-          Sum3Width'(held_sum[column].t_sum) + Sum3Width'(held_sum[column+1].t_sum);
-      site_o[site].t_5x5 <= shared_i[site].sum5_middle + partial_q[site].sum5;
-      site_o[site].t_9x9 <= (shared_i[site].sum9_low + shared_i[site].sum9_high) +
-          partial_q[site].sum9;
-      site_o[site].e_3x3 <= Ecal3Width'(held_sum[column-1].e_sum) +
-          Ecal3Width'(held_sum[column].e_sum) + Ecal3Width'(held_sum[column+1].e_sum);
-      site_o[site].h_3x3 <= Hcal3Width'(held_sum[column-1].h_sum) +
-          Hcal3Width'(held_sum[column].h_sum) + Hcal3Width'(held_sum[column+1].h_sum);
+      site_o[site].t_centre <= centre_tower[column].total;
+      site_o[site].e_centre <= centre_tower[column].ecal;
+      site_o[site].t_3x3 <= partial_q[site].t_3x3;
+      site_o[site].t_5x5 <= partial_q[site].t_5x5;
+      site_o[site].t_9x9 <= partial_q[site].t_9x9;
+      site_o[site].e_3x3 <= e_sum;
+      site_o[site].h_3x3 <= Hcal3Width'(partial_q[site].t_3x3 - Sum3Width'(e_sum));
       site_o[site].e_strip <= StripWidth'(held_sum[column].e_sum);
-      site_o[site].t9_max_strict <= max_total(
-          max_total(
-              max_all[site].strict, max_first[site].strict
-          ),
-          max_total(
-              max_second[site].strict, partial_q[site].max_centre.strict)
-      );
-      site_o[site].t9_max_loose <= max_total(
-          max_total(
-              max_all[site].loose, max_first[site].loose
-          ),
-          max_total(
-              max_second[site].loose, partial_q[site].max_centre.loose)
-      );
-      site_o[site].e3_max_strict <= max_cal(
-          max_cal(
-              held[column-1].e_upper, held[column].e_upper
-          ),
-          max_cal(
-              held[column+1].e_upper, eta_side_q ? e_high : e_low)
-      );
-      site_o[site].e3_max_loose <= max_cal(
-          max_cal(
-              held[column-1].e_lower, held[column].e_lower
-          ),
-          max_cal(
-              held[column+1].e_lower, eta_side_q ? e_low : e_high)
-      );
-      site_o[site].t3_max_strict <= max_total(
-          max_total(
-              held[column-1].t_upper, held[column].t_upper
-          ),
-          max_total(
-              held[column+1].t_upper, eta_side_q ? t_high : t_low)
-      );
-      site_o[site].t3_max_loose <= max_total(
-          max_total(
-              held[column-1].t_lower, held[column].t_lower
-          ),
-          max_total(
-              held[column+1].t_lower, eta_side_q ? t_low : t_high)
-      );
-      site_o[site].t9_sat <= shared_i[site].sat9 || partial_q[site].sat9;
+      site_o[site].t9_max_strict <= partial_q[site].t9_strict;
+      site_o[site].t9_max_loose <= partial_q[site].t9_loose;
+      site_o[site].e3_max_strict <= e3_strict[site];
+      site_o[site].e3_max_loose <= e3_loose[site];
+      site_o[site].t3_max_strict <= t3_strict[site];
+      site_o[site].t3_max_loose <= t3_loose[site];
+      site_o[site].t9_sat <= partial_q[site].t9_sat;
       site_o[site].t3_sat <= held_sum[column-1].sat || held_sum[column].sat ||
           held_sum[column+1].sat;
       site_o[site].e3_sat <= held_sum[column-1].ecal_sat || held_sum[column].ecal_sat ||

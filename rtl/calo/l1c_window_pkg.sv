@@ -16,11 +16,15 @@ package l1c_window_pkg;
   localparam int unsigned CentreRowFirst = JetRadius;
   localparam int unsigned EdgeColumn = CoreColumnFirst - 1;
 
+  // First line buffer rows that stage 3 reads, one group after stage 2
+  localparam int unsigned Row3LateFirst = TowerRowFirst - RowsPerGroup;
+  localparam int unsigned CentreLateFirst = CentreRowFirst - RowsPerGroup;
+
   // Row sum widths
   localparam int unsigned PairSumWidth = TowerSumWidth + 1;
+  localparam int unsigned Row3SumWidth = TowerSumWidth + 2;
   localparam int unsigned QuadSumWidth = TowerSumWidth + 2;
   localparam int unsigned Row5SumWidth = TowerSumWidth + 3;
-  localparam int unsigned Row8SumWidth = TowerSumWidth + 3;
   localparam int unsigned Row9SumWidth = TowerSumWidth + 4;
 
   typedef logic [TowerSumWidth-1:0] total_t;
@@ -31,18 +35,28 @@ package l1c_window_pkg;
   typedef struct packed {
     total_t total;
     cal_t   ecal;
-    cal_t   hcal;
     logic   sat;
     logic   ecal_sat;
   } column_t;
 
   // Arriving row after the row stages, one entry per core column c
   typedef struct packed {
-    total_t                  max8;  // T max over c-4..c+3
-    logic [Row8SumWidth-1:0] sum8;  // T over c-4..c+3
+    total_t                  half_low;   // T max over c-4..c-1
+    total_t                  half_high;  // T max over c+1..c+4
+    total_t                  t3_max;     // T max over c-1..c+1
+    cal_t                    e3_max;     // ECAL max over c-1..c+1
+    logic [Row3SumWidth-1:0] sum3;
+    total_t                  max9;
+    logic [Row9SumWidth-1:0] sum9;
     row5_sum_t               sum5;
     logic                    sat9;
   } row_site_t;
+
+  // Centre row halves of one site
+  typedef struct packed {
+    total_t low;
+    total_t high;
+  } half_t;
 
   // Nine-wide partials of a completed row
   typedef struct packed {
@@ -52,44 +66,49 @@ package l1c_window_pkg;
   } row_done_t;
 
   // Window rows shared between centres
-  // Every centre reads rows 2 to 8 of the window. Centres 0 and 1 also share rows 1 and 6, and
-  // centres 1 and 2 share rows 4 and 9.
   localparam int unsigned Centres = RowsPerGroup;
 
   typedef logic [Sum9Width-1:0] sum9_t;
   typedef logic [Sum5Width-1:0] sum5_t;
 
-  // Strict and loose maxima of a row set, classed as seen from one reference centre
+  // Strict and loose maxima of a row set, classed as seen from one centre
   typedef struct packed {
     total_t strict;
     total_t loose;
   } class_max_t;
 
-  // Shared 9 x 9 and 5 x 5 partials of one site
+  // Shared 9 x 9 and 5 x 5 sums of one site
   typedef struct packed {
-    class_max_t max_all;      // rows 2, 3 and 8, classed for centre 0
-    class_max_t max_low;      // rows 1, 6 and 7 of centres 0 and 1, classed for centre 0
-    class_max_t max_high;     // rows 4 and 9 of centres 1 and 2, classed for centre 1
-    sum9_t      sum9_low;     // rows 2 to 5
-    sum9_t      sum9_high;    // rows 6 to 8
-    sum5_t      sum5_middle;  // rows 4 to 6
-    logic       sat9;         // rows 2 to 8
+    sum9_t sum9;  // rows 2 to 8
+    sum5_t sum5;  // rows 4 to 6
+    logic  sat9;  // rows 2 to 8
   } shared_site_t;
 
-  // Swap bits of the shared maxima for one centre
+  // Row maxima of one site, by runs of window rows that never straddle the quadrant seam
+  // The seam falls before window rows 0, 3, 6 and 9 only, because it lies before chip row 4 or 22
+  // and a beat brings three rows starting at a multiple of three.
   typedef struct packed {
-    logic all;
-    logic low;
-    logic high;
-  } class_flip_t;
+    total_t rows_0_2;
+    total_t rows_1_2;
+    total_t rows_3_4;
+    total_t rows_3_5;
+    total_t rows_6_8;
+    total_t rows_7_8;
+    total_t rows_9_10;
+  } run_max_t;
+
+  // Three-wide partials of one 3 x 3 row of a site
+  typedef struct packed {
+    total_t                  t_max;
+    cal_t                    e_max;
+    logic [Row3SumWidth-1:0] t_sum;
+  } row3_t;
 
   // Column sums of one 3 x 3 window column
   typedef struct packed {
-    logic [TowerSumWidth+1:0] t_sum;
-    logic [CalWidth+1:0]      e_sum;
-    logic [CalWidth+1:0]      h_sum;
-    logic                     sat;
-    logic                     ecal_sat;
+    logic [CalWidth+1:0] e_sum;
+    logic                sat;
+    logic                ecal_sat;
   } column_sum_t;
 
   // One site of the site bus
@@ -119,22 +138,6 @@ package l1c_window_pkg;
 
   function automatic cal_t max_cal(cal_t a, cal_t b);
     return (a > b) ? a : b;
-  endfunction
-
-  // Class a row maximum as strict or loose
-  function automatic class_max_t split(total_t value, logic upper);
-    class_max_t result;
-    result.strict = upper ? value : '0;
-    result.loose  = upper ? '0 : value;
-    return result;
-  endfunction
-
-  // Merge two classed maxima
-  function automatic class_max_t max_class(class_max_t a, class_max_t b);
-    class_max_t result;
-    result.strict = max_total(a.strict, b.strict);
-    result.loose  = max_total(a.loose, b.loose);
-    return result;
   endfunction
 
   // Global phi key of a chip row
