@@ -2,7 +2,9 @@
 
 module l1c_tower_cal_checker
   import l1c_pkg::*;
-(
+#(
+    parameter int unsigned TableWords = 2 * 2 * Columns * 4
+) (
     input logic                                       clk_i,
     input logic                                       rst_ni,
     input tag_t                                       raw_tag_i,
@@ -10,6 +12,10 @@ module l1c_tower_cal_checker
     input logic                                       cfg_valid_i,
     input logic                                       cfg_write_i,
     input logic       [CfgDataWidth-1:0]              cfg_rdata_i,
+    input logic       [  TableWords-1:0]              write_i,
+    input logic       [  TableWords-1:0]              keep_i,
+    input logic       [             1:0]              stage_bank_i,
+    input logic       [             1:0]              stage_other_bank_i,
     input cal_tower_t [RowsPerGroup-1:0][Columns-1:0] tower_i
 );
 
@@ -31,6 +37,13 @@ module l1c_tower_cal_checker
       warm_q == 2'(Latency) |-> tower_tag_i == $past(
       raw_tag_i, Latency
   ));
+
+  // Both polarities of the write enables and of the stage banks
+  write_enable_polarity :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_i == ~keep_i);
+
+  stage_bank_polarity :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_bank_i == ~stage_other_bank_i);
 
   read_data_only_after_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_rdata_i != '0 |-> $past(
@@ -142,12 +155,16 @@ module l1c_tower_cal_checker
 endmodule
 
 bind l1c_tower_cal l1c_tower_cal_checker u_tower_cal_checker (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .raw_tag_i  (raw.tag),
-    .tower_tag_i(tower.tag),
-    .cfg_valid_i(cfg.valid),
-    .cfg_write_i(cfg.write),
-    .cfg_rdata_i(cfg_rdata_o),
-    .tower_i    (tower.tower)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .raw_tag_i         (raw.tag),
+    .tower_tag_i       (tower.tag),
+    .cfg_valid_i       (cfg.valid),
+    .cfg_write_i       (cfg.write),
+    .cfg_rdata_i       (cfg_rdata_o),
+    .write_i           (write_q),
+    .keep_i            (keep_q),
+    .stage_bank_i      ({tag_q[1].bank, tag_q[0].bank}),
+    .stage_other_bank_i(other_bank_q),
+    .tower_i           (tower.tower)
 );
