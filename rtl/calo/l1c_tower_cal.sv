@@ -257,7 +257,7 @@ module l1c_tower_cal
             difference[point] = value - breakpoints[kind][column][point];
           end
           segment[row][column][kind] = {
-            below == 3'b000, below[1:0] == 2'b00 && below[2], below[1:0] == 2'b10, below[0]
+            below == '0, below[1:0] == '0 && below[2], below[1:0] == 2'b10, below[0]
           };
           delta[row][column][kind] = value & {RawWidth{segment[row][column][kind][0]}};
           for (int point = 0; point < Breakpoints; point++) begin

@@ -16,6 +16,7 @@ module l1c_tower_cal_checker
     input logic       [  TableWords-1:0]              keep_i,
     input logic       [             1:0]              stage_bank_i,
     input logic       [             1:0]              stage_other_bank_i,
+    input logic                                       stage_valid_i,
     input cal_tower_t [RowsPerGroup-1:0][Columns-1:0] tower_i
 );
 
@@ -44,6 +45,18 @@ module l1c_tower_cal_checker
 
   stage_bank_polarity :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stage_bank_i == ~stage_other_bank_i);
+
+  // No write lands in the bank of a beat that still reads it. The identity load out of reset
+  // is left out.
+  logic [1:0] bank_written;
+
+  assign bank_written = {|write_i[TableWords-1:TableWords/2], |write_i[TableWords/2-1:0]};
+
+  write_outside_bank_in_use :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> !(raw_tag_i.valid && bank_written[raw_tag_i.bank]) &&
+      !(stage_valid_i && bank_written[stage_bank_i[0]]));
 
   read_data_only_after_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_rdata_i != '0 |-> $past(
@@ -166,5 +179,6 @@ bind l1c_tower_cal l1c_tower_cal_checker u_tower_cal_checker (
     .keep_i            (keep_q),
     .stage_bank_i      ({tag_q[1].bank, tag_q[0].bank}),
     .stage_other_bank_i(other_bank_q),
+    .stage_valid_i     (tag_q[0].valid),
     .tower_i           (tower.tower)
 );
