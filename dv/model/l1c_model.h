@@ -182,6 +182,20 @@ int l1c_model_next_event(int seen_event_number, int *beats,
 /* Word 0 to 3 of beat 0 to beats - 1 of the event just fetched. */
 long long l1c_model_event_word(int beat, int word);
 
+/* Busy as the pending events set it with BUSY_LEVELS, at edge: 1 when busy_o
+ * must be set, 0 when the pending events leave it clear, -1 when the port
+ * may still be settling (the pending count changed within the last 16
+ * edges, or the hysteresis state since then is unknown). An event is
+ * pending from its accept to the fetch of its event, so call this after
+ * l1c_model_l1a and l1c_model_next_event of the same edge. The other causes
+ * of busy (reset, resync, readout disabled, phase error, no BC0 yet, an old
+ * uncopied window) are not included, and an accept dropped on a full queue
+ * stays pending until the next event is fetched. */
+int l1c_model_busy_level(long long edge);
+
+/* Accepted events whose last beat has not been fetched. */
+int l1c_model_pending(void);
+
 /* Counters and fast-command code */
 
 /* Model value of a counter register (0x0060 to 0x0080 and the lane

@@ -217,6 +217,11 @@ int l1c_config_load(const char *path, l1c_config *config) {
     fprintf(stderr, "%s: ORBIT_LENGTH below 16\n", path);
     errors++;
   }
+  uint32_t busy = config->global[L1C_G_BUSY];
+  if ((busy & 0x3Fu) > 32 || ((busy >> 8) & 0x3Fu) >= (busy & 0x3Fu)) {
+    fprintf(stderr, "%s: BUSY_LEVELS 0x%X needs high at most 32 and low below high\n", path, busy);
+    errors++;
+  }
   if (config->global[L1C_G_CONTROL] & ~1u) {
     fprintf(stderr, "%s: only CONTROL bit 0 (readout_enable) belongs in a file\n", path);
     errors++;

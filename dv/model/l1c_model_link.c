@@ -13,6 +13,7 @@
 #define APB_LIST_MAX 1024
 #define RING_DEPTH 512
 #define DEFAULT_ORBIT 3564
+#define BUSY_SETTLE 16
 
 enum { HUNT, VERIFY, LOCKED };
 enum { NEXT_UNKNOWN, NEXT_GOOD, NEXT_BAD };
@@ -118,6 +119,10 @@ static struct {
   int event_counter;
   uint64_t event_words[1 + 6 * 5][4];
   int event_beats;
+
+  /* busy from the pending events */
+  int pending, busy_level;
+  long long pending_since;
 } m;
 
 /* Scene store */
@@ -626,6 +631,9 @@ void l1c_model_reset(long long edge_r0) {
   memset(m.out_crc, 0, sizeof(m.out_crc));
   m.accept_head = m.accept_count = 0;
   m.event_counter = 0;
+  m.pending = 0;
+  m.busy_level = 0;
+  m.pending_since = edge_r0;
 }
 
 /* APB */
@@ -691,6 +699,8 @@ int l1c_model_apb_write(long long edge, int addr, int data, int strb) {
       if (a == 0x002C && ((merged & 7u) < 1 || (merged & 7u) > 5 || ((merged >> 4) & 7u) >= (merged & 7u)))
         return 1;
       if (a == 0x0014 && merged < 16) return 1;
+      if (a == 0x0030 && ((merged & 0x3Fu) > 32 || ((merged >> 8) & 0x3Fu) >= (merged & 0x3Fu)))
+        return 1;
       m.global[g] = merged;
       return 0;
     }
@@ -811,6 +821,29 @@ int l1c_model_frame_residual(int cls, int index, double *fixed_et, double *doubl
 }
 
 /* Readout */
+
+/* Follow the level part of busy. A level that the pending count held for less than BUSY_SETTLE
+ * edges may or may not have reached the port, so the state it leaves becomes unknown. */
+static void pending_change(long long edge, int amount) {
+  int high = (int)(m.global[L1C_G_BUSY] & 0x3Fu), low = (int)((m.global[L1C_G_BUSY] >> 8) & 0x3Fu);
+  int settled = edge - m.pending_since >= BUSY_SETTLE;
+  if (m.pending >= high) m.busy_level = settled || m.busy_level == 1 ? 1 : -1;
+  else if (m.pending <= low) m.busy_level = settled || m.busy_level == 0 ? 0 : -1;
+  m.pending += amount;
+  if (m.pending < 0) m.pending = 0;
+  m.pending_since = edge;
+}
+
+int l1c_model_busy_level(long long edge) {
+  int high = (int)(m.global[L1C_G_BUSY] & 0x3Fu), low = (int)((m.global[L1C_G_BUSY] >> 8) & 0x3Fu);
+  if (edge - m.pending_since < BUSY_SETTLE) return -1;
+  if (m.pending >= high) return 1;
+  if (m.pending <= low) return 0;
+  return m.busy_level;
+}
+
+int l1c_model_pending(void) { return m.pending; }
+
 static const slot_entry *latest_record(long long edge) {
   for (long long s = m.slots_evaluated - 1; s >= 0 && s >= m.slots_evaluated - SLOT_HISTORY; s--) {
     const slot_entry *slot = &m.slots[s % SLOT_HISTORY];
@@ -827,6 +860,7 @@ void l1c_model_l1a(long long edge, int local_crossing, long long orbit_count, in
     return;
   }
   m.count_l1a = saturating_increment(m.count_l1a);
+  pending_change(edge, 1);
   if (m.accept_count == ACCEPT_QUEUE) {
     fprintf(stderr, "l1c_model: accept queue full\n");
     return;
@@ -918,6 +952,7 @@ int l1c_model_next_event(int seen_event_number, int *beats, int *event_number) {
   }
   m.accept_head = (m.accept_head + found) % ACCEPT_QUEUE;
   m.accept_count -= found;
+  pending_change(m.done, -(found + 1));
   const accept_entry *a = &m.accepts[m.accept_head];
   build_event(a, m.done + 1);
   *beats = m.event_beats;
