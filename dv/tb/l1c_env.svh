@@ -66,6 +66,9 @@ class l1c_env extends l1c_env_base;
     strobes = new(apb);
     strobes.active = cfg.scene == "strobes";
     strobes.plan(fc, store, g_l1a_on + 100);
+    regs = new(apb);
+    regs.active = cfg.scene == "registers";
+    regs.plan(fc, g_l1a_on + 200, cfg.orbit);
 
     // The spy test masks one lane that does not set the latency
     if (spy.active)
@@ -233,6 +236,7 @@ class l1c_env extends l1c_env_base;
     l1c_apb_txn txn;
     if ((e - LaneStart - cfg.skew) % 10 != 0) return;
     g = tx_index(e);
+    regs.crossing(g);
 
     // Accepts run once the ring holds the crossings they read
     if (g == g_l1a_on) begin
@@ -393,7 +397,7 @@ class l1c_env extends l1c_env_base;
   function bit unit_tests_done();
     if (g_resync_done >= 0 && (tx_index(e) < g_resync_done || resync_state != 0)) return 0;
     return (!spy.active || spy.finished) && (!rates.active || rates.finished) &&
-        (!strobes.active || strobes.finished);
+        (!strobes.active || strobes.finished) && (!regs.active || regs.finished);
   endfunction
 
   function void resync_step(bit busy);
@@ -625,6 +629,7 @@ class l1c_env extends l1c_env_base;
         end
         rates.step(e, busy, fc_ref.got_bc0, fc_ref.got_l1a, sink.event_done,
                    sb.events_dropped - dropped_before);
+        if (cfg.busy_check) check_busy_level(busy);
 
         // Take APB transfers after the counts of the same edge, because a write in the cycle of
         // a count clears the counter and a read takes its value at its setup edge
@@ -690,6 +695,7 @@ class l1c_env extends l1c_env_base;
     spy.summary();
     rates.summary();
     strobes.summary();
+    regs.summary();
     $display(
         "[tb] accepts sent %0d, accepted %0d (while busy %0d), refused %0d, events %0d, dropped %0d",
         fc.sent_l1a, fc_ref.accepted, fc_ref.accepted_busy, fc_ref.refused, sb.events,
@@ -703,8 +709,9 @@ class l1c_env extends l1c_env_base;
     total = errors();
     if (!sb.residual_ok()) total++;
 
-    // The readout target: nothing lost and busy never raised
-    if (cfg.scene == "readout" && !cfg.harsh && (busy_rises > 0 || sb.events_dropped > 0)) begin
+    // The readout target: nothing lost and busy never raised at the reset busy levels
+    if (cfg.scene == "readout" && !cfg.harsh && busy_levels == 'h1820 &&
+        (busy_rises > 0 || sb.events_dropped > 0)) begin
       total++;
       $display("[tb] ERROR: readout target missed, busy rose %0d times, %0d events dropped",
                busy_rises, sb.events_dropped);
@@ -716,6 +723,11 @@ class l1c_env extends l1c_env_base;
     total += resync_scene_errors();
     total += orbit_scene_errors();
     total += counter_scene_errors();
+    total += busy_level_errors_at_end();
+    if (sb.require_file_bank && sums_ref.file_bank == 0) begin
+      total++;
+      $display("[tb] ERROR: no frame was checked on the bank of the configuration file");
+    end
     if (cfg.scene == "sums") total += sums_ref.coverage_errors();
     if (sb.aligned_frames == 0) begin
       total++;

@@ -15,6 +15,7 @@ class l1c_env_base;
   l1c_spy_test spy;
   l1c_rate_test rates;
   l1c_strobe_test strobes;
+  l1c_reg_test regs;
 
   // Time and reset
   longint e = 0;
@@ -31,6 +32,7 @@ class l1c_env_base;
   int region_quadrant = 0;
   int region_side = 0;
   int seed_threshold = 10;
+  int busy_levels = 'h1820;
   bit identity_cal = 1;
   int identity[4] = '{32'h8080_8080, 32'h2000_0000, 32'h6000_4000, 32'h00C0_8040};
   longint g_zero;
@@ -93,6 +95,12 @@ class l1c_env_base;
   bit busy_last = 1;
   bit watchdog_fired = 0;
 
+  // Busy against the pending events: edges checked at or above high, inside the band with busy
+  // set and clear, and at or below low
+  int busy_level_errors = 0;
+  int busy_level_checks[4] = '{0, 0, 0, 0};
+  int pending_most = 0;
+
   function new(virtual l1c_tb_if vif, l1c_tb_cfg cfg);
     this.vif = vif;
     this.cfg = cfg;
@@ -103,7 +111,7 @@ class l1c_env_base;
   function string model_scene();
     if (cfg.scene == "reset" || cfg.scene == "commands" || cfg.scene == "spy" ||
         cfg.scene == "rates" || cfg.scene == "resync" || cfg.scene == "orbit" ||
-        cfg.scene == "counters" || cfg.scene == "strobes")
+        cfg.scene == "counters" || cfg.scene == "strobes" || cfg.scene == "registers")
       return "pileup";
     return cfg.scene;
   endfunction
@@ -144,6 +152,7 @@ class l1c_env_base;
         region_side = (data >> 2) & 1;
       end
       if (addr == 'h1000) seed_threshold = data & 'hFF;
+      if (addr == 'h0030) busy_levels = data & 'h3F3F;
       if (addr >= 'h1200 && addr < 'h1600 && data != identity[(addr>>2)&3]) identity_cal = 0;
     end
     $display("[tb] model configuration %s: %0d register writes", cfg.config_file, list_addr.size());
@@ -166,7 +175,7 @@ class l1c_env_base;
       apb.push(txn);
     end
     if ($test$plusargs("WINDOW=") || cfg.scene == "readout") begin
-      txn = new(1, 'h002C, ((cfg.window > 2 ? 2 : cfg.window - 1) << 4) | cfg.window, "window");
+      txn = new(1, 'h002C, (cfg.pre << 4) | cfg.window, "window");
       apb.push(txn);
     end
     txn = new(1, 'h0008, control, "control");
@@ -225,8 +234,9 @@ class l1c_env_base;
         if (!txn.slverr) begin
           if (txn.addr == 'h0008) fc_ref.readout_enable = txn.data[0];
           // The local timebase takes a changed length at the next alignment, which the scene follows
-          if (txn.addr == 'h0014 && txn.origin != "orbit change") fc_ref.orbit = txn.data & 'hFFF;
-          if (txn.addr == 'h0024) fc_ref.relearn = txn.data & 'hF;
+          if (txn.addr == 'h0014 && txn.origin != "orbit change" && !regs.owns(txn))
+            fc_ref.orbit = txn.data & 'hFFF;
+          if (txn.addr == 'h0024 && txn.strb[0]) fc_ref.relearn = txn.data & 'hF;
           if (txn.addr == 'h001C) sb.lane_mask = longint'(txn.data) & 'hFF_FFFF;
           if (txn.addr == 'h0008 && txn.data[1]) start_resync("CONTROL.resync");
 
@@ -336,6 +346,55 @@ class l1c_env_base;
           "[apb] ERROR: STATUS 0x%02x after busy fell, expected aligned set and busy and resync_active clear",
           s[7:0]);
     end
+  endfunction
+
+  // Compare busy_o with the level that the model's pending events give, where nothing else raises it
+  function void check_busy_level(bit busy);
+    int level;
+    int pending;
+    int high;
+    int low;
+    int kind;
+    bit quiet;
+    quiet = stage == 0 && resync_state == 0 && fc_ref.bc0_seen && !fc_ref.phase_error;
+    if (!quiet || !fc_ref.readout_enable || tx_index(e) < g_l1a_on) return;
+    pending = l1c_model_pending();
+    if (pending > pending_most) pending_most = pending;
+    level = l1c_model_busy_level(e);
+    if (level < 0) return;
+    high = busy_levels & 'h3F;
+    low  = (busy_levels >> 8) & 'h3F;
+    kind = pending >= high ? 0 : pending <= low ? 3 : level == 1 ? 1 : 2;
+    busy_level_checks[kind]++;
+    if (busy != level[0]) begin
+      busy_level_errors++;
+      if (busy_level_errors < 10)
+        $display(
+            "[tb] ERROR edge %0d: busy_o %0d with %0d events pending (high %0d, low %0d), expected %0d",
+            e,
+            busy,
+            pending,
+            high,
+            low,
+            level
+        );
+    end
+  endfunction
+
+  // Every busy case of the level test was reached, with nothing dropped
+  function int busy_level_errors_at_end();
+    if (!cfg.busy_check) return 0;
+    $display(
+        "[tb] busy levels 0x%04x: %0d edges at or above high, %0d in the band set and %0d clear, %0d at or below low, at most %0d pending, %0d errors",
+        busy_levels, busy_level_checks[0], busy_level_checks[1], busy_level_checks[2],
+        busy_level_checks[3], pending_most, busy_level_errors);
+    if (busy_level_checks[0] == 0 || busy_level_checks[1] == 0 || busy_level_checks[2] == 0 ||
+        busy_level_checks[3] == 0 || sb.events_dropped > 0 || pending_most >= 32) begin
+      $display(
+          "[tb] ERROR: the busy level test must check every level case with fewer than 32 events pending and none dropped");
+      return 1;
+    end
+    return 0;
   endfunction
 
   // Accepted events whose last beat has not been taken
@@ -488,7 +547,7 @@ class l1c_env_base;
   function int errors();
     return sb.failures() + reset_errors + apb_errors + apb.protocol_errors + sink.protocol_errors +
         counter_errors + status_errors + run_errors + int'(watchdog_fired) + sums_ref.errors +
-        spy.errors + rates.errors + strobes.errors;
+        spy.errors + rates.errors + strobes.errors + regs.errors + busy_level_errors;
   endfunction
 
 endclass

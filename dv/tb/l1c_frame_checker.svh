@@ -114,6 +114,7 @@ class l1c_frame_checker;
   // Jets against the testbench's own evaluation, and the plateaus they settle
   l1c_jet_ref jet_ref;
   bit require_ties;
+  bit require_file_bank;
   int jet_frames = 0;
   int jet_ref_errors = 0;
   int jet_model_differ = 0;
@@ -202,6 +203,7 @@ class l1c_frame_checker;
         else if (item == "isolation") require_isolation = 1;
         else if (item == "dense") require_dense = 1;
         else if (item == "ties") require_ties = 1;
+        else if (item == "file_bank") require_file_bank = 1;
         else if (item != "") $display("[tb] unknown requirement '%s' ignored", item);
         item = "";
       end else begin

@@ -15,6 +15,7 @@ class l1c_tb_cfg;
   int l1a_mean = 40;
   int burst = 8;
   int window = 5;
+  int pre = -1;
   int sink_ready = 50;
   int orbit = 3564;
   bit orbit_set = 0;
@@ -22,6 +23,7 @@ class l1c_tb_cfg;
   int eta_side = 0;
   int verbose = 1;
   bit harsh = 0;
+  bit busy_check = 0;
   longint unsigned watchdog = 0;
   string require = "";
 
@@ -40,12 +42,14 @@ class l1c_tb_cfg;
     void'($value$plusargs("L1A_MEAN=%d", l1a_mean));
     void'($value$plusargs("BURST=%d", burst));
     void'($value$plusargs("WINDOW=%d", window));
+    void'($value$plusargs("PRE=%d", pre));
     void'($value$plusargs("SINK_READY=%d", sink_ready));
     void'($value$plusargs("ORBIT=%d", orbit));
     void'($value$plusargs("QUADRANT=%d", quadrant));
     void'($value$plusargs("SIDE=%d", eta_side));
     void'($value$plusargs("VERBOSE=%d", verbose));
     harsh = $test$plusargs("HARSH=1");
+    busy_check = $test$plusargs("BUSY_CHECK=1");
     void'($value$plusargs("WATCHDOG=%d", watchdog));
     void'($value$plusargs("REQUIRE=%s", require));
     if (test_name == "") test_name = scene;
@@ -53,6 +57,7 @@ class l1c_tb_cfg;
     if (skew > 16) skew = 16;
     if (window < 1) window = 1;
     if (window > 5) window = 5;
+    if (pre < 0) pre = window > 2 ? 2 : window - 1;
     if (burst < 1) burst = 1;
     if (l1a_mean < 1) l1a_mean = 1;
     if (sink_ready < 1) sink_ready = 1;
@@ -81,8 +86,8 @@ class l1c_tb_cfg;
              seed, orbit);
     $display("[tb] object eta %0d phi %0d et %0d, skew %0d drop_lane %0d crc_errors %0d", eta, phi,
              et, skew, drop_lane, crc_errors);
-    $display("[tb] l1a_mean %0d burst %0d window %0d sink_ready %0d%%", l1a_mean, burst, window,
-             sink_ready);
+    $display("[tb] l1a_mean %0d burst %0d window %0d pre %0d sink_ready %0d%%", l1a_mean, burst,
+             window, pre, sink_ready);
     if (require != "") $display("[tb] required by the test: %s", require);
   endfunction
 endclass

@@ -93,6 +93,8 @@ import "DPI-C" function longint l1c_model_event_word(
   input int beat,
   input int word
 );
+import "DPI-C" function int l1c_model_busy_level(input longint at_edge);
+import "DPI-C" function int l1c_model_pending();
 
 // Counters and fast-command code
 import "DPI-C" function int l1c_model_counter(input int addr);
