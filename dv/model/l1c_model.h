@@ -72,6 +72,12 @@ extern "C" {
 int l1c_model_init(const char *cfg_path, const char *scene, long long seed,
                    int eta, int phi, int et, int quadrant, int side);
 
+/* Fills word 9 of lanes 16 to 23, which would carry row 26, with a non-zero
+ * pattern in every crossing made after this call, when on is 1. The header
+ * CRC covers the pattern, and the towers of row 26 still read as zero. Call
+ * it after l1c_model_init. */
+void l1c_model_fill_row26(int on);
+
 /* Replaces the APB list with the banked writes of another file followed by
  * the BANK_SWITCH request. Use it for the second set of the reconfig
  * scene. Global registers of that file are ignored. */

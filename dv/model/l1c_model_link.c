@@ -68,7 +68,7 @@ typedef struct {
 } accept_entry;
 
 static struct {
-  int initialized, in_run;
+  int initialized, in_run, fill_row26;
   l1c_scene scene;
   l1c_config file_config;
   int apb_count;
@@ -144,8 +144,12 @@ void l1c_model_make_crossing(long long seq, int crossing_number) {
     for (int g = 0; g < 9; g++) {
       int row = 3 * g + lane / 8;
       uint64_t word = 0;
-      if (row < L1C_ROWS)
+      if (row < L1C_ROWS) {
         for (int i = 0; i < 4; i++) word |= (uint64_t)raw[row][4 * (lane % 8) + i] << (16 * i);
+      } else if (m.fill_row26) {
+        uint64_t state = m.scene.seed ^ (uint64_t)seq << 8 ^ (uint64_t)lane;
+        word = l1c_splitmix64(&state) | 1;
+      }
       entry->payload[lane][g] = word;
     }
     entry->payload_crc[lane] = l1c_crc32_words(entry->payload[lane], 9);
@@ -581,6 +585,8 @@ int l1c_model_init(const char *cfg_path, const char *scene, long long seed, int 
   registers_reset();
   return 0;
 }
+
+void l1c_model_fill_row26(int on) { m.fill_row26 = on != 0; }
 
 int l1c_model_load_banked(const char *cfg_path) {
   l1c_config config;

@@ -140,6 +140,10 @@ class l1c_env_base;
         ) < 0) begin
       $fatal(1, "[tb] FAIL: model init failed for %s scene %s", cfg.config_file, model_scene());
     end
+    if ($test$plusargs("ROW26=1")) begin
+      l1c_model_fill_row26(1);
+      $display("[tb] word 9 of lanes 16 to 23 carries a non-zero pattern");
+    end
     for (int i = 0; i < l1c_model_apb_count(); i++) begin
       void'(l1c_model_apb_get(i, addr, data));
       list_addr.push_back(addr);

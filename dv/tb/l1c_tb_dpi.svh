@@ -12,6 +12,7 @@ import "DPI-C" function int l1c_model_init(
   input int side
 );
 import "DPI-C" function int l1c_model_load_banked(input string cfg_path);
+import "DPI-C" function void l1c_model_fill_row26(input int on);
 import "DPI-C" function int l1c_model_apb_count();
 import "DPI-C" function int l1c_model_apb_get(
   input  int index,
