@@ -284,8 +284,8 @@ of the register map. A value is decimal or ``0x`` hexadecimal, ``*`` stands for 
    CAL_ECAL[*][0]  0x80808080
 
 A file may name the read-write registers, ``CONTROL`` (bit 0 only) and every banked register.
-The model refuses an illegal ``WINDOW``, an ``ORBIT_LENGTH`` below 16 and a value that does not
-fit its field.
+The model refuses an illegal ``WINDOW``, an ``ORBIT_LENGTH`` below 16, ``BUSY_LEVELS`` with a high
+level above 32 or a low level not below it, and a value that does not fit its field.
 
 .. list-table:: Files in ``cfg``
    :header-rows: 1
@@ -320,6 +320,15 @@ The model predicts ``CNT_L1A``, ``CNT_DROPPED``, ``CNT_NODATA``, ``CNT_REFUSED``
 ``CNT_ALIGNMENT`` and the four lane counters, each 16 bits wide and holding at 0xFFFF. It does
 not predict ``STATUS`` or the fast-command counters, which the testbench's own decoder
 predicts.
+
+The model also counts the pending events, from each accept that is not refused to the fetch of
+its event, and gives the part of busy that ``BUSY_LEVELS`` sets. Because the specification gives
+no edge for busy, it answers only where the pending count has been steady for 16 edges and the
+hysteresis state is known. It leaves out the other causes of busy, so the testbench compares it
+with ``busy_o`` only in traffic without them.
+
+On request the model fills word 9 of lanes 16 to 23, which would carry row 26, with a non-zero
+pattern. The header CRC covers it and the towers of row 26 still read as zero.
 
 The testbench reports the events of one edge in a fixed order. The fast-command strobe comes
 first, then the lane words and sink handshakes of that edge, and the APB transfer last. A write

@@ -61,7 +61,8 @@ Features and targets
      - Tests
      - Cover points
    * - Lane lock, header check and lock loss
-     - ``l1c_link_rx``, ``links``, ``links_verify_cut``, every top-level test at start-up
+     - ``l1c_link_rx``, ``links``, ``links_verify_cut``, ``links_lock_slow`` (verify and loss at 15,
+       timeout 128 crossings), every top-level test at start-up
      - ``lock_hunt``, ``lock_verify``, ``lock_locked``, ``lock_hunt_to_verify``,
        ``lock_verify_to_locked``, ``lock_verify_to_hunt``, ``lock_locked_to_hunt``,
        ``lane_header_error``
@@ -77,19 +78,21 @@ Features and targets
      - ``lane_crc_error_counted``, ``lane_counter_saturated``,
        ``lane_counter_cleared_at_saturation``
    * - Calibration and saturation flags
-     - ``l1c_calo``, ``saturated`` and ``saturated_q0s1`` to ``saturated_q3s1``
+     - ``l1c_calo``, ``saturated`` and ``saturated_q0s1`` to ``saturated_q3s1``, ``cal_corners``
      - ``tower_saturated``, ``every_tower_of_beat_saturated``
    * - Pileup density and window sums
      - ``l1c_calo``, ``l1c_window``, ``pileup_short``, ``pileup_iso``
      - none, the unit testbenches compare every ρ and every site with their own evaluation
    * - Jet seeds, subtraction and sort
      - ``l1c_jet_finder``, ``l1c_jet_sort``, ``jet_single``, ``pileup_short``, ``plateau``,
-       ``ties``, ``ties_q3s0``, ``ties_q3s1``, ``ties_q2s1``
+       ``ties``, ``ties_q3s0``, ``ties_q3s1``, ``ties_q2s1``, ``thresholds_zero``,
+       ``thresholds_top``, ``jet_scale_top``
      - ``jet_et_tie``, ``jet_saturated``, ``jet_twelve_sent``, ``jet_tie_inside_core``,
        ``jet_subtracted_to_zero``
    * - e/γ and τ clustering and merge sort
      - ``l1c_cluster``, ``l1c_merge_sort``, ``egamma_single``, ``tau_single``, ``dense`` and
-       ``dense_q2s1`` (one crossing in 16 fills all 28 slots of one beat), ``pileup_iso``
+       ``dense_q2s1`` (one crossing in 16 fills all 28 slots of one beat), ``pileup_iso``,
+       ``thresholds_zero``, ``thresholds_top``
      - ``eg_28_candidates_on_one_beat``, ``tau_28_candidates_on_one_beat``,
        ``eg_over_12_candidates_in_crossing``, ``tau_over_12_candidates_in_crossing``,
        ``eg_candidate_on_first_beat``, ``eg_candidate_on_last_beat``,
@@ -98,7 +101,8 @@ Features and targets
        ``tau_saturated_candidate``, ``merge_object_isolated``, ``merge_object_not_isolated``,
        ``merge_object_saturated``, ``merge_et_tie``, ``merge_twelve_sent``
    * - Energy sums on every chip position
-     - ``l1c_energy_sums``, ``sums_q0s0`` to ``sums_q3s1``, ``saturated``
+     - ``l1c_energy_sums``, ``sums_q0s0`` to ``sums_q3s1``, ``saturated``, ``thresholds_zero``,
+       ``thresholds_top``, ``cal_corners``
      - ``sum_saturated_flag``
    * - Output framing, CRC and link quality word
      - ``l1c_out_framer``, every top-level test
@@ -114,11 +118,12 @@ Features and targets
      - ``make run SCENE=pileup N=20000 SEED=11`` outside CI, ``pileup_short`` in CI
      - none, the testbench counts the residuals
    * - Accept windows of one to five crossings
-     - ``l1c_readout``, ``readout_window1`` to ``readout_window4``, ``readout``
+     - ``l1c_readout``, ``readout_window1`` to ``readout_window4``, ``readout``, ``readout_pre0``,
+       ``readout_pre3``, ``readout_straddle``, ``readout_ahead``
      - ``l1a_window_1``, ``l1a_window_2``, ``l1a_window_3``, ``l1a_window_4``,
        ``l1a_window_5``, ``l1a_windows_overlap``
    * - Descriptor queue, derandomizer and busy
-     - ``l1c_readout``, ``readout_harsh``, ``readout``
+     - ``l1c_readout``, ``readout_harsh``, ``readout``, ``readout_busy_levels``
      - ``descriptor_queue_full``, ``derandomizer_full``, ``busy_level_raised``,
        ``busy_level_released``, ``busy_port_raised``, ``busy_port_released``,
        ``accept_dropped``, ``tready_low_inside_event``
@@ -132,6 +137,9 @@ Features and targets
        ``fc_two_commands_in_one_word``, ``fc_single_error_corrected``,
        ``fc_unknown_code_ignored``, ``fc_strobe_off_phase``, ``fc_phase_error_raised``,
        ``fc_phase_relearned``, ``fc_accept_refused``
+   * - APB byte strobes, read-back of every setting and of the active-bank mirror
+     - ``registers``, every top-level test at its end
+     - ``apb_error_response``
    * - Banked configuration and the switch at crossing zero
      - ``l1c_ctrl``, ``reconfig``, ``reconfig_orbit200``, ``spy_bank``
      - ``bank_switch_with_accepts_in_flight``
@@ -193,6 +201,34 @@ Corner cases
      - ``reconfig`` (eight accepts three crossings apart around each flip),
        ``reconfig_orbit200``
      - ``bank_switch_with_accepts_in_flight``, ``l1a_windows_overlap``
+   * - Calibration segments whose breakpoints are out of order, a clamp below a raw value of 255,
+       and a zero slope whose offset gives empty towers energy
+     - ``cal_corners``, compared with the model and with the testbench's own sums of the
+       calibrated towers
+     - ``tower_saturated``, ``sum_saturated_flag``
+   * - Every algorithm threshold at 0 (seed thresholds acting as 1 LSB, ρ of 0, every tower in
+       the sums and every jet in HT), and at the top of its field (H/E, shower shape and
+       isolation at 255, a jet scale of 1023 that clamps ET at 0xFFF without the saturation flag)
+     - ``thresholds_zero``, ``thresholds_top``, ``jet_scale_top``, each required to check frames
+       on the bank of its own file
+     - none, every frame is compared with the model
+   * - Accept windows that lie ahead of the latest record in the ring (``L1A_LATENCY`` of 0), that
+       hold it (``L1A_LATENCY`` of 4 with a window of five and ``pre`` 4), and windows with ``pre``
+       of 0 and 3, on an orbit of 200 crossings so that windows span crossing zero
+     - ``readout_ahead``, ``readout_straddle``, ``readout_pre0``, ``readout_pre3``
+     - ``l1a_window_4``, ``l1a_window_5``, ``l1a_windows_overlap``
+   * - Busy at programmed levels (high 6, low 3): raised at the high level, held inside the band,
+       released at the low level
+     - ``readout_busy_levels``. The model follows the pending events, and the testbench compares
+       ``busy_o`` with the level they give on every edge at which the pending count has been
+       steady for 16 edges. It fails unless edges at or above high, at or below low and inside
+       the band with busy both set and clear were checked, with nothing dropped
+     - ``busy_level_raised``, ``busy_level_released``, ``busy_port_raised``,
+       ``busy_port_released``
+   * - Word 9 of lanes 16 to 23, which would carry row 26, not zero, with a header CRC that covers
+       it
+     - ``row26_filled``
+     - none, every frame is compared with the model
 
 
 Error cases
@@ -231,7 +267,10 @@ Error cases
      - ``event_sent_without_data``
    * - APB access to an unmapped address, a read-only register, a banked register while the
        switch is pending, a locked setting, or with a value out of range
-     - ``l1c_ctrl``, ``reconfig``, every top-level test at start-up
+     - ``l1c_ctrl``, ``reconfig``, every top-level test at start-up, ``registers`` (every range
+       check of ``WINDOW``, ``ORBIT_LENGTH`` and ``BUSY_LEVELS`` with readout disabled, the locked
+       settings with readout enabled, byte strobes on global and banked registers, and holes in
+       the register map and the bank space)
      - ``apb_error_response``
    * - Spy data read while armed or capturing, spy address out of range
      - ``l1c_spy``, ``spy``
