@@ -132,7 +132,7 @@ Features and targets
        WINDOW=5 SINK_READY=50``
      - ``tready_low_inside_event``
    * - Fast-command decoding and the local timebase
-     - ``l1c_ctrl``, ``commands``, ``orbit_change``
+     - ``l1c_ctrl``, ``commands``, ``orbit_change``, ``fc_words``, ``readout_orbit16``
      - ``fc_bc0``, ``fc_l1a``, ``fc_resync``, ``fc_counter_reset``,
        ``fc_two_commands_in_one_word``, ``fc_single_error_corrected``,
        ``fc_unknown_code_ignored``, ``fc_strobe_off_phase``, ``fc_phase_error_raised``,
@@ -217,6 +217,10 @@ Corner cases
        of 0 and 3, on an orbit of 200 crossings so that windows span crossing zero
      - ``readout_ahead``, ``readout_straddle``, ``readout_pre0``, ``readout_pre3``
      - ``l1a_window_4``, ``l1a_window_5``, ``l1a_windows_overlap``
+   * - The shortest orbit of 16 crossings, on which every accept window lies ahead of the ring and
+       an accept often shares its word with BC0
+     - ``readout_orbit16``
+     - ``fc_two_commands_in_one_word``
    * - Busy at programmed levels (high 6, low 3): raised at the high level, held inside the band,
        released at the low level
      - ``readout_busy_levels``. The model follows the pending events, and the testbench compares
@@ -314,7 +318,9 @@ and they are tested in the same way: alone, in mid-traffic, followed by an acces
      - ``fc_resync``, ``resync_with_accepts_in_flight``, ``resync_with_events_queued``,
        ``resync_inside_event``, ``resync_with_accept_in_word``
    * - Counter reset, alone and with an accept in one word
-     - ``commands``, ``l1c_ctrl``, ``l1c_readout``
+     - ``commands``, ``l1c_ctrl``, ``l1c_readout``, ``fc_words`` (BC0, accept and counter reset in
+       one word, accept and counter reset, BC0 and counter reset, and BC0 and accept, each
+       followed by an accept whose event number and orbit counter are checked)
      - ``fc_counter_reset``, ``fc_two_commands_in_one_word``
 
 

@@ -18,6 +18,10 @@ class l1c_env extends l1c_env_base;
     guard = 10 + 4 * (list_addr.size() + 6) + 400;
     if (cfg.scene == "links") guard += 10 * lock_timeout + 600;
     g_zero = (r0 + guard - LaneStart) / 10;
+
+    // On a short orbit, keep the first crossing zero well clear of the end of the lock wait,
+    // whose edge the specification leaves open, so that the quiet rule cannot go either way
+    if (g_zero % cfg.orbit < 12) g_zero += 12 - g_zero % cfg.orbit;
     store = new(cfg.orbit, int'((longint'(cfg.orbit) - g_zero % cfg.orbit) % cfg.orbit));
     g_l1a_on = g_zero + l1a_latency + 12;
 
@@ -228,6 +232,24 @@ class l1c_env extends l1c_env_base;
           crc_lane, flood_length, g_flood);
     end
     if (cfg.scene == "reset") g_reset = g_zero + 800;
+
+    // Command words that carry an accept together with BC0 or counter reset
+    if ($test$plusargs("FC_WORDS=1")) begin
+      longint g;
+      g = g_l1a_on + 40;
+      while (store.crossing_of(g) != 0) g++;
+      fc.extra[g] = 4'b1010;
+      fc.extra[g+3] = 4'b0010;
+      fc.extra[g+60] = 4'b1010;
+      fc.extra[g+63] = 4'b0010;
+      fc.extra[g+cfg.orbit] = 4'b1000;
+      fc.extra[g+cfg.orbit+3] = 4'b0010;
+      fc.extra[g+2*cfg.orbit] = 4'b0010;
+      fc.extra[g+2*cfg.orbit+60] = 4'b1000;
+      $display(
+          "[tb] command words: BC0, accept and counter reset at index %0d, accept and counter reset at %0d, BC0 and counter reset at %0d, BC0 and accept at %0d",
+          g, g + 60, g + cfg.orbit, g + 2 * cfg.orbit);
+    end
   endfunction
 
   // Scene actions at the middle of each crossing of the lane timebase

@@ -148,11 +148,6 @@ class l1c_fc_ref;
 
     // Take the accept before a resync or counter reset of the same word
     orbit_at_accept = orbit_count;
-    if (cmd[3]) begin
-      got_counter_reset = 1;
-      l1c_model_counter_reset(e);
-      orbit_count = 0;
-    end
     if (cmd[1]) begin
       refuse = !bc0_seen || phase_error || resync_active || !readout_enable;
       l1c_model_l1a(e, crossing, orbit_at_accept, int'(refuse), int'(busy));
@@ -163,6 +158,11 @@ class l1c_fc_ref;
         accepted++;
         if (busy) accepted_busy++;
       end
+    end
+    if (cmd[3]) begin
+      got_counter_reset = 1;
+      l1c_model_counter_reset(e);
+      orbit_count = 0;
     end
     if (cmd[2]) begin
       got_resync = 1;
