@@ -246,10 +246,11 @@ Error cases
      - Tests
      - Cover points
    * - Lane not locked, late, out of alignment or masked
-     - ``links``, ``l1c_link_rx``
+     - ``links`` (``LANE_ALIGNED`` read at the end), ``l1c_link_rx``
      - ``lane_late_counted``, ``lane_out_of_alignment``, ``lane_lost_then_masked``
    * - Header bad, wrong crossing number or control word off the expected cycle
-     - ``l1c_link_rx``, ``links``
+     - ``l1c_link_rx``, ``links``, ``stray_control`` (20 payload words sent with the control flag,
+       counted in ``LANE_HEADER`` with the frame's towers and status unchanged)
      - ``lane_header_error``
    * - CRC mismatch, or frame unverified because header ``n + 1`` never came
      - ``links``, ``l1c_link_rx``, ``spy_faults``

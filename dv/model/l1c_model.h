@@ -142,6 +142,12 @@ void l1c_model_lane_frame(long long seq, int lane, long long header_edge,
                           int valid_mask, int header_ok, int header_crossing,
                           int flipped_word, int flipped_bit);
 
+/* Reports a payload word that lane sent with control set, at edge, in
+ * edge order and no later than edge. A locked lane counts it as a header
+ * error, because it is a control word away from the expected cycle. The
+ * word's data is used as sent and the frame keeps its status. */
+void l1c_model_lane_control(long long edge, int lane);
+
 /* Output frames */
 
 /* Fetches the next expected output frame, in order: the edge of its header

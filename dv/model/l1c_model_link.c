@@ -8,6 +8,7 @@
 #define STORE_SIZE 1024
 #define LANE_QUEUE 64
 #define LANE_RECORDS 16
+#define LANE_STRAYS 8
 #define SLOT_HISTORY 2048
 #define ACCEPT_QUEUE 4096
 #define APB_LIST_MAX 1024
@@ -47,6 +48,8 @@ typedef struct {
   lane_record records[LANE_RECORDS];
   long long record_total;
   int missing_run;
+  long long stray[LANE_STRAYS];
+  int stray_count;
   uint32_t count_crc, count_header, count_lock_loss, count_late;
 } lane_state;
 
@@ -231,6 +234,12 @@ static int lane_step(int index, long long edge) {
     memmove(&lane->queue[0], &lane->queue[1], sizeof(lane_frame) * (size_t)(lane->queue_count - 1));
     lane->queue_count--;
   }
+  int stray = 0;
+  while (lane->stray_count && lane->stray[0] <= edge) {
+    stray |= lane->stray[0] == edge;
+    memmove(&lane->stray[0], &lane->stray[1], sizeof(long long) * (size_t)(lane->stray_count - 1));
+    lane->stray_count--;
+  }
   int verify = (int)(m.global[L1C_G_LOCK] & 0xF), loss = (int)((m.global[L1C_G_LOCK] >> 8) & 0xF);
   int orbit = (int)m.global[L1C_G_ORBIT];
   if (verify < 1) verify = 1;
@@ -271,7 +280,8 @@ static int lane_step(int index, long long edge) {
       break;
     default:
       if (edge != lane->expected) {
-        if (have_frame && (frame.valid_mask & 1)) lane->count_header = saturating_increment(lane->count_header);
+        if ((have_frame && (frame.valid_mask & 1)) || stray)
+          lane->count_header = saturating_increment(lane->count_header);
         break;
       }
       lane->expected += 10;
@@ -790,6 +800,16 @@ void l1c_model_lane_frame(long long seq, int lane_index, long long header_edge, 
   }
   lane->queue[at] = frame;
   lane->queue_count++;
+}
+
+void l1c_model_lane_control(long long edge, int lane_index) {
+  if (lane_index < 0 || lane_index >= L1C_LANES) return;
+  lane_state *lane = &m.lane[lane_index];
+  if (lane->stray_count == LANE_STRAYS) {
+    fprintf(stderr, "l1c_model: lane %d control word queue full\n", lane_index);
+    return;
+  }
+  lane->stray[lane->stray_count++] = edge;
 }
 
 /* Output frames */

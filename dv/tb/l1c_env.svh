@@ -12,6 +12,7 @@ class l1c_env extends l1c_env_base;
     int wrong;
     int late;
     int guard;
+    int strays;
     setup_model();
 
     // Place crossing zero after the configuration and the lock wait
@@ -232,6 +233,20 @@ class l1c_env extends l1c_env_base;
           crc_lane, flood_length, g_flood);
     end
     if (cfg.scene == "reset") g_reset = g_zero + 800;
+
+    // Payload words sent with the control flag set
+    if ($value$plusargs("STRAY_CTRL=%d", strays)) begin
+      for (int i = 0; i < strays; i++) begin
+        int lane;
+        longint g;
+        lane = rng.below(24);
+        g = g_zero + l1a_latency + 40 + 37 * i;
+        lanes[lane].stray_control[g] = 1 + rng.below(9);
+        if (i == 0) fc.extra[g+l1a_latency] = 4'b0010;
+        $display("[tb] payload word %0d of lane %0d sent with control set in crossing index %0d",
+                 lanes[lane].stray_control[g], lane, g);
+      end
+    end
 
     // Command words that carry an accept together with BC0 or counter reset
     if ($test$plusargs("FC_WORDS=1")) begin
@@ -702,16 +717,20 @@ class l1c_env extends l1c_env_base;
     int total;
     int frames_sent;
     int flips_sent;
+    int strays_sent;
     frames_sent = 0;
     flips_sent  = 0;
+    strays_sent = 0;
     foreach (lanes[l]) begin
       frames_sent += lanes[l].frames_sent;
       flips_sent += lanes[l].flips_sent;
+      strays_sent += lanes[l].strays_sent;
     end
     $display("[tb] ---------------- summary ----------------");
     cfg.show();
     $display("[tb] input lane frames %0d, payload bits flipped %0d, BC0 sent %0d", frames_sent,
              flips_sent, fc.sent_bc0);
+    if (strays_sent > 0) $display("[tb] payload words sent with control set %0d", strays_sent);
     sb.summary();
     sums_ref.summary();
     spy.summary();

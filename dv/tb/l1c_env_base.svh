@@ -415,6 +415,12 @@ class l1c_env_base;
     for (int k = 0; k < 4; k++) counters.push_back('h0100 + 16 * l + 4 * k);
     txn = new(0, 'h000C, 0, "status");
     apb.push(txn);
+
+    // Lanes outside the last alignment window read as cleared
+    if (cfg.scene == "links") begin
+      txn = new(0, 'h0050, 0, "aligned lanes");
+      apb.push(txn);
+    end
     foreach (counters[i]) begin
       txn = new(0, counters[i], 0, "counter");
       txn.check_counter = 1;

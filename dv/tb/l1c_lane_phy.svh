@@ -12,10 +12,12 @@ class l1c_lane_phy;
   longint return_edge = -1;
   int crossing_offset = 0;
   int flip_bit[longint];
+  int stray_control[longint];
 
   // Counts of what was sent
   int frames_sent = 0;
   int flips_sent = 0;
+  int strays_sent = 0;
 
   // Word of the current edge
   bit valid;
@@ -79,6 +81,11 @@ class l1c_lane_phy;
     end else if (flip_bit.exists(g) && k == 1 + flip_bit[g] / 64) begin
       data[flip_bit[g]%64] = ~data[flip_bit[g]%64];
       flips_sent++;
+    end
+    if (k != 0 && stray_control.exists(g) && stray_control[g] == k) begin
+      ctrl = 1;
+      strays_sent++;
+      l1c_model_lane_control(e, lane);
     end
   endfunction
 endclass

@@ -58,6 +58,10 @@ import "DPI-C" function void l1c_model_lane_frame(
   input int flipped_word,
   input int flipped_bit
 );
+import "DPI-C" function void l1c_model_lane_control(
+  input longint at_edge,
+  input int lane
+);
 
 // Output frames
 import "DPI-C" function int l1c_model_next_frame(
