@@ -148,6 +148,14 @@ class l1c_reg_test;
     read('h0044, 0, "EVENT_COUNT");
   endfunction
 
+  // A second switch request while the first is pending has no effect and no error
+  function void switch_requests();
+    write('h0018, 1, 'hF, 0, "BANK_SWITCH request");
+    write('h0018, 1, 'hF, 0, "BANK_SWITCH request while pending");
+    read('h0018, 0, "BANK_SWITCH pending");
+    write('h1000, 12, 'hF, 1, "JET_SEED_THR while the switch is pending");
+  endfunction
+
   // Push each group at its crossing and keep random accepts off meanwhile
   function void crossing(longint g);
     if (!active || finished) return;
@@ -163,6 +171,7 @@ class l1c_reg_test;
       range_writes();
       strobe_writes();
       map_accesses();
+      switch_requests();
     end
     if (g == g_start + 80) begin
       $display("[regs] crossing index %0d: refused accepts cleared with any data", g);
