@@ -369,6 +369,11 @@ stay a few edges clear of each of these points.
        is read with aligned clear. The old schedule keeps running meanwhile.
    * - Free-running crossings
      - Stay unaligned, even the one read just after the first window closes
+   * - Cancelled switch
+     - A realignment from the close of a window until the new schedule reads its first crossing
+       keeps the old crossing count. When the old schedule has read its last crossing already,
+       the next one is read at the edge of the realignment, or the edge after it for a
+       ``CONTROL`` write
 
 Self-tests
 ----------

@@ -318,6 +318,14 @@ and they are tested in the same way: alone, in mid-traffic, followed by an acces
        ``l1c_ctrl``
      - ``fc_resync``, ``resync_with_accepts_in_flight``, ``resync_with_events_queued``,
        ``resync_inside_event``, ``resync_with_accept_in_word``
+   * - Resync after an alignment window has closed and before the first crossing of the new
+       schedule is read, which cancels the switch
+     - ``cancel_switch`` (two switches after reset cancelled by ``CONTROL.resync`` four edges
+       after the window closed, while the free-running schedule still reads its last crossing,
+       then an alignment that completes). Every frame is compared with the model, which keeps the
+       free-running crossing count and slots, and ``CNT_BC0`` shows that the local timebase
+       kept the reset orbit length until the alignment completed
+     - ``fc_resync``
    * - Counter reset, alone and with an accept in one word
      - ``commands``, ``l1c_ctrl``, ``l1c_readout``, ``fc_words`` (BC0, accept and counter reset in
        one word, accept and counter reset, BC0 and counter reset, and BC0 and accept, each

@@ -111,9 +111,19 @@ int l1c_model_apb_write(long long edge, int addr, int data, int strb);
  * fast-command registers and counters). *pslverr is always predicted. */
 int l1c_model_apb_read(long long edge, int addr, int *data, int *pslverr);
 
-/* Fast-command effects, edge of the fc_valid strobe that carried them */
+/* Fast-command effects, edge of the fc_valid strobe that carried them. A
+ * resync after an alignment window has closed and before the new schedule
+ * reads its first crossing cancels the switch: the read timebase keeps its
+ * old crossing count and slots, and reads at once if it was already idle. */
 void l1c_model_resync(long long edge);
 void l1c_model_counter_reset(long long edge);
+
+/* Returns 1 while an alignment has closed its window and its schedule has
+ * not yet read its first crossing, with the edge at which the window closed,
+ * the read beat of the last crossing of the old schedule and the read beat
+ * of the first crossing of the new one. */
+int l1c_model_switch_waiting(long long *window_close, long long *last_old_beat,
+                             long long *first_beat);
 
 /* Declares that every input up to and including edge has been reported. */
 void l1c_model_advance(long long edge);

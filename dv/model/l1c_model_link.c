@@ -107,6 +107,10 @@ static struct {
   int schedule_switch;
   long long switch_after_beat, new_beat;
   int new_crossing, new_orbit;
+
+  /* old schedule, kept until the new one reads its first crossing */
+  int switch_waiting, old_crossing, old_orbit, old_aligned;
+  long long old_beat, last_old_beat;
   int realign_needed;
 
   /* frames */
@@ -337,6 +341,12 @@ static void finish_alignment(long long edge) {
   m.new_beat = first;
   m.new_orbit = (int)m.global[L1C_G_ORBIT];
   m.new_crossing = (int)(((first - m.latest_zero - 4) / 10) % m.new_orbit);
+  m.switch_waiting = 1;
+  m.old_beat = m.next_beat;
+  m.old_crossing = m.next_crossing;
+  m.old_orbit = m.read_orbit;
+  m.old_aligned = m.epoch_aligned;
+  m.last_old_beat = last_old;
   if (m.next_beat > window_open + 18) {
     m.next_beat = m.new_beat;
     m.next_crossing = m.new_crossing;
@@ -388,6 +398,7 @@ static void alignment_step(long long edge, uint32_t zero_lanes) {
 
 static void create_slot(long long beat) {
   slot_entry *slot = &m.slots[m.next_serial % SLOT_HISTORY];
+  if (m.switch_waiting && beat >= m.new_beat) m.switch_waiting = 0;
   memset(slot, 0, sizeof(*slot));
   slot->serial = m.next_serial;
   slot->beat = beat;
@@ -412,6 +423,10 @@ static void create_slot(long long beat) {
   m.next_beat = beat + 10;
   m.next_crossing = (m.next_crossing + 1) % m.read_orbit;
   if (m.schedule_switch && beat == m.switch_after_beat) {
+    m.old_beat = m.next_beat;
+    m.old_crossing = m.next_crossing;
+    m.old_orbit = m.read_orbit;
+    m.old_aligned = m.epoch_aligned;
     m.next_beat = m.new_beat;
     m.next_crossing = m.new_crossing;
     m.read_orbit = m.new_orbit;
@@ -640,6 +655,7 @@ void l1c_model_reset(long long edge_r0) {
   m.epoch_aligned = 0;
   m.epoch_first_pending = 0;
   m.schedule_switch = 0;
+  m.switch_waiting = 0;
   m.realign_needed = 0;
   m.slots_created = m.slots_evaluated = m.fetch_serial = 0;
   m.fetched = NULL;
@@ -772,9 +788,36 @@ int l1c_model_apb_read(long long edge, int addr, int *data, int *pslverr) {
   }
 }
 
+/* A realignment that starts before the new schedule reads its first crossing cancels the switch.
+ * The old count goes on at its old slots, or at once when the old schedule has already read its
+ * last crossing, which is the model's choice of an edge the specification leaves open. */
+static void cancel_switch(long long edge) {
+  if (!m.switch_waiting) return;
+  m.switch_waiting = 0;
+  if (m.schedule_switch) {
+    m.schedule_switch = 0;
+    return;
+  }
+  long long now = m.done + 1 > edge ? m.done + 1 : edge;
+  m.next_beat = m.old_beat > now ? m.old_beat : now;
+  m.next_crossing = m.old_crossing;
+  m.read_orbit = m.old_orbit;
+  m.epoch_aligned = m.old_aligned;
+  m.epoch_first_pending = 0;
+}
+
 void l1c_model_resync(long long edge) {
   simulate_to(edge);
+  cancel_switch(edge);
   start_alignment(edge);
+}
+
+int l1c_model_switch_waiting(long long *window_close, long long *last_old_beat,
+                             long long *first_beat) {
+  *window_close = m.window_close;
+  *last_old_beat = m.last_old_beat;
+  *first_beat = m.new_beat;
+  return m.switch_waiting;
 }
 
 void l1c_model_counter_reset(long long edge) {

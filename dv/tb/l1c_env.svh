@@ -15,6 +15,14 @@ class l1c_env extends l1c_env_base;
     int strays;
     setup_model();
 
+    // Free-running read beats fall two edges after every crossing-zero window closes, so that a
+    // resync there finds the old schedule still reading its last crossing
+    if (cfg.scene == "cancel") begin
+      r0 = 13;
+      cancels_wanted = 2;
+      void'($value$plusargs("CANCELS=%d", cancels_wanted));
+    end
+
     // Place crossing zero after the configuration and the lock wait
     guard = 10 + 4 * (list_addr.size() + 6) + 400;
     if (cfg.scene == "links") guard += 10 * lock_timeout + 600;
@@ -403,6 +411,56 @@ class l1c_env extends l1c_env_base;
     end
   endfunction
 
+  // Cancel each alignment switch while the old schedule still reads its last crossing
+  function void cancel_step();
+    longint window_close;
+    longint last_old;
+    longint first_new;
+    longint low;
+    longint high;
+    if (cancel_txn != null && cancel_txn.done_edge > 0) begin
+      if (cancel_txn.done_edge != cancel_target) begin
+        run_errors++;
+        $display("[tb] ERROR: cancelling resync ended at edge %0d, planned for %0d",
+                 cancel_txn.done_edge, cancel_target);
+      end
+      cancel_txn = null;
+    end
+    if (cancel_txn != null || l1c_model_switch_waiting(window_close, last_old, first_new) == 0)
+      return;
+    if (window_close == cancel_window) return;
+    cancel_window = window_close;
+
+    // The local timebase takes the written orbit length only from an alignment that completes
+    if (cancels_done + cancels_missed >= cancels_wanted) begin
+      if (fc_ref.orbit != cfg.orbit) begin
+        fc_ref.orbit = cfg.orbit;
+        $display("[tb] alignment with its window closed at %0d kept, local orbit %0d crossings",
+                 window_close, cfg.orbit);
+      end
+      return;
+    end
+
+    // Keep four edges after the close and four before the old schedule's last read beat ends
+    low  = window_close + 4;
+    high = last_old + 5;
+    if (e + 4 < low || e + 4 > high || !apb.idle()) begin
+      cancels_missed++;
+      run_errors++;
+      $display(
+          "[tb] ERROR edge %0d: no room to cancel the switch, window closed at %0d, old schedule's last read beat %0d, first new beat %0d",
+          e, window_close, last_old, first_new);
+      return;
+    end
+    cancel_target = e + 4;
+    cancel_txn = new(1, 'h0008, 3, "cancel");
+    apb.push(cancel_txn);
+    cancels_done++;
+    $display(
+        "[tb] resync planned for edge %0d: window closed at %0d, old schedule's last read beat %0d, first new beat %0d",
+        cancel_target, window_close, last_old, first_new);
+  endfunction
+
   // A reset that the spy or rate test asks for, in mid-capture or mid-interval
   function void unit_reset_step();
     if (!(spy.reset_requested || rates.reset_requested)) return;
@@ -681,6 +739,7 @@ class l1c_env extends l1c_env_base;
         if (busy && e > r0 + 10 * (g_l1a_on - g_zero)) busy_edges++;
         busy_last = busy;
         scene_step();
+        if (cancels_wanted > 0) cancel_step();
         spy.step(e, LaneStart + 10 * (g_l1a_on + 20));
         rates.sequence_step(e);
         strobes.step(e);
@@ -765,6 +824,14 @@ class l1c_env extends l1c_env_base;
     total += orbit_scene_errors();
     total += counter_scene_errors();
     total += busy_level_errors_at_end();
+    if (cancels_wanted > 0) begin
+      $display("[tb] cancel scene: %0d of %0d switches cancelled", cancels_done, cancels_wanted);
+      if (cancels_done < cancels_wanted) begin
+        total++;
+        $display("[tb] ERROR: the cancel scene cancelled %0d switches, expected %0d", cancels_done,
+                 cancels_wanted);
+      end
+    end
     if (sb.require_file_bank && sums_ref.file_bank == 0) begin
       total++;
       $display("[tb] ERROR: no frame was checked on the bank of the configuration file");

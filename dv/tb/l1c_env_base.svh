@@ -63,6 +63,15 @@ class l1c_env_base;
   // Orbit scene: the system's new orbit length and its schedule
   int new_orbit = 0;
 
+  // Cancel scene: resyncs between the close of an alignment window and the first crossing of its
+  // schedule
+  int cancels_wanted = 0;
+  int cancels_done = 0;
+  int cancels_missed = 0;
+  longint cancel_window = -1;
+  l1c_apb_txn cancel_txn;
+  longint cancel_target;
+
   // Counter scene: a flood of refused accepts in corrected words and of CRC errors on one lane
   longint g_flood = -1;
   int flood_length = 65560;
@@ -111,7 +120,8 @@ class l1c_env_base;
   function string model_scene();
     if (cfg.scene == "reset" || cfg.scene == "commands" || cfg.scene == "spy" ||
         cfg.scene == "rates" || cfg.scene == "resync" || cfg.scene == "orbit" ||
-        cfg.scene == "counters" || cfg.scene == "strobes" || cfg.scene == "registers")
+        cfg.scene == "counters" || cfg.scene == "strobes" || cfg.scene == "registers" ||
+        cfg.scene == "cancel")
       return "pileup";
     return cfg.scene;
   endfunction
@@ -238,7 +248,9 @@ class l1c_env_base;
         if (!txn.slverr) begin
           if (txn.addr == 'h0008) fc_ref.readout_enable = txn.data[0];
           // The local timebase takes a changed length at the next alignment, which the scene follows
-          if (txn.addr == 'h0014 && txn.origin != "orbit change" && !regs.owns(txn))
+          if (txn.addr == 'h0014 && txn.origin != "orbit change" && !regs.owns(
+                  txn
+              ) && cancels_wanted == 0)
             fc_ref.orbit = txn.data & 'hFFF;
           if (txn.addr == 'h0024 && txn.strb[0]) fc_ref.relearn = txn.data & 'hF;
           if (txn.addr == 'h001C) sb.lane_mask = longint'(txn.data) & 'hFF_FFFF;

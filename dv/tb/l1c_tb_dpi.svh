@@ -35,6 +35,11 @@ import "DPI-C" function int l1c_model_apb_read(
   output int pslverr
 );
 import "DPI-C" function void l1c_model_resync(input longint at_edge);
+import "DPI-C" function int l1c_model_switch_waiting(
+  output longint window_close,
+  output longint last_old_beat,
+  output longint first_beat
+);
 import "DPI-C" function void l1c_model_counter_reset(input longint at_edge);
 import "DPI-C" function void l1c_model_advance(input longint at_edge);
 
