@@ -318,6 +318,12 @@ and they are tested in the same way: alone, in mid-traffic, followed by an acces
        ``l1c_ctrl``
      - ``fc_resync``, ``resync_with_accepts_in_flight``, ``resync_with_events_queued``,
        ``resync_inside_event``, ``resync_with_accept_in_word``
+   * - Resync while aligning, which restarts the alignment
+     - ``restart_align`` (``CONTROL.resync`` eight edges into the first window after reset, and six
+       edges before the next orbit's window would open, so that the quiet rule defers it again).
+       The block must first align on the third crossing zero, and every frame is compared with
+       the model
+     - ``fc_resync``
    * - Resync after an alignment window has closed and before the first crossing of the new
        schedule is read, which cancels the switch
      - ``cancel_switch`` (two switches after reset cancelled by ``CONTROL.resync`` four edges

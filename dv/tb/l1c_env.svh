@@ -22,6 +22,7 @@ class l1c_env extends l1c_env_base;
       cancels_wanted = 2;
       void'($value$plusargs("CANCELS=%d", cancels_wanted));
     end
+    hold_orbit = cfg.scene == "cancel" || cfg.scene == "restart";
 
     // Place crossing zero after the configuration and the lock wait
     guard = 10 + 4 * (list_addr.size() + 6) + 400;
@@ -242,6 +243,15 @@ class l1c_env extends l1c_env_base;
     end
     if (cfg.scene == "reset") g_reset = g_zero + 800;
 
+    // The window opens on the crossing-zero header of the lane without skew
+    if (cfg.scene == "restart") begin
+      restart_at.push_back(lanes[shuffle[0]].header_edge(g_zero) + 8);
+      restart_at.push_back(lanes[shuffle[0]].header_edge(g_zero + cfg.orbit) - 6);
+      $display(
+          "[tb] restart: resyncs at edge %0d inside the first window and at %0d, six edges before the second opens",
+          restart_at[0], restart_at[1]);
+    end
+
     // Payload words sent with the control flag set
     if ($value$plusargs("STRAY_CTRL=%d", strays)) begin
       for (int i = 0; i < strays; i++) begin
@@ -461,6 +471,21 @@ class l1c_env extends l1c_env_base;
         cancel_target, window_close, last_old, first_new);
   endfunction
 
+  // Resync the alignment that is under way at the planned edges
+  function void restart_step();
+    l1c_apb_txn txn;
+    foreach (restart_at[i])
+    if (e + 4 == restart_at[i]) begin
+      if (!apb.idle()) begin
+        run_errors++;
+        $display("[tb] ERROR edge %0d: APB busy, the resync for edge %0d cannot be placed", e,
+                 restart_at[i]);
+      end
+      txn = new(1, 'h0008, 3, "restart");
+      apb.push(txn);
+    end
+  endfunction
+
   // A reset that the spy or rate test asks for, in mid-capture or mid-interval
   function void unit_reset_step();
     if (!(spy.reset_requested || rates.reset_requested)) return;
@@ -481,6 +506,7 @@ class l1c_env extends l1c_env_base;
     else rates.frame(e, sb.actual_words, sb.actual_words, boundary);
     if (!had_expected) return;
     link = sb.expected_words[0][9];
+    if (link[48] && first_aligned_edge < 0) first_aligned_edge = sb.capture_edge;
     if (link[48] && sb.actual_words[0][0][27:16] >= 12'(cfg.orbit)) long_orbit_frames++;
     g = -1;
     if (link[48]) void'(sb.latency_of(sb.capture_edge, sb.expected_crossing, g));
@@ -739,7 +765,8 @@ class l1c_env extends l1c_env_base;
         if (busy && e > r0 + 10 * (g_l1a_on - g_zero)) busy_edges++;
         busy_last = busy;
         scene_step();
-        if (cancels_wanted > 0) cancel_step();
+        if (hold_orbit) cancel_step();
+        restart_step();
         spy.step(e, LaneStart + 10 * (g_l1a_on + 20));
         rates.sequence_step(e);
         strobes.step(e);
@@ -824,6 +851,14 @@ class l1c_env extends l1c_env_base;
     total += orbit_scene_errors();
     total += counter_scene_errors();
     total += busy_level_errors_at_end();
+    if (cfg.scene == "restart") begin
+      $display("[tb] restart scene: first aligned frame at edge %0d, resyncs at %0d and %0d",
+               first_aligned_edge, restart_at[0], restart_at[1]);
+      if (first_aligned_edge < restart_at[1]) begin
+        total++;
+        $display("[tb] ERROR: the block aligned before the second resync");
+      end
+    end
     if (cancels_wanted > 0) begin
       $display("[tb] cancel scene: %0d of %0d switches cancelled", cancels_done, cancels_wanted);
       if (cancels_done < cancels_wanted) begin

@@ -72,6 +72,11 @@ class l1c_env_base;
   l1c_apb_txn cancel_txn;
   longint cancel_target;
 
+  // Restart scene: resyncs inside the first alignment window and just before the second opens
+  longint restart_at[$];
+  longint first_aligned_edge = -1;
+  bit hold_orbit = 0;
+
   // Counter scene: a flood of refused accepts in corrected words and of CRC errors on one lane
   longint g_flood = -1;
   int flood_length = 65560;
@@ -121,7 +126,7 @@ class l1c_env_base;
     if (cfg.scene == "reset" || cfg.scene == "commands" || cfg.scene == "spy" ||
         cfg.scene == "rates" || cfg.scene == "resync" || cfg.scene == "orbit" ||
         cfg.scene == "counters" || cfg.scene == "strobes" || cfg.scene == "registers" ||
-        cfg.scene == "cancel")
+        cfg.scene == "cancel" || cfg.scene == "restart")
       return "pileup";
     return cfg.scene;
   endfunction
@@ -225,6 +230,11 @@ class l1c_env_base;
     txn.predicted = 1;
   endfunction
 
+  // Orbit length writes that the decoder takes at once, because the scene aligns right after them
+  function bit follows_orbit_write(l1c_apb_txn txn);
+    return txn.origin != "orbit change" && !regs.owns(txn) && !hold_orbit;
+  endfunction
+
   // Handle the APB transfers that ended at this edge
   function void apb_done();
     l1c_apb_txn txn;
@@ -248,10 +258,7 @@ class l1c_env_base;
         if (!txn.slverr) begin
           if (txn.addr == 'h0008) fc_ref.readout_enable = txn.data[0];
           // The local timebase takes a changed length at the next alignment, which the scene follows
-          if (txn.addr == 'h0014 && txn.origin != "orbit change" && !regs.owns(
-                  txn
-              ) && cancels_wanted == 0)
-            fc_ref.orbit = txn.data & 'hFFF;
+          if (txn.addr == 'h0014 && follows_orbit_write(txn)) fc_ref.orbit = txn.data & 'hFFF;
           if (txn.addr == 'h0024 && txn.strb[0]) fc_ref.relearn = txn.data & 'hF;
           if (txn.addr == 'h001C) sb.lane_mask = longint'(txn.data) & 'hFF_FFFF;
           if (txn.addr == 'h0008 && txn.data[1]) start_resync("CONTROL.resync");
