@@ -417,6 +417,10 @@ Self-tests
        and dropped-accept events. From a resync to the close of its window every frame has
        aligned clear, all lanes missing, no objects and zero sums, and no late crossing is
        counted
+   * - cancelled switch
+     - A resync four edges after a window closes, while the free-running schedule still reads its
+       last crossing, keeps the free-running crossing count and slots, and the next window aligns
+       the block with the lanes' crossing numbers
    * - counters
      - ``CNT_REFUSED`` and ``LANE_HEADER`` hold at 0xFFFF past 65,535 events, and a write of any
        data clears only the counter written

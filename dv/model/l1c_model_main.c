@@ -770,6 +770,75 @@ static void test_alignment(const char *cfg) {
         "refused, dropped and no-data counters");
 }
 
+/* A resync after a window closes and before the new schedule reads its first crossing */
+static void test_cancel(const char *cfg) {
+  printf("cancelled switch\n");
+  if (l1c_model_init(cfg, "readout", 4, -1, -1, -1, 0, 0)) {
+    check(0, "init");
+    return;
+  }
+
+  /* Free-running read beats fall two edges after each window closes, with every lane unskewed */
+  const long long r0 = 13, base = 5;
+  const int orbit = 64, start = 30, crossings = 300;
+  l1c_model_reset(r0);
+  int apb_errors = l1c_model_apb_write(r0 + 2, 0x0014, orbit, 0xF);
+  long long cancel_edge = -1, window_close = -1, last_old = -1, second_close = -1;
+  int made = 0, windows = 0, count = 0;
+  for (long long edge = r0; edge < base + 10LL * crossings; edge++) {
+    if ((edge - base) % 10 == 0) {
+      long long seq = (edge - base) / 10;
+      for (; made <= seq; made++) l1c_model_make_crossing(made, (made + start) % orbit);
+      for (int l = 0; l < L1C_LANES; l++)
+        l1c_model_lane_frame(seq, l, edge, 0x3FF, 1, (int)((seq + start) % orbit), -1, -1);
+    }
+    if (edge == cancel_edge) l1c_model_resync(edge);
+    l1c_model_advance(edge);
+
+    /* Cancel the first switch four edges after its window closes */
+    long long close, last, first;
+    if (l1c_model_switch_waiting(&close, &last, &first) && close != window_close) {
+      window_close = close;
+      windows++;
+      if (cancel_edge < 0) {
+        cancel_edge = close + 4;
+        last_old = last;
+      } else {
+        second_close = close;
+      }
+    }
+
+    long long frame_edge;
+    int crossing, serial;
+    while (l1c_model_frames_due(edge) > 0 && l1c_model_next_frame(&frame_edge, &crossing, &serial) &&
+           count < 4096) {
+      kept_frame *f = &kept[count++];
+      f->edge = frame_edge;
+      f->crossing = crossing;
+      f->serial = serial;
+      f->words[0][9] = (uint64_t)l1c_model_frame_word(0, 9);
+    }
+  }
+
+  /* The free-running count goes on at its slots until the second alignment */
+  int free_good = 1, first_aligned = -1;
+  for (int i = 0; i < count && first_aligned < 0; i++) {
+    const kept_frame *f = &kept[i];
+    if ((f->words[0][9] >> 48) & 1) {
+      first_aligned = i;
+    } else if (f->edge != r0 + 47 + 10LL * i || f->crossing != i % 3564) {
+      if (free_good) printf("    serial %d crossing %d at edge %lld\n", f->serial, f->crossing, f->edge);
+      free_good = 0;
+    }
+  }
+  check(apb_errors == 0 && windows == 2 && cancel_edge > 0 && cancel_edge <= last_old + 9,
+        "resync while the last crossing of the old schedule is read");
+  check(free_good, "free-running count and slots kept through the cancelled switch");
+  check(first_aligned >= 0 && kept[first_aligned].edge - 37 > second_close &&
+            kept[first_aligned].crossing == (int)((kept[first_aligned].edge - 37 - base - 4) / 10 + start) % orbit,
+        "alignment at the next window with the lanes' crossing numbers");
+}
+
 /* Counter width and clearing */
 static void test_counters(const char *cfg) {
   printf("counters\n");
@@ -860,6 +929,7 @@ int main(int argc, char **argv) {
     test_residuals(cfg);
     test_pipeline(cfg);
     test_alignment(cfg);
+    test_cancel(cfg);
     test_counters(cfg);
     printf("%s: %d failure%s\n", failures ? "FAIL" : "PASS", failures, failures == 1 ? "" : "s");
     return failures ? 1 : 0;
