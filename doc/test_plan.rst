@@ -259,7 +259,8 @@ Error cases
      - ``commands``, ``l1c_ctrl``
      - ``fc_single_error_corrected``, ``fc_unknown_code_ignored``
    * - Fast-command strobe off its phase, and the relearn
-     - ``commands``, ``l1c_ctrl``
+     - ``commands``, ``l1c_ctrl``, ``commands_relearn0`` (``FC_CONFIG.relearn`` of 0, which acts
+       as 1, so each new phase is learned on its first strobe and ``CNT_FC_PHASE`` stays 0)
      - ``fc_strobe_off_phase``, ``fc_phase_error_raised``, ``fc_phase_relearned``
    * - BC0 at a wrong count, accept refused
      - ``commands``, ``l1c_ctrl``
