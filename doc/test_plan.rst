@@ -119,7 +119,7 @@ Features and targets
      - none, the testbench counts the residuals
    * - Accept windows of one to five crossings
      - ``l1c_readout``, ``readout_window1`` to ``readout_window4``, ``readout``, ``readout_pre0``,
-       ``readout_pre3``, ``readout_straddle``, ``readout_ahead``
+       ``readout_pre3``, ``readout_straddle``, ``readout_ahead``, ``readout_far``
      - ``l1a_window_1``, ``l1a_window_2``, ``l1a_window_3``, ``l1a_window_4``,
        ``l1a_window_5``, ``l1a_windows_overlap``
    * - Descriptor queue, derandomizer and busy
@@ -213,9 +213,11 @@ Corner cases
        on the bank of its own file
      - none, every frame is compared with the model
    * - Accept windows that lie ahead of the latest record in the ring (``L1A_LATENCY`` of 0), that
-       hold it (``L1A_LATENCY`` of 4 with a window of five and ``pre`` 4), and windows with ``pre``
-       of 0 and 3, on an orbit of 200 crossings so that windows span crossing zero
-     - ``readout_ahead``, ``readout_straddle``, ``readout_pre0``, ``readout_pre3``
+       hold it (``L1A_LATENCY`` of 4 with a window of five and ``pre`` 4), on an orbit of 200
+       crossings so that windows span crossing zero, windows near the far end of the ring
+       (``L1A_LATENCY`` of 370), and windows with ``pre`` of 0 and 3
+     - ``readout_ahead``, ``readout_straddle``, ``readout_far``, ``readout_pre0``,
+       ``readout_pre3``
      - ``l1a_window_4``, ``l1a_window_5``, ``l1a_windows_overlap``
    * - The shortest orbit of 16 crossings, on which every accept window lies ahead of the ring and
        an accept often shares its word with BC0
