@@ -326,7 +326,7 @@ and they are tested in the same way: alone, in mid-traffic, followed by an acces
        edges before the next orbit's window would open, so that the quiet rule defers it again).
        The block must first align on the third crossing zero, and every frame is compared with
        the model
-     - ``fc_resync``
+     - ``alignment_done``
    * - Resync after an alignment window has closed and before the first crossing of the new
        schedule is read, which cancels the switch
      - ``cancel_switch`` (two switches after reset cancelled by ``CONTROL.resync`` four edges
@@ -334,7 +334,7 @@ and they are tested in the same way: alone, in mid-traffic, followed by an acces
        then an alignment that completes). Every frame is compared with the model, which keeps the
        free-running crossing count and slots, and ``CNT_BC0`` shows that the local timebase
        kept the reset orbit length until the alignment completed
-     - ``fc_resync``
+     - ``alignment_done``
    * - Counter reset, alone and with an accept in one word
      - ``commands``, ``l1c_ctrl``, ``l1c_readout``, ``fc_words`` (BC0, accept and counter reset in
        one word, accept and counter reset, BC0 and counter reset, and BC0 and accept, each
