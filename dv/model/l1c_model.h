@@ -72,6 +72,12 @@ extern "C" {
 int l1c_model_init(const char *cfg_path, const char *scene, long long seed,
                    int eta, int phi, int et, int quadrant, int side);
 
+/* Fills word 9 of lanes 16 to 23, which would carry row 26, with a non-zero
+ * pattern in every crossing made after this call, when on is 1. The header
+ * CRC covers the pattern, and the towers of row 26 still read as zero. Call
+ * it after l1c_model_init. */
+void l1c_model_fill_row26(int on);
+
 /* Replaces the APB list with the banked writes of another file followed by
  * the BANK_SWITCH request. Use it for the second set of the reconfig
  * scene. Global registers of that file are ignored. */
@@ -105,9 +111,19 @@ int l1c_model_apb_write(long long edge, int addr, int data, int strb);
  * fast-command registers and counters). *pslverr is always predicted. */
 int l1c_model_apb_read(long long edge, int addr, int *data, int *pslverr);
 
-/* Fast-command effects, edge of the fc_valid strobe that carried them */
+/* Fast-command effects, edge of the fc_valid strobe that carried them. A
+ * resync after an alignment window has closed and before the new schedule
+ * reads its first crossing cancels the switch: the read timebase keeps its
+ * old crossing count and slots, and reads at once if it was already idle. */
 void l1c_model_resync(long long edge);
 void l1c_model_counter_reset(long long edge);
+
+/* Returns 1 while an alignment has closed its window and its schedule has
+ * not yet read its first crossing, with the edge at which the window closed,
+ * the read beat of the last crossing of the old schedule and the read beat
+ * of the first crossing of the new one. */
+int l1c_model_switch_waiting(long long *window_close, long long *last_old_beat,
+                             long long *first_beat);
 
 /* Declares that every input up to and including edge has been reported. */
 void l1c_model_advance(long long edge);
@@ -135,6 +151,12 @@ long long l1c_model_lane_word(long long seq, int lane, int word);
 void l1c_model_lane_frame(long long seq, int lane, long long header_edge,
                           int valid_mask, int header_ok, int header_crossing,
                           int flipped_word, int flipped_bit);
+
+/* Reports a payload word that lane sent with control set, at edge, in
+ * edge order and no later than edge. A locked lane counts it as a header
+ * error, because it is a control word away from the expected cycle. The
+ * word's data is used as sent and the frame keeps its status. */
+void l1c_model_lane_control(long long edge, int lane);
 
 /* Output frames */
 
@@ -181,6 +203,20 @@ int l1c_model_next_event(int seen_event_number, int *beats,
 
 /* Word 0 to 3 of beat 0 to beats - 1 of the event just fetched. */
 long long l1c_model_event_word(int beat, int word);
+
+/* Busy as the pending events set it with BUSY_LEVELS, at edge: 1 when busy_o
+ * must be set, 0 when the pending events leave it clear, -1 when the port
+ * may still be settling (the pending count changed within the last 16
+ * edges, or the hysteresis state since then is unknown). An event is
+ * pending from its accept to the fetch of its event, so call this after
+ * l1c_model_l1a and l1c_model_next_event of the same edge. The other causes
+ * of busy (reset, resync, readout disabled, phase error, no BC0 yet, an old
+ * uncopied window) are not included, and an accept dropped on a full queue
+ * stays pending until the next event is fetched. */
+int l1c_model_busy_level(long long edge);
+
+/* Accepted events whose last beat has not been fetched. */
+int l1c_model_pending(void);
 
 /* Counters and fast-command code */
 

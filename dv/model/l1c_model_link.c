@@ -8,11 +8,13 @@
 #define STORE_SIZE 1024
 #define LANE_QUEUE 64
 #define LANE_RECORDS 16
+#define LANE_STRAYS 8
 #define SLOT_HISTORY 2048
 #define ACCEPT_QUEUE 4096
 #define APB_LIST_MAX 1024
 #define RING_DEPTH 512
 #define DEFAULT_ORBIT 3564
+#define BUSY_SETTLE 16
 
 enum { HUNT, VERIFY, LOCKED };
 enum { NEXT_UNKNOWN, NEXT_GOOD, NEXT_BAD };
@@ -46,6 +48,8 @@ typedef struct {
   lane_record records[LANE_RECORDS];
   long long record_total;
   int missing_run;
+  long long stray[LANE_STRAYS];
+  int stray_count;
   uint32_t count_crc, count_header, count_lock_loss, count_late;
 } lane_state;
 
@@ -67,7 +71,7 @@ typedef struct {
 } accept_entry;
 
 static struct {
-  int initialized, in_run;
+  int initialized, in_run, fill_row26;
   l1c_scene scene;
   l1c_config file_config;
   int apb_count;
@@ -103,6 +107,10 @@ static struct {
   int schedule_switch;
   long long switch_after_beat, new_beat;
   int new_crossing, new_orbit;
+
+  /* old schedule, kept until the new one reads its first crossing */
+  int switch_waiting, old_crossing, old_orbit, old_aligned;
+  long long old_beat, last_old_beat;
   int realign_needed;
 
   /* frames */
@@ -118,6 +126,10 @@ static struct {
   int event_counter;
   uint64_t event_words[1 + 6 * 5][4];
   int event_beats;
+
+  /* busy from the pending events */
+  int pending, busy_level;
+  long long pending_since;
 } m;
 
 /* Scene store */
@@ -139,8 +151,12 @@ void l1c_model_make_crossing(long long seq, int crossing_number) {
     for (int g = 0; g < 9; g++) {
       int row = 3 * g + lane / 8;
       uint64_t word = 0;
-      if (row < L1C_ROWS)
+      if (row < L1C_ROWS) {
         for (int i = 0; i < 4; i++) word |= (uint64_t)raw[row][4 * (lane % 8) + i] << (16 * i);
+      } else if (m.fill_row26) {
+        uint64_t state = m.scene.seed ^ (uint64_t)seq << 8 ^ (uint64_t)lane;
+        word = l1c_splitmix64(&state) | 1;
+      }
       entry->payload[lane][g] = word;
     }
     entry->payload_crc[lane] = l1c_crc32_words(entry->payload[lane], 9);
@@ -222,6 +238,12 @@ static int lane_step(int index, long long edge) {
     memmove(&lane->queue[0], &lane->queue[1], sizeof(lane_frame) * (size_t)(lane->queue_count - 1));
     lane->queue_count--;
   }
+  int stray = 0;
+  while (lane->stray_count && lane->stray[0] <= edge) {
+    stray |= lane->stray[0] == edge;
+    memmove(&lane->stray[0], &lane->stray[1], sizeof(long long) * (size_t)(lane->stray_count - 1));
+    lane->stray_count--;
+  }
   int verify = (int)(m.global[L1C_G_LOCK] & 0xF), loss = (int)((m.global[L1C_G_LOCK] >> 8) & 0xF);
   int orbit = (int)m.global[L1C_G_ORBIT];
   if (verify < 1) verify = 1;
@@ -262,7 +284,8 @@ static int lane_step(int index, long long edge) {
       break;
     default:
       if (edge != lane->expected) {
-        if (have_frame && (frame.valid_mask & 1)) lane->count_header = saturating_increment(lane->count_header);
+        if ((have_frame && (frame.valid_mask & 1)) || stray)
+          lane->count_header = saturating_increment(lane->count_header);
         break;
       }
       lane->expected += 10;
@@ -318,6 +341,12 @@ static void finish_alignment(long long edge) {
   m.new_beat = first;
   m.new_orbit = (int)m.global[L1C_G_ORBIT];
   m.new_crossing = (int)(((first - m.latest_zero - 4) / 10) % m.new_orbit);
+  m.switch_waiting = 1;
+  m.old_beat = m.next_beat;
+  m.old_crossing = m.next_crossing;
+  m.old_orbit = m.read_orbit;
+  m.old_aligned = m.epoch_aligned;
+  m.last_old_beat = last_old;
   if (m.next_beat > window_open + 18) {
     m.next_beat = m.new_beat;
     m.next_crossing = m.new_crossing;
@@ -369,6 +398,7 @@ static void alignment_step(long long edge, uint32_t zero_lanes) {
 
 static void create_slot(long long beat) {
   slot_entry *slot = &m.slots[m.next_serial % SLOT_HISTORY];
+  if (m.switch_waiting && beat >= m.new_beat) m.switch_waiting = 0;
   memset(slot, 0, sizeof(*slot));
   slot->serial = m.next_serial;
   slot->beat = beat;
@@ -393,6 +423,10 @@ static void create_slot(long long beat) {
   m.next_beat = beat + 10;
   m.next_crossing = (m.next_crossing + 1) % m.read_orbit;
   if (m.schedule_switch && beat == m.switch_after_beat) {
+    m.old_beat = m.next_beat;
+    m.old_crossing = m.next_crossing;
+    m.old_orbit = m.read_orbit;
+    m.old_aligned = m.epoch_aligned;
     m.next_beat = m.new_beat;
     m.next_crossing = m.new_crossing;
     m.read_orbit = m.new_orbit;
@@ -577,6 +611,8 @@ int l1c_model_init(const char *cfg_path, const char *scene, long long seed, int 
   return 0;
 }
 
+void l1c_model_fill_row26(int on) { m.fill_row26 = on != 0; }
+
 int l1c_model_load_banked(const char *cfg_path) {
   l1c_config config;
   if (l1c_config_load(cfg_path, &config)) return -1;
@@ -619,6 +655,7 @@ void l1c_model_reset(long long edge_r0) {
   m.epoch_aligned = 0;
   m.epoch_first_pending = 0;
   m.schedule_switch = 0;
+  m.switch_waiting = 0;
   m.realign_needed = 0;
   m.slots_created = m.slots_evaluated = m.fetch_serial = 0;
   m.fetched = NULL;
@@ -626,6 +663,9 @@ void l1c_model_reset(long long edge_r0) {
   memset(m.out_crc, 0, sizeof(m.out_crc));
   m.accept_head = m.accept_count = 0;
   m.event_counter = 0;
+  m.pending = 0;
+  m.busy_level = 0;
+  m.pending_since = edge_r0;
 }
 
 /* APB */
@@ -691,6 +731,8 @@ int l1c_model_apb_write(long long edge, int addr, int data, int strb) {
       if (a == 0x002C && ((merged & 7u) < 1 || (merged & 7u) > 5 || ((merged >> 4) & 7u) >= (merged & 7u)))
         return 1;
       if (a == 0x0014 && merged < 16) return 1;
+      if (a == 0x0030 && ((merged & 0x3Fu) > 32 || ((merged >> 8) & 0x3Fu) >= (merged & 0x3Fu)))
+        return 1;
       m.global[g] = merged;
       return 0;
     }
@@ -746,9 +788,36 @@ int l1c_model_apb_read(long long edge, int addr, int *data, int *pslverr) {
   }
 }
 
+/* A realignment that starts before the new schedule reads its first crossing cancels the switch.
+ * The old count goes on at its old slots, or at once when the old schedule has already read its
+ * last crossing, which is the model's choice of an edge the specification leaves open. */
+static void cancel_switch(long long edge) {
+  if (!m.switch_waiting) return;
+  m.switch_waiting = 0;
+  if (m.schedule_switch) {
+    m.schedule_switch = 0;
+    return;
+  }
+  long long now = m.done + 1 > edge ? m.done + 1 : edge;
+  m.next_beat = m.old_beat > now ? m.old_beat : now;
+  m.next_crossing = m.old_crossing;
+  m.read_orbit = m.old_orbit;
+  m.epoch_aligned = m.old_aligned;
+  m.epoch_first_pending = 0;
+}
+
 void l1c_model_resync(long long edge) {
   simulate_to(edge);
+  cancel_switch(edge);
   start_alignment(edge);
+}
+
+int l1c_model_switch_waiting(long long *window_close, long long *last_old_beat,
+                             long long *first_beat) {
+  *window_close = m.window_close;
+  *last_old_beat = m.last_old_beat;
+  *first_beat = m.new_beat;
+  return m.switch_waiting;
 }
 
 void l1c_model_counter_reset(long long edge) {
@@ -774,6 +843,16 @@ void l1c_model_lane_frame(long long seq, int lane_index, long long header_edge, 
   }
   lane->queue[at] = frame;
   lane->queue_count++;
+}
+
+void l1c_model_lane_control(long long edge, int lane_index) {
+  if (lane_index < 0 || lane_index >= L1C_LANES) return;
+  lane_state *lane = &m.lane[lane_index];
+  if (lane->stray_count == LANE_STRAYS) {
+    fprintf(stderr, "l1c_model: lane %d control word queue full\n", lane_index);
+    return;
+  }
+  lane->stray[lane->stray_count++] = edge;
 }
 
 /* Output frames */
@@ -811,6 +890,29 @@ int l1c_model_frame_residual(int cls, int index, double *fixed_et, double *doubl
 }
 
 /* Readout */
+
+/* Follow the level part of busy. A level that the pending count held for less than BUSY_SETTLE
+ * edges may or may not have reached the port, so the state it leaves becomes unknown. */
+static void pending_change(long long edge, int amount) {
+  int high = (int)(m.global[L1C_G_BUSY] & 0x3Fu), low = (int)((m.global[L1C_G_BUSY] >> 8) & 0x3Fu);
+  int settled = edge - m.pending_since >= BUSY_SETTLE;
+  if (m.pending >= high) m.busy_level = settled || m.busy_level == 1 ? 1 : -1;
+  else if (m.pending <= low) m.busy_level = settled || m.busy_level == 0 ? 0 : -1;
+  m.pending += amount;
+  if (m.pending < 0) m.pending = 0;
+  m.pending_since = edge;
+}
+
+int l1c_model_busy_level(long long edge) {
+  int high = (int)(m.global[L1C_G_BUSY] & 0x3Fu), low = (int)((m.global[L1C_G_BUSY] >> 8) & 0x3Fu);
+  if (edge - m.pending_since < BUSY_SETTLE) return -1;
+  if (m.pending >= high) return 1;
+  if (m.pending <= low) return 0;
+  return m.busy_level;
+}
+
+int l1c_model_pending(void) { return m.pending; }
+
 static const slot_entry *latest_record(long long edge) {
   for (long long s = m.slots_evaluated - 1; s >= 0 && s >= m.slots_evaluated - SLOT_HISTORY; s--) {
     const slot_entry *slot = &m.slots[s % SLOT_HISTORY];
@@ -827,6 +929,7 @@ void l1c_model_l1a(long long edge, int local_crossing, long long orbit_count, in
     return;
   }
   m.count_l1a = saturating_increment(m.count_l1a);
+  pending_change(edge, 1);
   if (m.accept_count == ACCEPT_QUEUE) {
     fprintf(stderr, "l1c_model: accept queue full\n");
     return;
@@ -918,6 +1021,7 @@ int l1c_model_next_event(int seen_event_number, int *beats, int *event_number) {
   }
   m.accept_head = (m.accept_head + found) % ACCEPT_QUEUE;
   m.accept_count -= found;
+  pending_change(m.done, -(found + 1));
   const accept_entry *a = &m.accepts[m.accept_head];
   build_event(a, m.done + 1);
   *beats = m.event_beats;

@@ -12,12 +12,26 @@ class l1c_env extends l1c_env_base;
     int wrong;
     int late;
     int guard;
+    int strays;
     setup_model();
+
+    // Free-running read beats fall two edges after every crossing-zero window closes, so that a
+    // resync there finds the old schedule still reading its last crossing
+    if (cfg.scene == "cancel") begin
+      r0 = 13;
+      cancels_wanted = 2;
+      void'($value$plusargs("CANCELS=%d", cancels_wanted));
+    end
+    hold_orbit = cfg.scene == "cancel" || cfg.scene == "restart";
 
     // Place crossing zero after the configuration and the lock wait
     guard = 10 + 4 * (list_addr.size() + 6) + 400;
     if (cfg.scene == "links") guard += 10 * lock_timeout + 600;
     g_zero = (r0 + guard - LaneStart) / 10;
+
+    // On a short orbit, keep the first crossing zero well clear of the end of the lock wait,
+    // whose edge the specification leaves open, so that the quiet rule cannot go either way
+    if (g_zero % cfg.orbit < 12) g_zero += 12 - g_zero % cfg.orbit;
     store = new(cfg.orbit, int'((longint'(cfg.orbit) - g_zero % cfg.orbit) % cfg.orbit));
     g_l1a_on = g_zero + l1a_latency + 12;
 
@@ -66,6 +80,9 @@ class l1c_env extends l1c_env_base;
     strobes = new(apb);
     strobes.active = cfg.scene == "strobes";
     strobes.plan(fc, store, g_l1a_on + 100);
+    regs = new(apb);
+    regs.active = cfg.scene == "registers";
+    regs.plan(fc, g_l1a_on + 200, cfg.orbit);
 
     // The spy test masks one lane that does not set the latency
     if (spy.active)
@@ -225,6 +242,47 @@ class l1c_env extends l1c_env_base;
           crc_lane, flood_length, g_flood);
     end
     if (cfg.scene == "reset") g_reset = g_zero + 800;
+
+    // The window opens on the crossing-zero header of the lane without skew
+    if (cfg.scene == "restart") begin
+      restart_at.push_back(lanes[shuffle[0]].header_edge(g_zero) + 8);
+      restart_at.push_back(lanes[shuffle[0]].header_edge(g_zero + cfg.orbit) - 6);
+      $display(
+          "[tb] restart: resyncs at edge %0d inside the first window and at %0d, six edges before the second opens",
+          restart_at[0], restart_at[1]);
+    end
+
+    // Payload words sent with the control flag set
+    if ($value$plusargs("STRAY_CTRL=%d", strays)) begin
+      for (int i = 0; i < strays; i++) begin
+        int lane;
+        longint g;
+        lane = rng.below(24);
+        g = g_zero + l1a_latency + 40 + 37 * i;
+        lanes[lane].stray_control[g] = 1 + rng.below(9);
+        if (i == 0) fc.extra[g+l1a_latency] = 4'b0010;
+        $display("[tb] payload word %0d of lane %0d sent with control set in crossing index %0d",
+                 lanes[lane].stray_control[g], lane, g);
+      end
+    end
+
+    // Command words that carry an accept together with BC0 or counter reset
+    if ($test$plusargs("FC_WORDS=1")) begin
+      longint g;
+      g = g_l1a_on + 40;
+      while (store.crossing_of(g) != 0) g++;
+      fc.extra[g] = 4'b1010;
+      fc.extra[g+3] = 4'b0010;
+      fc.extra[g+60] = 4'b1010;
+      fc.extra[g+63] = 4'b0010;
+      fc.extra[g+cfg.orbit] = 4'b1000;
+      fc.extra[g+cfg.orbit+3] = 4'b0010;
+      fc.extra[g+2*cfg.orbit] = 4'b0010;
+      fc.extra[g+2*cfg.orbit+60] = 4'b1000;
+      $display(
+          "[tb] command words: BC0, accept and counter reset at index %0d, accept and counter reset at %0d, BC0 and counter reset at %0d, BC0 and accept at %0d",
+          g, g + 60, g + cfg.orbit, g + 2 * cfg.orbit);
+    end
   endfunction
 
   // Scene actions at the middle of each crossing of the lane timebase
@@ -233,6 +291,7 @@ class l1c_env extends l1c_env_base;
     l1c_apb_txn txn;
     if ((e - LaneStart - cfg.skew) % 10 != 0) return;
     g = tx_index(e);
+    regs.crossing(g);
 
     // Accepts run once the ring holds the crossings they read
     if (g == g_l1a_on) begin
@@ -362,6 +421,71 @@ class l1c_env extends l1c_env_base;
     end
   endfunction
 
+  // Cancel each alignment switch while the old schedule still reads its last crossing
+  function void cancel_step();
+    longint window_close;
+    longint last_old;
+    longint first_new;
+    longint low;
+    longint high;
+    if (cancel_txn != null && cancel_txn.done_edge > 0) begin
+      if (cancel_txn.done_edge != cancel_target) begin
+        run_errors++;
+        $display("[tb] ERROR: cancelling resync ended at edge %0d, planned for %0d",
+                 cancel_txn.done_edge, cancel_target);
+      end
+      cancel_txn = null;
+    end
+    if (cancel_txn != null || l1c_model_switch_waiting(window_close, last_old, first_new) == 0)
+      return;
+    if (window_close == cancel_window) return;
+    cancel_window = window_close;
+
+    // The local timebase takes the written orbit length only from an alignment that completes
+    if (cancels_done + cancels_missed >= cancels_wanted) begin
+      if (fc_ref.orbit != cfg.orbit) begin
+        fc_ref.orbit = cfg.orbit;
+        $display("[tb] alignment with its window closed at %0d kept, local orbit %0d crossings",
+                 window_close, cfg.orbit);
+      end
+      return;
+    end
+
+    // Keep four edges after the close and four before the old schedule's last read beat ends
+    low  = window_close + 4;
+    high = last_old + 5;
+    if (e + 4 < low || e + 4 > high || !apb.idle()) begin
+      cancels_missed++;
+      run_errors++;
+      $display(
+          "[tb] ERROR edge %0d: no room to cancel the switch, window closed at %0d, old schedule's last read beat %0d, first new beat %0d",
+          e, window_close, last_old, first_new);
+      return;
+    end
+    cancel_target = e + 4;
+    cancel_txn = new(1, 'h0008, 3, "cancel");
+    apb.push(cancel_txn);
+    cancels_done++;
+    $display(
+        "[tb] resync planned for edge %0d: window closed at %0d, old schedule's last read beat %0d, first new beat %0d",
+        cancel_target, window_close, last_old, first_new);
+  endfunction
+
+  // Resync the alignment that is under way at the planned edges
+  function void restart_step();
+    l1c_apb_txn txn;
+    foreach (restart_at[i])
+    if (e + 4 == restart_at[i]) begin
+      if (!apb.idle()) begin
+        run_errors++;
+        $display("[tb] ERROR edge %0d: APB busy, the resync for edge %0d cannot be placed", e,
+                 restart_at[i]);
+      end
+      txn = new(1, 'h0008, 3, "restart");
+      apb.push(txn);
+    end
+  endfunction
+
   // A reset that the spy or rate test asks for, in mid-capture or mid-interval
   function void unit_reset_step();
     if (!(spy.reset_requested || rates.reset_requested)) return;
@@ -382,6 +506,7 @@ class l1c_env extends l1c_env_base;
     else rates.frame(e, sb.actual_words, sb.actual_words, boundary);
     if (!had_expected) return;
     link = sb.expected_words[0][9];
+    if (link[48] && first_aligned_edge < 0) first_aligned_edge = sb.capture_edge;
     if (link[48] && sb.actual_words[0][0][27:16] >= 12'(cfg.orbit)) long_orbit_frames++;
     g = -1;
     if (link[48]) void'(sb.latency_of(sb.capture_edge, sb.expected_crossing, g));
@@ -393,7 +518,7 @@ class l1c_env extends l1c_env_base;
   function bit unit_tests_done();
     if (g_resync_done >= 0 && (tx_index(e) < g_resync_done || resync_state != 0)) return 0;
     return (!spy.active || spy.finished) && (!rates.active || rates.finished) &&
-        (!strobes.active || strobes.finished);
+        (!strobes.active || strobes.finished) && (!regs.active || regs.finished);
   endfunction
 
   function void resync_step(bit busy);
@@ -625,6 +750,7 @@ class l1c_env extends l1c_env_base;
         end
         rates.step(e, busy, fc_ref.got_bc0, fc_ref.got_l1a, sink.event_done,
                    sb.events_dropped - dropped_before);
+        if (cfg.busy_check) check_busy_level(busy);
 
         // Take APB transfers after the counts of the same edge, because a write in the cycle of
         // a count clears the counter and a read takes its value at its setup edge
@@ -639,6 +765,8 @@ class l1c_env extends l1c_env_base;
         if (busy && e > r0 + 10 * (g_l1a_on - g_zero)) busy_edges++;
         busy_last = busy;
         scene_step();
+        if (hold_orbit) cancel_step();
+        restart_step();
         spy.step(e, LaneStart + 10 * (g_l1a_on + 20));
         rates.sequence_step(e);
         strobes.step(e);
@@ -675,21 +803,26 @@ class l1c_env extends l1c_env_base;
     int total;
     int frames_sent;
     int flips_sent;
+    int strays_sent;
     frames_sent = 0;
     flips_sent  = 0;
+    strays_sent = 0;
     foreach (lanes[l]) begin
       frames_sent += lanes[l].frames_sent;
       flips_sent += lanes[l].flips_sent;
+      strays_sent += lanes[l].strays_sent;
     end
     $display("[tb] ---------------- summary ----------------");
     cfg.show();
     $display("[tb] input lane frames %0d, payload bits flipped %0d, BC0 sent %0d", frames_sent,
              flips_sent, fc.sent_bc0);
+    if (strays_sent > 0) $display("[tb] payload words sent with control set %0d", strays_sent);
     sb.summary();
     sums_ref.summary();
     spy.summary();
     rates.summary();
     strobes.summary();
+    regs.summary();
     $display(
         "[tb] accepts sent %0d, accepted %0d (while busy %0d), refused %0d, events %0d, dropped %0d",
         fc.sent_l1a, fc_ref.accepted, fc_ref.accepted_busy, fc_ref.refused, sb.events,
@@ -703,8 +836,9 @@ class l1c_env extends l1c_env_base;
     total = errors();
     if (!sb.residual_ok()) total++;
 
-    // The readout target: nothing lost and busy never raised
-    if (cfg.scene == "readout" && !cfg.harsh && (busy_rises > 0 || sb.events_dropped > 0)) begin
+    // The readout target: nothing lost and busy never raised at the reset busy levels
+    if (cfg.scene == "readout" && !cfg.harsh && busy_levels == 'h1820 &&
+        (busy_rises > 0 || sb.events_dropped > 0)) begin
       total++;
       $display("[tb] ERROR: readout target missed, busy rose %0d times, %0d events dropped",
                busy_rises, sb.events_dropped);
@@ -716,6 +850,27 @@ class l1c_env extends l1c_env_base;
     total += resync_scene_errors();
     total += orbit_scene_errors();
     total += counter_scene_errors();
+    total += busy_level_errors_at_end();
+    if (cfg.scene == "restart") begin
+      $display("[tb] restart scene: first aligned frame at edge %0d, resyncs at %0d and %0d",
+               first_aligned_edge, restart_at[0], restart_at[1]);
+      if (first_aligned_edge < restart_at[1]) begin
+        total++;
+        $display("[tb] ERROR: the block aligned before the second resync");
+      end
+    end
+    if (cancels_wanted > 0) begin
+      $display("[tb] cancel scene: %0d of %0d switches cancelled", cancels_done, cancels_wanted);
+      if (cancels_done < cancels_wanted) begin
+        total++;
+        $display("[tb] ERROR: the cancel scene cancelled %0d switches, expected %0d", cancels_done,
+                 cancels_wanted);
+      end
+    end
+    if (sb.require_file_bank && sums_ref.file_bank == 0) begin
+      total++;
+      $display("[tb] ERROR: no frame was checked on the bank of the configuration file");
+    end
     if (cfg.scene == "sums") total += sums_ref.coverage_errors();
     if (sb.aligned_frames == 0) begin
       total++;

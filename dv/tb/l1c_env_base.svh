@@ -15,6 +15,7 @@ class l1c_env_base;
   l1c_spy_test spy;
   l1c_rate_test rates;
   l1c_strobe_test strobes;
+  l1c_reg_test regs;
 
   // Time and reset
   longint e = 0;
@@ -31,6 +32,7 @@ class l1c_env_base;
   int region_quadrant = 0;
   int region_side = 0;
   int seed_threshold = 10;
+  int busy_levels = 'h1820;
   bit identity_cal = 1;
   int identity[4] = '{32'h8080_8080, 32'h2000_0000, 32'h6000_4000, 32'h00C0_8040};
   longint g_zero;
@@ -60,6 +62,20 @@ class l1c_env_base;
 
   // Orbit scene: the system's new orbit length and its schedule
   int new_orbit = 0;
+
+  // Cancel scene: resyncs between the close of an alignment window and the first crossing of its
+  // schedule
+  int cancels_wanted = 0;
+  int cancels_done = 0;
+  int cancels_missed = 0;
+  longint cancel_window = -1;
+  l1c_apb_txn cancel_txn;
+  longint cancel_target;
+
+  // Restart scene: resyncs inside the first alignment window and just before the second opens
+  longint restart_at[$];
+  longint first_aligned_edge = -1;
+  bit hold_orbit = 0;
 
   // Counter scene: a flood of refused accepts in corrected words and of CRC errors on one lane
   longint g_flood = -1;
@@ -93,6 +109,12 @@ class l1c_env_base;
   bit busy_last = 1;
   bit watchdog_fired = 0;
 
+  // Busy against the pending events: edges checked at or above high, inside the band with busy
+  // set and clear, and at or below low
+  int busy_level_errors = 0;
+  int busy_level_checks[4] = '{0, 0, 0, 0};
+  int pending_most = 0;
+
   function new(virtual l1c_tb_if vif, l1c_tb_cfg cfg);
     this.vif = vif;
     this.cfg = cfg;
@@ -103,7 +125,8 @@ class l1c_env_base;
   function string model_scene();
     if (cfg.scene == "reset" || cfg.scene == "commands" || cfg.scene == "spy" ||
         cfg.scene == "rates" || cfg.scene == "resync" || cfg.scene == "orbit" ||
-        cfg.scene == "counters" || cfg.scene == "strobes")
+        cfg.scene == "counters" || cfg.scene == "strobes" || cfg.scene == "registers" ||
+        cfg.scene == "cancel" || cfg.scene == "restart")
       return "pileup";
     return cfg.scene;
   endfunction
@@ -132,6 +155,10 @@ class l1c_env_base;
         ) < 0) begin
       $fatal(1, "[tb] FAIL: model init failed for %s scene %s", cfg.config_file, model_scene());
     end
+    if ($test$plusargs("ROW26=1")) begin
+      l1c_model_fill_row26(1);
+      $display("[tb] word 9 of lanes 16 to 23 carries a non-zero pattern");
+    end
     for (int i = 0; i < l1c_model_apb_count(); i++) begin
       void'(l1c_model_apb_get(i, addr, data));
       list_addr.push_back(addr);
@@ -144,6 +171,7 @@ class l1c_env_base;
         region_side = (data >> 2) & 1;
       end
       if (addr == 'h1000) seed_threshold = data & 'hFF;
+      if (addr == 'h0030) busy_levels = data & 'h3F3F;
       if (addr >= 'h1200 && addr < 'h1600 && data != identity[(addr>>2)&3]) identity_cal = 0;
     end
     $display("[tb] model configuration %s: %0d register writes", cfg.config_file, list_addr.size());
@@ -166,7 +194,7 @@ class l1c_env_base;
       apb.push(txn);
     end
     if ($test$plusargs("WINDOW=") || cfg.scene == "readout") begin
-      txn = new(1, 'h002C, ((cfg.window > 2 ? 2 : cfg.window - 1) << 4) | cfg.window, "window");
+      txn = new(1, 'h002C, (cfg.pre << 4) | cfg.window, "window");
       apb.push(txn);
     end
     txn = new(1, 'h0008, control, "control");
@@ -202,6 +230,11 @@ class l1c_env_base;
     txn.predicted = 1;
   endfunction
 
+  // Orbit length writes that the decoder takes at once, because the scene aligns right after them
+  function bit follows_orbit_write(l1c_apb_txn txn);
+    return txn.origin != "orbit change" && !regs.owns(txn) && !hold_orbit;
+  endfunction
+
   // Handle the APB transfers that ended at this edge
   function void apb_done();
     l1c_apb_txn txn;
@@ -225,8 +258,8 @@ class l1c_env_base;
         if (!txn.slverr) begin
           if (txn.addr == 'h0008) fc_ref.readout_enable = txn.data[0];
           // The local timebase takes a changed length at the next alignment, which the scene follows
-          if (txn.addr == 'h0014 && txn.origin != "orbit change") fc_ref.orbit = txn.data & 'hFFF;
-          if (txn.addr == 'h0024) fc_ref.relearn = txn.data & 'hF;
+          if (txn.addr == 'h0014 && follows_orbit_write(txn)) fc_ref.orbit = txn.data & 'hFFF;
+          if (txn.addr == 'h0024 && txn.strb[0]) fc_ref.relearn = txn.data & 'hF;
           if (txn.addr == 'h001C) sb.lane_mask = longint'(txn.data) & 'hFF_FFFF;
           if (txn.addr == 'h0008 && txn.data[1]) start_resync("CONTROL.resync");
 
@@ -338,6 +371,55 @@ class l1c_env_base;
     end
   endfunction
 
+  // Compare busy_o with the level that the model's pending events give, where nothing else raises it
+  function void check_busy_level(bit busy);
+    int level;
+    int pending;
+    int high;
+    int low;
+    int kind;
+    bit quiet;
+    quiet = stage == 0 && resync_state == 0 && fc_ref.bc0_seen && !fc_ref.phase_error;
+    if (!quiet || !fc_ref.readout_enable || tx_index(e) < g_l1a_on) return;
+    pending = l1c_model_pending();
+    if (pending > pending_most) pending_most = pending;
+    level = l1c_model_busy_level(e);
+    if (level < 0) return;
+    high = busy_levels & 'h3F;
+    low  = (busy_levels >> 8) & 'h3F;
+    kind = pending >= high ? 0 : pending <= low ? 3 : level == 1 ? 1 : 2;
+    busy_level_checks[kind]++;
+    if (busy != level[0]) begin
+      busy_level_errors++;
+      if (busy_level_errors < 10)
+        $display(
+            "[tb] ERROR edge %0d: busy_o %0d with %0d events pending (high %0d, low %0d), expected %0d",
+            e,
+            busy,
+            pending,
+            high,
+            low,
+            level
+        );
+    end
+  endfunction
+
+  // Every busy case of the level test was reached, with nothing dropped
+  function int busy_level_errors_at_end();
+    if (!cfg.busy_check) return 0;
+    $display(
+        "[tb] busy levels 0x%04x: %0d edges at or above high, %0d in the band set and %0d clear, %0d at or below low, at most %0d pending, %0d errors",
+        busy_levels, busy_level_checks[0], busy_level_checks[1], busy_level_checks[2],
+        busy_level_checks[3], pending_most, busy_level_errors);
+    if (busy_level_checks[0] == 0 || busy_level_checks[1] == 0 || busy_level_checks[2] == 0 ||
+        busy_level_checks[3] == 0 || sb.events_dropped > 0 || pending_most >= 32) begin
+      $display(
+          "[tb] ERROR: the busy level test must check every level case with fewer than 32 events pending and none dropped");
+      return 1;
+    end
+    return 0;
+  endfunction
+
   // Accepted events whose last beat has not been taken
   function int outstanding_events();
     return (fc_ref.accepted - epoch_accepted) - (sb.events + sb.events_dropped - epoch_events);
@@ -352,6 +434,12 @@ class l1c_env_base;
     for (int k = 0; k < 4; k++) counters.push_back('h0100 + 16 * l + 4 * k);
     txn = new(0, 'h000C, 0, "status");
     apb.push(txn);
+
+    // Lanes outside the last alignment window read as cleared
+    if (cfg.scene == "links") begin
+      txn = new(0, 'h0050, 0, "aligned lanes");
+      apb.push(txn);
+    end
     foreach (counters[i]) begin
       txn = new(0, counters[i], 0, "counter");
       txn.check_counter = 1;
@@ -488,7 +576,7 @@ class l1c_env_base;
   function int errors();
     return sb.failures() + reset_errors + apb_errors + apb.protocol_errors + sink.protocol_errors +
         counter_errors + status_errors + run_errors + int'(watchdog_fired) + sums_ref.errors +
-        spy.errors + rates.errors + strobes.errors;
+        spy.errors + rates.errors + strobes.errors + regs.errors + busy_level_errors;
   endfunction
 
 endclass

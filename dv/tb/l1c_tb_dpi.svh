@@ -12,6 +12,7 @@ import "DPI-C" function int l1c_model_init(
   input int side
 );
 import "DPI-C" function int l1c_model_load_banked(input string cfg_path);
+import "DPI-C" function void l1c_model_fill_row26(input int on);
 import "DPI-C" function int l1c_model_apb_count();
 import "DPI-C" function int l1c_model_apb_get(
   input  int index,
@@ -34,6 +35,11 @@ import "DPI-C" function int l1c_model_apb_read(
   output int pslverr
 );
 import "DPI-C" function void l1c_model_resync(input longint at_edge);
+import "DPI-C" function int l1c_model_switch_waiting(
+  output longint window_close,
+  output longint last_old_beat,
+  output longint first_beat
+);
 import "DPI-C" function void l1c_model_counter_reset(input longint at_edge);
 import "DPI-C" function void l1c_model_advance(input longint at_edge);
 
@@ -56,6 +62,10 @@ import "DPI-C" function void l1c_model_lane_frame(
   input int header_crossing,
   input int flipped_word,
   input int flipped_bit
+);
+import "DPI-C" function void l1c_model_lane_control(
+  input longint at_edge,
+  input int lane
 );
 
 // Output frames
@@ -93,6 +103,8 @@ import "DPI-C" function longint l1c_model_event_word(
   input int beat,
   input int word
 );
+import "DPI-C" function int l1c_model_busy_level(input longint at_edge);
+import "DPI-C" function int l1c_model_pending();
 
 // Counters and fast-command code
 import "DPI-C" function int l1c_model_counter(input int addr);
