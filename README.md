@@ -25,7 +25,7 @@ master. Configuration is through APB4. The specification is `doc/interface.rst`.
 
 | Unit | Function |
 |---|---|
-| `l1c_link_rx` | 24 lane receivers (lock FSM, header check, CRC-32), 32-word elastic buffers, alignment to crossing zero with the 16-cycle window, masking, link status, lane counters, lane words for the spy buffer |
+| `l1c_link_rx` | 24 lane receivers (lock FSM, header check, CRC-32), 32-word elastic buffers in register-file macros, alignment to crossing zero with the 16-cycle window, masking, link status, lane counters, lane words for the spy buffer |
 | `l1c_tower_cal` | 96 calibrators a cycle, four-segment gain per column for ECAL and HCAL, two banks |
 | `l1c_pileup` | ρ per η ring from a reciprocal table, two cycles after the last row |
 | `l1c_window` | 3×3, 5×5, 9×9 sums and strict and loose maxima for 84 sites a cycle |
@@ -37,11 +37,11 @@ master. Configuration is through APB4. The specification is `doc/interface.rst`.
 | `l1c_out_framer` | three output lanes at the fixed slot, CRC-32, link quality word, crossing record |
 | `l1c_readout` | 512-crossing ring in SRAM macros, windows of 1 to 5, 32 descriptors, 16-event derandomizer, AXI4-Stream master, busy |
 | `l1c_spy` | 64 crossings of all 24 input lanes in SRAM macros, armed at once or at a crossing, read back over APB |
-| `l1c_ctrl` | APB4 slave, configuration bus, bank switch, fast-command decoder, local timebase, rate counters over a programmable number of orbits |
+| `l1c_ctrl` | APB4 slave, configuration bus, bank switch, fast-command decoder, local timebase, the fast-command counters with `CNT_L1A` and `EVENT_COUNT`, rate counters over a programmable number of orbits |
 
 Memories sit behind two wrappers in `rtl/mem`: `l1c_ram_sp` (one port, ASAP7 fakeram macros)
 and `l1c_ram_dp` (one write and one read port, flops up to 4,096 bits and fakeregfile macros
-above). The derandomizer's 16-entry header table is read by two ports in the same cycle, so it
+above, or at any size with `ForceMacros`, as for the lane elastic buffers). The derandomizer's 16-entry header table is read by two ports in the same cycle, so it
 stays a flop array outside the wrappers. Per-crossing results that are read more than ten cycles
 after they are made (the ρ of the jet finder and of the merge sorters, the towers of the energy
 sums) sit in `l1c_serial_store`, which indexes an `l1c_ram_dp` by the low bits of the crossing
@@ -129,16 +129,17 @@ Unit figures (`make synth DESIGN=<unit>`). The units marked with an asterisk wer
 commit 261c324 and the unmarked ones at commit 1f2e453. Later changes to their sources leave the
 full-size logic as it was. The jet sorter's padded network and the link registers' part group of
 lanes and the calibration's unmapped columns take effect only at the reduced geometry, the
-presort's wider rank comparison was proved equivalent at full size with Yosys, and the control
-unit's highest busy level is still 32. The window (†) was synthesized from its shared-partials change before a later
-commit that only narrowed an internal port of the shared stage. Its ports are those of this release.
-The spy and the readout (‡) were synthesized from this release's RTL, which registers every write
-into their SRAM macros. Their run times exclude the timing step.
+presort's wider rank comparison was proved equivalent at full size with Yosys. The window (†) was
+synthesized from its shared-partials change, before the sharing change described below, which was
+measured at the reduced geometry only.
+The link receiver, the calibration, the readout, the spy and the control unit (‡) were synthesized
+from this release's RTL.
+Their run times exclude the timing step.
 
 | Unit | Worst setup slack | Cells | Registers | Macros | Run time | Peak memory |
 |---|---|---|---|---|---|---|
-| `l1c_link_rx` | +1203 ps | 360,367 | 65,097 | 0 | 8:03 | 1.8 GB |
-| `l1c_tower_cal` * | +980 ps | 270,690 | 31,436 | 0 | 33:47 | 1.4 GB |
+| `l1c_link_rx` ‡ | +1190 ps | 88,121 | 14,433 | 48 | 8:12 | 0.6 GB |
+| `l1c_tower_cal` ‡ | +907 ps | 181,844 | 26,359 | 0 | 17:18 | 1.1 GB |
 | `l1c_pileup` * | +653 ps (ρ stage +711 ps) | 118,614 | 4,475 | 0 | 12:09 | 0.8 GB |
 | `l1c_window` † | +811 ps | 666,836 | 84,763 | 0 | about 88 min, on a heavily loaded machine | about 6 GB |
 | `l1c_jet_finder` | +526 ps | 86,985 | 6,333 | 0 | 6:38 | 0.7 GB |
@@ -147,9 +148,9 @@ into their SRAM macros. Their run times exclude the timing step.
 | `l1c_merge_sort` (each of two) | +961 ps | 99,783 | 7,297 | 0 | 11:57 | 0.9 GB |
 | `l1c_energy_sums` | +1006 ps | 37,019 | 4,415 | 0 | 3:06 | 0.5 GB |
 | `l1c_out_framer` * | +1474 ps | 37,020 | 7,787 | 0 | 4:31 | 0.4 GB |
-| `l1c_readout` ‡ | +966 ps | 55,975 | 10,750 | 24 | 0:46 | 0.4 GB |
+| `l1c_readout` ‡ | +952 ps | 55,998 | 10,726 | 24 | 2:21 | 0.5 GB |
 | `l1c_spy` ‡ | +545 ps | 19,325 | 1,714 | 18 | 0:39 | 0.4 GB |
-| `l1c_ctrl` * | +1065 ps | 6,326 | 1,362 | 0 | 1:12 | 0.3 GB |
+| `l1c_ctrl` ‡ | +917 ps | 6,876 | 1,412 | 0 | 0:36 | 0.3 GB |
 
 Run times are wall clock on this 8-core machine with up to three syntheses side by side
 (`NUM_CORES=2` or 3), so they are only a guide.
@@ -162,6 +163,13 @@ bit per centre at the quadrant seam). This took `make synth DESIGN=l1c_window` f
 Yosys generic gates with each module synthesized on its own, the three centre rows went from
 279,299, 286,803 and 298,591 gates to 166,912, 158,344 and 174,528, and the new shared stage has
 120,958. The three row stages (34,107 gates each) did not change.
+
+The window now also takes the centre-row halves and the three-wide maxima and sums from the row
+stages, and groups the 9 × 9 row maxima into runs of rows that the quadrant seam never splits. It
+clears the rows outside the crossing as they arrive and takes the 3 × 3 HCAL sum as the T sum less
+the ECAL sum. This took `make synth DESIGN=l1c_window GEOMETRY=reduced` from 99,261 cells (13,651
+registers, +863 ps) to 63,330 cells (12,239 registers, +602 ps). The full-size figures in the table
+above were measured before this change and were not measured again.
 
 The linked top (`make synth` at commit 1f2e453, before the spy and readout registered their
 macro writes) has 2,007,762 cells (241,342 registers,
@@ -231,9 +239,9 @@ Cells after synthesis at the reduced geometry:
 | `l1c_pileup` | 30,560 | +830 ps | `make synth DESIGN=l1c_pileup GEOMETRY=reduced` |
 | `l1c_readout` | 32,939 and 18 SRAM macros | +902 ps | `make synth DESIGN=l1c_readout GEOMETRY=reduced` |
 | `l1c_out_framer` | 36,386 | +1475 ps | `make pnr DESIGN=l1c_out_framer GEOMETRY=reduced`, timed after its synthesis |
-| `l1c_tower_cal` | 69,421 | +1056 ps | `make synth DESIGN=l1c_tower_cal GEOMETRY=reduced` |
+| `l1c_tower_cal` | 45,931 | +977 ps | `make synth DESIGN=l1c_tower_cal GEOMETRY=reduced` |
 | `l1c_link_rx` | 91,178 | +1358 ps | `make synth DESIGN=l1c_link_rx GEOMETRY=reduced` |
-| `l1c_window` | 99,261 | +863 ps | `make synth DESIGN=l1c_window GEOMETRY=reduced` |
+| `l1c_window` | 63,330 | +602 ps | `make synth DESIGN=l1c_window GEOMETRY=reduced` |
 
 ## Known issues
 
@@ -251,7 +259,7 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | The lane alignment proof's skew properties have no simulation form | They rest on the proof's lane model (offsets, lock and mask held, orbits at least 160 cycles apart). In simulation the checker tests the window membership, the 16 quiet cycles before the window and the start of the first aligned crossing instead. |
 | The link receiver testbench's model differs in one case | A realignment on the edge at which an old crossing starts counts that crossing toward `LOCK_CONFIG.timeout` in the model, while the RTL restarts the count. No test checks the count there. |
 | Some cover points are weak | The two plateau-edge cover points of the calibration checker count equal towers of at least 5 GeV across the core and halo boundary, which pileup scenes also hit. The testbench's cover points `jet_tie_won_across_phi_edge` to `jet_tie_inside_core` confirm plateaus with equal 9 × 9 sums at the ports in the `ties` tests. |
-| Fast-command counts land after their strobe | `CNT_FC_SINGLE`, `CNT_FC_DOUBLE` and `CNT_FC_PHASE` count two edges after the strobe, and `CNT_L1A`, `CNT_REFUSED` and `CNT_BC0` later still, so a clear that ends one edge after the strobe leaves the count in place. `counters_strobe_edges` fails on this and is listed in `dv/known_issues.txt`. The specification does not give the edge of a count, so either the counters must count at the strobe or the specification must state the delay. |
+| Some control registers are sampled before the read's setup edge | `CROSSING`, `ORBIT_COUNT` and `STATUS` show the timebase up to two edges before the setup edge of the read. The specification gives the edge of a counter read but not of these registers, so no test checks it. |
 | CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. CI was not measured on a 2-core machine. |
 | A fourth serial-indexed store remains | The framer's `l1c_out_store` (with a same-cycle bypass, read on every cycle) is the same mechanism as `l1c_serial_store`. It was not merged into it, because the store's serial-match assertion expects a read only where the consumer uses the data. |
 | Sum overflow is not clamped | No sum can overflow at this geometry, which an elaboration check enforces, so the clamp of the Energy sums section is not built and no test reaches it. |
