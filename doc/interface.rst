@@ -382,7 +382,9 @@ the orbit length. A strobe with BC0 sets it to zero and increments the orbit cou
 arrives when the counter was not at orbit length − 1 is counted in ``CNT_BC0``, except the first
 BC0 after reset or after a phase relearn. Until that first BC0 the counter is not trusted, busy
 stays raised and L1 accepts are refused. The local crossing of a strobe is the counter value
-after that strobe's update.
+after that strobe's update. The counter wraps at the orbit length that the read timebase took at
+its latest alignment, so a write of ``ORBIT_LENGTH`` reaches the fast-command side when the next
+alignment completes.
 
 An L1 accept is refused, and counted in ``CNT_REFUSED``, before the first BC0, during a phase
 error, during a resync and while readout is disabled. A refused accept does not advance the
