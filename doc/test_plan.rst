@@ -651,16 +651,16 @@ Results
      - Figure
      - Measured by
    * - Line coverage of the RTL
-     - 97.5% (676 of 693 points)
+     - 97.1% (697 of 718 points)
      - ``make coverage``
    * - Branch coverage of the RTL
-     - 98.2% (866 of 882 arms)
+     - 97.9% (888 of 907 arms)
      - ``make coverage``
    * - Cover points
-     - 104 of 104 hit, none waived
+     - 105 of 105 hit, none waived
      - ``make coverage``
    * - Runs
-     - 77 unit and top-level runs passed
+     - 97 unit and top-level runs passed
      - ``make coverage``
 
 

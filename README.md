@@ -68,6 +68,7 @@ the ASAP7 platform and Icarus Verilog.
 | `make run SCENE=links SKEW=16 DROP_LANE=7 CRC_ERR=3` | lane deskew, loss and CRC errors |
 | `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50` | readout under backpressure |
 | `make run SCENE=reconfig` | bank switch at an orbit boundary under traffic |
+| `make run SCENE=readout ARGS="+CONFIG=dv/tests/cases/busy_levels.cfg +BUSY_CHECK=1 +WINDOW=2 +SINK_READY=20"` | `busy_o` against programmed busy levels |
 | `make run SCENE=dense` | 28 e/γ and τ candidates in one row group, more than twelve per crossing |
 | `make run SCENE=sums ARGS="+CONFIG=dv/tests/cases/sums.cfg +QUADRANT=2 +ORBIT=200"` | known ET, HT, MEx and MEy, masks, thresholds and saturation |
 | `make model && ./build/l1c_model --scene plateau --config cfg/default.cfg --dump` | the C model alone |
@@ -107,10 +108,10 @@ self-test, which passes `make test-model`.
 | e/γ ET residual | same, with exact positions | 7,631 of 7,631 candidates (100%), 11,913 e/γ and 226,952 τ objects with no field mismatch | `make run SCENE=pileup N=20000 SEED=11` |
 | Readout | nothing lost, busy never raised at one accept per 40 crossings | 400 events, nothing lost, busy never rose in traffic | `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50` |
 | Readout, three bursts within 39 crossings | busy never raised | 14 events pending, busy low | `make unit` (`l1c_readout`) |
-| Tests | every test passes | 78 of 79 (model self-test, 14 unit testbenches, 63 of 64 top-level tests). `counters_strobe_edges` fails, see Known issues | `make test` |
-| Mutants | every one killed or proved equivalent, at most two waived | 45 rows: 42 killed, 19 proved equivalent, 11 and 29 waived as equivalent, none surviving | `make mutants` |
-| Line and branch coverage | 90% each | 97.5% of 693 line points and 98.2% of 882 branch arms in the RTL | `make coverage` |
-| Cover points | every one hit or waived with a reason | 104 of 104 hit, none waived | `make coverage` |
+| Tests | every test passes | 98 of 98 (model self-test, 14 unit testbenches, 83 top-level tests) | `make test` |
+| Mutants | every one killed or proved equivalent, at most two waived | 45 rows: 43 killed, 19 proved equivalent, 11 waived as equivalent, none surviving | `make mutants` |
+| Line and branch coverage | 90% each | 97.1% of 718 line points and 97.9% of 907 branch arms in the RTL | `make coverage` |
+| Cover points | every one hit or waived with a reason | 105 of 105 hit, none waived | `make coverage` |
 | Formal | ordering, nothing lost, progress, at small sizes | nine proofs pass, eight unbounded: readout event order and drops only under busy, output frame order, the frame at its fixed slot and header spacing, lane alignment against skew, bank switch at crossing zero, merge sorter rank placement; sink service is bounded at 50 cycles | `make formal` |
 | CI time | half an hour on 8 cores, under 180 CPU-minutes | 22 minutes 47 seconds on this 8-core machine beside three layouts, 71.6 CPU-minutes (4,016 s user, 278 s system), peak 2.5 GB. An earlier run of commit 504248d with nothing else running took 12 minutes 1 second and 59.6 CPU-minutes | `.ci/run` on a clean clone with an empty HOME |
 
