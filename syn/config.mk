@@ -51,14 +51,12 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 
-# Hold margin of the units with SRAM macros
+# Hold margin
 #
 # Detailed routing moved the hold slack of the spy's buffer macro data pins
 # down by about 11 ps after the last hold repair, and no repair runs after it,
-# so these units are repaired to 20 ps of hold instead of 0.
-ifneq ($(filter l1c_spy l1c_readout l1c_top,$(DESIGN_NAME)),)
+# so every layout repairs hold to 20 ps instead of 0.
 export HOLD_SLACK_MARGIN ?= 20
-endif
 
 # Reset timing after placement
 #

@@ -48,11 +48,52 @@ foreach port [all_outputs] {
   }
 }
 
-# Apply a min and a max delay to a port group that may be empty
+# Input delays
+#
+# Every data input comes from a register outside this block or unit: the lane
+# words from the deserializer registers at the die edge, the fast-command word
+# and the reset from one register each near the block, PSEL from the APB bridge
+# after it decodes the address, TREADY from the stream sink's fill level, and a
+# unit input from a register in a neighbouring unit. The earliest arrival is
+# 50 ps, the clock-to-output delay of a register at the fast corner with no
+# wire after it. The latest arrival is that register's slow-corner delay plus
+# the route: 500 ps for the lane words, the fast-command word, the reset and a
+# unit input (at most one buffered route across the block, 20 percent of the
+# period), and 1000 ps for APB and TREADY, whose sources decode before driving.
+#
+# The driving registers sit on the same balanced clock tree as the registers
+# here, so a data input is timed from the clock at the first register it feeds
+# (from the first register of the design if it feeds none). Timed from the
+# ideal edge instead, every input would need a hold delay as long as the whole
+# propagated clock tree, more than the hold repair can give a unit with wide
+# inputs straight into registers. Before clock tree synthesis the clock is
+# ideal and nothing changes. The reset is timed from the ideal edge: it reaches
+# the registers through its own buffer tree, which has no such clock to match.
 proc l1c_input_delay { ports min max } {
-  if { [llength $ports] > 0 } {
+  if { [llength $ports] == 0 } {
+    return
+  }
+  set clock_pins [all_registers -edge_triggered -clock_pins]
+  if { [llength $clock_pins] == 0 } {
     set_input_delay -clock core_clock -min $min $ports
     set_input_delay -clock core_clock -max $max $ports
+    return
+  }
+  set clock_pin_of {}
+  foreach pin $clock_pins {
+    dict set clock_pin_of [get_full_name [get_cells -of_objects $pin]] $pin
+  }
+  foreach port $ports {
+    set reference [lindex $clock_pins 0]
+    foreach pin [get_fanout -from $port -flat -endpoints_only] {
+      set cell [get_full_name [get_cells -of_objects $pin]]
+      if { [dict exists $clock_pin_of $cell] } {
+        set reference [dict get $clock_pin_of $cell]
+        break
+      }
+    }
+    set_input_delay -clock core_clock -min $min -reference_pin $reference $port
+    set_input_delay -clock core_clock -max $max -reference_pin $reference $port
   }
 }
 proc l1c_output_delay { ports min max } {
@@ -62,37 +103,14 @@ proc l1c_output_delay { ports min max } {
   }
 }
 
-# Input delays
-#
-# The earliest arrival of every input is 50 ps, the clock-to-output delay of a
-# register at the fast corner with no wire after it. The latest arrival is
-# that register's slow-corner delay plus the route to this block.
-#
-# The lane words come from the deserializer registers at the die edge, so the
-# route is long: 500 ps. The fast-command word and the reset come from one
-# register each near the block: 500 ps. The APB bridge decodes PSEL from the
-# address before driving it, and the stream sink derives TREADY from its own
-# fill level, so each leaves 1000 ps of the period to the source.
 l1c_input_delay $lane_inputs 50 500
 l1c_input_delay $command_inputs 50 500
-l1c_input_delay $reset_ports 50 500
 l1c_input_delay $apb_inputs 50 1000
 l1c_input_delay $stream_inputs 50 1000
-
-# A unit input comes from a register in a neighbouring unit through at most one
-# buffered route across the block, 20 percent of the period. That register sits
-# on the same balanced clock tree as the registers of this unit, so both delays
-# are measured from the clock at one of them. Measured from the ideal edge, every
-# unit input would need a hold delay as long as the whole propagated clock tree,
-# more than the hold repair can give a unit with wide inputs straight into
-# registers. Before clock tree synthesis the clock is ideal and nothing changes.
-set register_clock_pins [all_registers -edge_triggered -clock_pins]
-if { [llength $unit_inputs] > 0 && [llength $register_clock_pins] > 0 } {
-  set launch_pin [lindex $register_clock_pins 0]
-  set_input_delay -clock core_clock -min 50 -reference_pin $launch_pin $unit_inputs
-  set_input_delay -clock core_clock -max 500 -reference_pin $launch_pin $unit_inputs
-} else {
-  l1c_input_delay $unit_inputs 50 500
+l1c_input_delay $unit_inputs 50 500
+if { [llength $reset_ports] > 0 } {
+  set_input_delay -clock core_clock -min 50 $reset_ports
+  set_input_delay -clock core_clock -max 500 $reset_ports
 }
 
 # Output delays
