@@ -51,6 +51,13 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 
+# The framer's many small cells left thousands of M2 end-of-line and spacing violations in
+# detailed routing at 40% utilization, so it is placed more loosely.
+ifeq ($(DESIGN_NAME),l1c_out_framer)
+  export CORE_UTILIZATION = 30
+  export PLACE_DENSITY = 0.50
+endif
+
 # Hold margin
 #
 # Detailed routing moved the hold slack of the spy's buffer macro data pins
