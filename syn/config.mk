@@ -51,15 +51,19 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 
-# Hold margin of the units with memory macros
+# The framer's many small cells left thousands of M2 end-of-line and spacing violations in
+# detailed routing at 40% utilization, so it is placed more loosely.
+ifeq ($(DESIGN_NAME),l1c_out_framer)
+  export CORE_UTILIZATION = 30
+  export PLACE_DENSITY = 0.50
+endif
+
+# Hold margin
 #
 # Detailed routing moved the hold slack of the spy's buffer macro data pins
 # down by about 11 ps after the last hold repair, and no repair runs after it,
-# so these units are repaired to 20 ps of hold instead of 0. The link
-# receiver's register files have the same 50 ps hold time on their data pins.
-ifneq ($(filter l1c_link_rx l1c_spy l1c_readout l1c_top,$(DESIGN_NAME)),)
+# so every layout repairs hold to 20 ps instead of 0.
 export HOLD_SLACK_MARGIN ?= 20
-endif
 
 # Reset timing after placement
 #
