@@ -96,9 +96,8 @@ CI runs `.ci/run`, which calls `make formal`, `make lint`, `make elab`, `make te
 
 Every figure below was measured on this repository with the command in its row. The `make run`
 figures come from this release's RTL and testbench. The `make test`, `make mutants`, `make formal`
-and `make coverage` figures come from one `.ci/run` of commit bbf42b7 on a clean clone with an
-empty HOME. Its sources are those of this release, apart from a later refactor of the C model's
-self-test, which passes `make test-model`.
+and `make coverage` figures come from one `.ci/run` of commit 959d5e6 on a clean clone with an
+empty HOME.
 
 | Target | Requirement | Result | Measured by |
 |---|---|---|---|
@@ -113,7 +112,7 @@ self-test, which passes `make test-model`.
 | Line and branch coverage | 90% each | 97.1% of 718 line points and 97.9% of 907 branch arms in the RTL | `make coverage` |
 | Cover points | every one hit or waived with a reason | 105 of 105 hit, none waived | `make coverage` |
 | Formal | ordering, nothing lost, progress, at small sizes | nine proofs pass, eight unbounded: readout event order and drops only under busy, output frame order, the frame at its fixed slot and header spacing, lane alignment against skew, bank switch at crossing zero, merge sorter rank placement; sink service is bounded at 50 cycles | `make formal` |
-| CI time | half an hour on 8 cores, under 180 CPU-minutes | 22 minutes 47 seconds on this 8-core machine beside three layouts, 71.6 CPU-minutes (4,016 s user, 278 s system), peak 2.5 GB. An earlier run of commit 504248d with nothing else running took 12 minutes 1 second and 59.6 CPU-minutes | `.ci/run` on a clean clone with an empty HOME |
+| CI time | half an hour on 8 cores, under 180 CPU-minutes | 37 minutes 46 seconds on this 8-core machine beside four layouts, 77.7 CPU-minutes (4,371 s user, 293 s system), peak 1.5 GB. A run of commit c06e7c7, whose tests and RTL are the same, took 23 minutes 7 seconds beside three layouts and 74.7 CPU-minutes. An earlier run of commit 504248d with nothing else running took 12 minutes 1 second and 59.6 CPU-minutes | `.ci/run` on a clean clone with an empty HOME |
 
 Every proof runs at a reduced size, which its `dv/formal/*.sby` file states.
 
@@ -200,48 +199,53 @@ The elaboration of the glue took 38 s at 0.8 GB and the timing of the linked top
 ## Layout
 
 Units are laid out one at a time with `make pnr DESIGN=<unit>` from the one `syn/config.mk` and
-`syn/constraints.sdc`, at the WC and BC corners with hold repaired (to 20 ps in the units with
-SRAM macros, because detailed routing lost about 11 ps of hold at the spy's macro data pins after
-the last repair). A unit past 40,000 cells is laid out at the reduced geometry, where it passes its
-own unit testbench. `make pnr-table` reads the finished layouts named in `syn/pnr_units.txt`
-and fails on a missing report or section, an unparsed line, any violation, or a layout whose
-constraints differ from `syn/constraints.sdc`.
+`syn/constraints.sdc`, at the WC and BC corners with hold repaired to 20 ps, because detailed
+routing lost about 11 ps of hold at the spy's macro data pins after the last repair. A unit past
+40,000 cells is laid out at the reduced geometry, where it passes its own unit testbench.
+`make pnr-table` reads the finished layouts named in `syn/pnr_units.txt` and fails on a missing
+report or section, an unparsed line, any violation, or a layout whose constraints differ from
+`syn/constraints.sdc`.
 
 | unit | size laid out and why | cells | area µm² | WC setup ps | WC hold ps | BC setup ps | BC hold ps | DRC | routing | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
-| l1c_ctrl | Full size, 6,326 cells after synthesis | 6,455 | 1,025 | +1075 | +20 | +1322 | +22 | 0 | routed | `make pnr DESIGN=l1c_ctrl` |
+| l1c_ctrl | Full size, 6,876 cells after synthesis | 6,922 | 1,090 | +853 | +64 | +1211 | +43 | 0 | routed | `make pnr DESIGN=l1c_ctrl` |
 | l1c_spy | Reduced geometry (6 lanes, 16 crossings), 3,803 cells and 2 SRAM macros after synthesis against 19,325 cells and 18 macros at full size | 5,128 | 610 + 2 macros 5,586 | +1016 | +68 | +1509 | +11 | 0 | routed | `make pnr DESIGN=l1c_spy GEOMETRY=reduced` |
-| l1c_jet_sort | Reduced geometry (4 jet slots, network padded to 16 inputs), 9,461 cells after synthesis against 41,009 at full size | 9,467 | 1,364 | +1016 | +38 | +1619 | +31 | 0 | routed | `make pnr DESIGN=l1c_jet_sort GEOMETRY=reduced` |
-| l1c_jet_finder | Reduced geometry (4 core columns, 4 jet slots), 14,332 cells after synthesis against 86,985 at full size | 15,116 | 2,020 | +475 | +28 | +1290 | +28 | 0 | routed | `make pnr DESIGN=l1c_jet_finder GEOMETRY=reduced` |
-| l1c_energy_sums | Reduced geometry (4 core columns, 4 jet slots), 17,104 cells after synthesis against 37,019 at full size | 17,161 | 2,486 | +931 | +39 | +1503 | +29 | 0 | routed | `make pnr DESIGN=l1c_energy_sums GEOMETRY=reduced` |
-| l1c_pileup | Reduced geometry (4 core columns), 30,560 cells after synthesis against 118,614 at full size | 30,403 | 3,821 | +544 | +84 | +1335 | +50 | 0 | routed | `make pnr DESIGN=l1c_pileup GEOMETRY=reduced` |
+| l1c_jet_sort | Reduced geometry (4 jet slots, network padded to 16 inputs), 9,461 cells after synthesis against 41,009 at full size | 9,468 | 1,364 | +1018 | +41 | +1621 | +31 | 0 | routed | `make pnr DESIGN=l1c_jet_sort GEOMETRY=reduced` |
+| l1c_jet_finder | Reduced geometry (4 core columns, 4 jet slots), 14,332 cells after synthesis against 86,985 at full size | 15,118 | 2,021 | +469 | +42 | +1285 | +30 | 0 | routed | `make pnr DESIGN=l1c_jet_finder GEOMETRY=reduced` |
+| l1c_energy_sums | Reduced geometry (4 core columns, 4 jet slots), 17,104 cells after synthesis against 37,019 at full size | 17,162 | 2,486 | +928 | +43 | +1502 | +29 | 0 | routed | `make pnr DESIGN=l1c_energy_sums GEOMETRY=reduced` |
+| l1c_cluster | Reduced geometry (4 core columns, 4 cluster slots), 17,421 cells after synthesis against 116,005 at full size | 19,668 | 2,407 | +398 | +33 | +1228 | +33 | 0 | routed | `make pnr DESIGN=l1c_cluster GEOMETRY=reduced` |
+| l1c_merge_sort | Reduced geometry (4 cluster slots), 20,517 cells after synthesis against 99,783 at full size | 19,958 | 2,818 | +794 | +40 | +1520 | +32 | 0 | routed | `make pnr DESIGN=l1c_merge_sort GEOMETRY=reduced` |
+| l1c_link_rx | Reduced geometry (6 lanes), 23,107 cells and 12 register-file macros after synthesis against 88,121 cells and 48 macros at full size | 24,970 | 3,659 + 12 macros 1,226 | +778 | +65 | +1417 | +17 | 0 | routed | `make pnr DESIGN=l1c_link_rx GEOMETRY=reduced` |
 
-The flow took 22 minutes and 3.0 GB for the control unit, 32 minutes and 5.5 GB for the spy,
-24 minutes and 3.6 GB for the jet sorter, 39 minutes and 5.0 GB for the jet finder, 39 minutes
-and 5.7 GB for the energy sums and 52 minutes and 8.5 GB for the pileup unit, with up to three
-layouts side by side on this 8-core machine.
+The flow took 26 minutes and 3.2 GB for the control unit, 31 minutes and 5.6 GB for the spy,
+29 minutes and 3.8 GB for the jet sorter, 42 minutes and 5.2 GB for the jet finder, 42 minutes and
+5.7 GB for the energy sums, 107 minutes and 7.0 GB for the cluster finder, 124 minutes and 7.2 GB
+for the merge sorter and 75 minutes and 8.9 GB for the link receiver, with three or four layouts
+and a CI run side by side on this 8-core machine. Detailed routing took most of the time.
 
-A unit input is timed from the clock at a register of the unit, because the driving register in
-the neighbouring unit sits on the same clock tree. Timed from the ideal clock edge, the inputs
-that go straight into wide register banks (the spy's write words, the framer's object stores)
-needed more hold delay than the repair could insert.
+Every data input except the reset is timed from the clock at the first register it feeds, because
+its driver (a register in a neighbouring unit or next to the block) sits on the same clock tree.
+Timed from the ideal clock edge, the inputs that go straight into wide register banks needed more
+hold delay than the repair could insert. The readout's first attempt failed that way in clock
+tree synthesis, with `m_axis_tready_i` still timed from the ideal edge and the other inputs from
+one arbitrary register whose clock came about 150 ps before the record registers'.
 
 Cells after synthesis at the reduced geometry:
 
 | Unit | Cells | Worst setup slack | Measured by |
 |---|---|---|---|
 | `l1c_spy` | 3,803 and 2 SRAM macros | not timed alone | `make pnr DESIGN=l1c_spy GEOMETRY=reduced` |
-| `l1c_ctrl` | 6,402 | +995 ps | `make synth DESIGN=l1c_ctrl GEOMETRY=reduced` |
+| `l1c_ctrl` | 6,786 | +1000 ps | `make synth DESIGN=l1c_ctrl GEOMETRY=reduced` |
 | `l1c_jet_sort` | 9,461 | +1345 ps | `make pnr DESIGN=l1c_jet_sort GEOMETRY=reduced`, timed after its synthesis |
 | `l1c_jet_finder` | 14,332 | +776 ps | `make synth DESIGN=l1c_jet_finder GEOMETRY=reduced` |
 | `l1c_energy_sums` | 17,104 | +1021 ps | `make synth DESIGN=l1c_energy_sums GEOMETRY=reduced` |
 | `l1c_cluster` | 17,421 | +1100 ps | `make synth DESIGN=l1c_cluster GEOMETRY=reduced` |
 | `l1c_merge_sort` | 20,517 | +1094 ps | `make synth DESIGN=l1c_merge_sort GEOMETRY=reduced` |
+| `l1c_link_rx` | 23,107 and 12 register-file macros | +1409 ps | `make synth DESIGN=l1c_link_rx GEOMETRY=reduced` |
 | `l1c_pileup` | 30,560 | +830 ps | `make synth DESIGN=l1c_pileup GEOMETRY=reduced` |
-| `l1c_readout` | 32,939 and 18 SRAM macros | +902 ps | `make synth DESIGN=l1c_readout GEOMETRY=reduced` |
+| `l1c_readout` | 32,873 and 18 SRAM macros | +961 ps | `make synth DESIGN=l1c_readout GEOMETRY=reduced` |
 | `l1c_out_framer` | 36,386 | +1475 ps | `make pnr DESIGN=l1c_out_framer GEOMETRY=reduced`, timed after its synthesis |
 | `l1c_tower_cal` | 45,931 | +977 ps | `make synth DESIGN=l1c_tower_cal GEOMETRY=reduced` |
-| `l1c_link_rx` | 91,178 | +1358 ps | `make synth DESIGN=l1c_link_rx GEOMETRY=reduced` |
 | `l1c_window` | 63,330 | +602 ps | `make synth DESIGN=l1c_window GEOMETRY=reduced` |
 
 ## Known issues
@@ -251,15 +255,16 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 
 | Issue | Reason |
 |---|---|
-| Seven units are not laid out | `make pnr` is met by the units in the layout table only. `l1c_tower_cal` (69,421 cells), `l1c_link_rx` (91,178) and `l1c_window` (99,261) stay above 40,000 cells at the reduced geometry, so they were not laid out. In the calibration, the per-tower gain of 24 towers a beat takes 63% and the two-bank per-column tables 37%. In the link receiver, each lane's 32-word elastic buffer of flops takes 10,808 of its 14,438 cells (71% of the unit); the buffer is read in the cycle it is addressed, so it cannot move into a register-file macro without a change of the lane pipeline. In the window, the sums and maxima of its 12 sites a beat take 64%. The readout fails hold (see below). The detailed routing of `l1c_out_framer` was stopped after 45 minutes at 12.5 GB, still in its first optimization pass with 5,686 violations, because it could not finish in the time left. The detailed routing of `l1c_merge_sort` (20,517 cells) and `l1c_cluster` (17,421 cells) was stopped for the same reason, after 76 minutes in its fourth optimization pass (782 violations at 60%) and 55 minutes in its third pass (1,275 violations at 90%) respectively, still converging. |
-| The synthesis table does not come from one commit | The spy and the readout were synthesized from this release, five units from commit 1f2e453 and five from commit 261c324 (the same full-size logic, see Synthesis) and the window from its change before a lint-only commit. Re-synthesizing every unit at one commit takes about two hours of machine time, which did not fit beside the layouts. The linked top is that of commit 1f2e453, before the spy and the readout registered their macro writes. |
-| Readout layout fails hold in clock tree synthesis | In `make pnr DESIGN=l1c_readout GEOMETRY=reduced` 3,301 endpoints started with hold violations, the worst at −605.7 ps (the stream registers behind `m_axis_tready_i`, whose 50 ps minimum input delay is still timed from the ideal clock edge). The repair stopped at its buffer limit after 9,046 buffers with −131.0 ps left at the record registers' unit inputs, so the register that the unit inputs are timed from has a clock about 150 ps earlier than those registers. One attempt was made. |
+| Five units are not laid out | `make pnr` is met by the units in the layout table only. The pileup unit's layout with the current constraints was still in detailed routing when this release was made. Its layout under the former constraints, which timed every unit input from one register of the unit, was clean (30,403 cells, +544 ps and +84 ps at WC, +1335 ps and +50 ps at BC, 0 DRC). The readout's second attempt, with every input timed from its first register, met hold in clock tree synthesis after 6,187 hold buffers (worst setup slack +459 ps there) and then spent 48 minutes in global routing removing overflow around the ring's macro read data (3,716 congested spots after 5 extra iterations, 251 after 10, 32 after 15). It was stopped after 18 of 30 extra iterations, so that the layouts of the table could finish within the work's time. Its first attempt failed hold in clock tree synthesis (−131 ps after 9,046 buffers). The framer's first attempt failed hold under the former constraints, and its second was stopped in detailed routing after 45 minutes at 12.5 GB with 5,686 violations, most of them M2 end-of-line and spacing. `syn/config.mk` now places the framer at 30% utilization and a density of 0.50, which no layout has used yet. The calibration (45,931 cells) and the window (63,330 cells) stay above 40,000 cells at the reduced geometry after two rounds of reduction. In the calibration, the 48 slope multipliers of a beat (8 × 8 bits, with their slope select) take 42%, the offset select, add and clamp 16%, the segment select 14%, the 3,840 flop bits of the two-bank tables 19% and the register read 6%. Every table bit is read every cycle, so the tables cannot move into a register-file macro. In the window, the sums and maxima of its 12 sites take about 55% and the row stages about 27%, and its 12,239 registers are mostly the registered site bus (3,132) and the line buffer. Both need a layout in parts or a layout slot of about 18 GB. |
+| The synthesis table does not come from one commit | The link receiver, the calibration, the readout, the spy and the control unit were synthesized from this release's RTL, the other units from commits 1f2e453 and 261c324 (the same full-size logic, see Synthesis), and the window's full-size figures predate its latest sharing change. Re-synthesizing every unit at one commit takes about two hours of machine time, which did not fit beside the layouts. The linked top is that of commit 1f2e453, before the elastic buffers moved into macros and the spy and the readout registered their macro writes. |
 | Full-size gate-level runs not made | The linked top has 2,007,762 cells. A probe of `l1c_link_rx` alone (360,703 cells) grew past 3.5 GB in Verilator after 13 minutes and past 3 GB in Icarus within 21 s, so the whole netlist does not fit in this machine's memory beside other work. `make gls GLS_RTL_UNITS="l1c_link_rx l1c_tower_cal l1c_pileup l1c_window l1c_jet_finder l1c_jet_sort l1c_cluster l1c_merge_sort l1c_energy_sums"` passes: `jet_single` in Verilator (613 crossings, latency 32, every frame and event checked) and the Icarus reset from X with every control output known, with `l1c_ctrl`, `l1c_spy`, `l1c_out_framer` and `l1c_readout` at gate level. These four units drive every checked control output. |
 | The reduced build differs in its registers | The lane and crossing fields of `SPY_ADDR` take the widths of the reduced build (3 and 4 bits), and the reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8), so that build does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
 | The sink service proof is bounded | `dv/formal/readout_serve.sby` is a bounded proof of 50 cycles. The other eight proofs are unbounded. |
 | The lane alignment proof's skew properties have no simulation form | They rest on the proof's lane model (offsets, lock and mask held, orbits at least 160 cycles apart). In simulation the checker tests the window membership, the 16 quiet cycles before the window and the start of the first aligned crossing instead. |
 | The link receiver testbench's model differs in one case | A realignment on the edge at which an old crossing starts counts that crossing toward `LOCK_CONFIG.timeout` in the model, while the RTL restarts the count. No test checks the count there. |
 | Some cover points are weak | The two plateau-edge cover points of the calibration checker count equal towers of at least 5 GeV across the core and halo boundary, which pileup scenes also hit. The testbench's cover points `jet_tie_won_across_phi_edge` to `jet_tie_inside_core` confirm plateaus with equal 9 × 9 sums at the ports in the `ties` tests. |
+| Some specified behaviour has no check against the C model | Busy raised by an uncopied window 384 serials behind the latest record (the model cannot predict when a window is copied), a switch cancel that arrives once the read side is idle (the specification leaves the edge of "at once" open), windows older than the ring depth, and `ORBIT_COUNT` and `CROSSING`, which the model does not predict. |
+| The end of the lock wait has no specified edge | On a 16-crossing orbit the block ended its lock wait at least two edges after the C model, so a crossing zero just after the wait aligned one orbit later than the model expected. The testbench keeps the first crossing zero at least 12 crossings into a short orbit. |
 | Some control registers are sampled before the read's setup edge | `CROSSING`, `ORBIT_COUNT` and `STATUS` show the timebase up to two edges before the setup edge of the read. The specification gives the edge of a counter read but not of these registers, so no test checks it. |
 | CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. CI was not measured on a 2-core machine. |
 | A fourth serial-indexed store remains | The framer's `l1c_out_store` (with a same-cycle bypass, read on every cycle) is the same mechanism as `l1c_serial_store`. It was not merged into it, because the store's serial-match assertion expects a read only where the consumer uses the data. |
