@@ -17,7 +17,7 @@ UNITS = [
     ("rtl/calo/l1c_window", "l1c_window", "datapath"),
     ("rtl/calo/", "l1c_calo", "datapath"),
     ("rtl/jet/l1c_jet_finder.sv", "l1c_jet_finder", "datapath"),
-    ("rtl/mem/l1c_serial_store.sv", "l1c_jet_finder", "control"),
+    ("rtl/mem/l1c_serial_store.sv", "l1c_out_framer", "control"),
     ("rtl/jet/l1c_jet_sort.sv", "l1c_jet_sort", "datapath"),
     ("rtl/out/l1c_out_crc64.sv", "l1c_out_framer", "datapath"),
     ("rtl/out/", "l1c_out_framer", "control"),

@@ -2,19 +2,10 @@
 
 module l1c_out_framer_checker
   import l1c_pkg::*;
-#(
-    // Inputs whose store must hold every crossing: jets, e/γ, τ, sums, link status
-    parameter logic [4:0] BuiltInputs = 5'b10001,
-    localparam int unsigned Inputs = 5
-) (
+(
     input logic                                         clk_i,
     input logic                                         rst_ni,
     input logic                                         word_aligned_i,
-    // Only the bits of built inputs are checked
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic    [     Inputs-1:0]                    read_strobe_i,
-    input logic    [     Inputs-1:0]                    read_hit_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic    [OutputLanes-1:0]                    tx_valid_i,
     input logic    [OutputLanes-1:0]                    tx_ctrl_i,
     input logic    [OutputLanes-1:0][LaneWordWidth-1:0] tx_data_i,
@@ -145,25 +136,12 @@ module l1c_out_framer_checker
       cycles_since_header == BeatsPerCrossing |->
       tx_crossing == header_crossing_q + 1'b1 || tx_crossing == '0);
 
-  // Every built input holds the crossing being read
-  for (genvar input_index = 0; input_index < Inputs; input_index++) begin : g_store
-    if (BuiltInputs[input_index]) begin : g_built
-      serial_match :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          read_strobe_i[input_index] |-> read_hit_i[input_index]);
-    end
-  end
-
 endmodule
 
-bind l1c_out_framer l1c_out_framer_checker #(
-    .BuiltInputs(5'b10001)
-) u_out_framer_checker (
+bind l1c_out_framer l1c_out_framer_checker u_out_framer_checker (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .word_aligned_i(word_tag.aligned),
-    .read_strobe_i(read_strobe),
-    .read_hit_i(read_hit),
     .tx_valid_i(tx_valid_o),
     .tx_ctrl_i(tx_ctrl_o),
     .tx_data_i(tx_data_o),

@@ -8,7 +8,11 @@ module l1c_serial_store
     // Set where a crossing cut by reset is never written, so reads before the first write may miss
     /* verilator lint_off UNUSEDPARAM */
     parameter  bit          MissUntilWritten = 1'b0,
+    // Set where the writer may skip a crossing, so any read may miss
+    parameter  bit          MayMiss          = 1'b0,
     /* verilator lint_on UNUSEDPARAM */
+    // Set where a crossing may be read in the cycle it is written
+    parameter  bit          Bypass           = 1'b0,
     localparam int unsigned Depth            = 1 << IndexBits
 ) (
     input  logic                clk_i,
@@ -16,6 +20,7 @@ module l1c_serial_store
     input  logic                write_i,
     input  serial_t             write_serial_i,
     input  logic    [Width-1:0] write_data_i,
+    // Asserted where the reader takes the data, even if it addresses the store every cycle
     input  logic                read_i,
     input  serial_t             read_serial_i,
     output logic    [Width-1:0] read_data_o,
@@ -32,6 +37,8 @@ module l1c_serial_store
   logic [IndexBits-1:0] read_index;
   entry_t write_entry;
   entry_t read_entry;
+  logic stored_hit;
+  logic bypass_hit;
 
   assign write_index = write_serial_i[IndexBits-1:0];
   assign read_index  = read_serial_i[IndexBits-1:0];
@@ -64,7 +71,11 @@ module l1c_serial_store
   );
 
   // Hit only on the reader's own crossing
-  assign read_hit_o  = entry_valid_q[read_index] && read_entry.serial == read_serial_i;
-  assign read_data_o = read_entry.data;
+  assign stored_hit  = entry_valid_q[read_index] && read_entry.serial == read_serial_i;
+
+  // Pass the write of this cycle through when bypassed
+  assign bypass_hit  = Bypass && write_i && write_serial_i == read_serial_i;
+  assign read_hit_o  = stored_hit || bypass_hit;
+  assign read_data_o = bypass_hit ? write_data_i : read_entry.data;
 
 endmodule

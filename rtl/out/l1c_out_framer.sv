@@ -62,16 +62,16 @@ module l1c_out_framer
   /* verilator lint_on UNUSEDSIGNAL */
   beat_t tx_beat_q;
 
-  object_words_t [OutputLanes-1:0] lane_objects;
-  logic [SumWords/2-1:0][LaneWordWidth-1:0] sum_words;
-  logic [StatusBits-1:0] status_entry;
-  logic [StatusBits-1:0] status_bits;
-  logic [LaneWordWidth-1:0] quality_word;
-  // Read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [Inputs-1:0] read_strobe;
   logic [Inputs-1:0] read_hit;
-  /* verilator lint_on UNUSEDSIGNAL */
+  object_words_t [OutputLanes-1:0] stored_objects;
+  object_words_t [OutputLanes-1:0] lane_objects;
+  logic [SumWords/2-1:0][LaneWordWidth-1:0] stored_sums;
+  logic [SumWords/2-1:0][LaneWordWidth-1:0] sum_words;
+  logic [StatusBits-1:0] status_entry;
+  logic [StatusBits-1:0] stored_status;
+  logic [StatusBits-1:0] status_bits;
+  logic [LaneWordWidth-1:0] quality_word;
 
   logic [OutputLanes-1:0][LaneWordWidth-1:0] word_next;
   logic [OutputLanes-1:0][CrcWidth-1:0] crc_q;
@@ -99,82 +99,7 @@ module l1c_out_framer
 
   assign word_tag = tag_q[TagDelay-1];
 
-  // Keep every input by serial
-  l1c_out_store #(
-      .Width(ObjectBits),
-      .IndexBits(JetStoreBits)
-  ) u_jet_store (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .write_i(jets.valid),
-      .write_serial_i(jets.serial),
-      .write_data_i(jets.obj),
-      .read_serial_i(word_tag.serial),
-      .read_data_o(lane_objects[InputJets]),
-      .read_hit_o(read_hit[InputJets])
-  );
-
-  l1c_out_store #(
-      .Width(ObjectBits),
-      .IndexBits(ClusterStoreBits)
-  ) u_egamma_store (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .write_i(egamma.valid),
-      .write_serial_i(egamma.serial),
-      .write_data_i(egamma.obj),
-      .read_serial_i(word_tag.serial),
-      .read_data_o(lane_objects[InputEgamma]),
-      .read_hit_o(read_hit[InputEgamma])
-  );
-
-  l1c_out_store #(
-      .Width(ObjectBits),
-      .IndexBits(ClusterStoreBits)
-  ) u_tau_store (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .write_i(tau.valid),
-      .write_serial_i(tau.serial),
-      .write_data_i(tau.obj),
-      .read_serial_i(word_tag.serial),
-      .read_data_o(lane_objects[InputTau]),
-      .read_hit_o(read_hit[InputTau])
-  );
-
-  // Sums may arrive in the cycle word 7 is formed, so the store passes them through
-  l1c_out_store #(
-      .Width(SumsBits),
-      .IndexBits(SumsStoreBits),
-      .Bypass(1'b1)
-  ) u_sums_store (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .write_i(sums.valid),
-      .write_serial_i(sums.serial),
-      .write_data_i(sums.word),
-      .read_serial_i(word_tag.serial),
-      .read_data_o(sum_words),
-      .read_hit_o(read_hit[InputSums])
-  );
-
-  assign status_entry = {status.realign_needed, status.aligned, status.lane};
-
-  l1c_out_store #(
-      .Width(StatusBits),
-      .IndexBits(StatusStoreBits)
-  ) u_status_store (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .write_i(status.valid),
-      .write_serial_i(status.serial),
-      .write_data_i(status_entry),
-      .read_serial_i(word_tag.serial),
-      .read_data_o(status_bits),
-      .read_hit_o(read_hit[InputStatus])
-  );
-
-  // Name the reads for the bound checker
+  // Mark the beats that take each input
   always_comb begin
     read_strobe = '0;
     if (word_tag.valid) begin
@@ -187,6 +112,98 @@ module l1c_out_framer
       read_strobe[InputStatus] = word_tag.beat == QualityBeat;
     end
   end
+
+  // Keep every input by serial. Jets and link status arrive for every crossing, while e/γ, τ and
+  // sums may skip one, which then reads as zeros.
+  l1c_serial_store #(
+      .IndexBits(JetStoreBits),
+      .Width    (ObjectBits)
+  ) u_jet_store (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .write_i       (jets.valid),
+      .write_serial_i(jets.serial),
+      .write_data_i  (jets.obj),
+      .read_i        (read_strobe[InputJets]),
+      .read_serial_i (word_tag.serial),
+      .read_data_o   (stored_objects[InputJets]),
+      .read_hit_o    (read_hit[InputJets])
+  );
+
+  l1c_serial_store #(
+      .IndexBits(ClusterStoreBits),
+      .Width    (ObjectBits),
+      .MayMiss  (1'b1)
+  ) u_egamma_store (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .write_i       (egamma.valid),
+      .write_serial_i(egamma.serial),
+      .write_data_i  (egamma.obj),
+      .read_i        (read_strobe[InputEgamma]),
+      .read_serial_i (word_tag.serial),
+      .read_data_o   (stored_objects[InputEgamma]),
+      .read_hit_o    (read_hit[InputEgamma])
+  );
+
+  l1c_serial_store #(
+      .IndexBits(ClusterStoreBits),
+      .Width    (ObjectBits),
+      .MayMiss  (1'b1)
+  ) u_tau_store (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .write_i       (tau.valid),
+      .write_serial_i(tau.serial),
+      .write_data_i  (tau.obj),
+      .read_i        (read_strobe[InputTau]),
+      .read_serial_i (word_tag.serial),
+      .read_data_o   (stored_objects[InputTau]),
+      .read_hit_o    (read_hit[InputTau])
+  );
+
+  // Sums may arrive in the cycle word 7 is formed, so the store passes them through
+  l1c_serial_store #(
+      .IndexBits(SumsStoreBits),
+      .Width    (SumsBits),
+      .MayMiss  (1'b1),
+      .Bypass   (1'b1)
+  ) u_sums_store (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .write_i       (sums.valid),
+      .write_serial_i(sums.serial),
+      .write_data_i  (sums.word),
+      .read_i        (read_strobe[InputSums]),
+      .read_serial_i (word_tag.serial),
+      .read_data_o   (stored_sums),
+      .read_hit_o    (read_hit[InputSums])
+  );
+
+  assign status_entry = {status.realign_needed, status.aligned, status.lane};
+
+  l1c_serial_store #(
+      .IndexBits(StatusStoreBits),
+      .Width    (StatusBits)
+  ) u_status_store (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .write_i       (status.valid),
+      .write_serial_i(status.serial),
+      .write_data_i  (status_entry),
+      .read_i        (read_strobe[InputStatus]),
+      .read_serial_i (word_tag.serial),
+      .read_data_o   (stored_status),
+      .read_hit_o    (read_hit[InputStatus])
+  );
+
+  // Read a missing crossing as zeros
+  for (genvar lane = 0; lane < OutputLanes; lane++) begin : g_objects
+    assign lane_objects[lane] = read_hit[lane] ? stored_objects[lane] : '0;
+  end
+
+  assign sum_words   = read_hit[InputSums] ? stored_sums : '0;
+  assign status_bits = read_hit[InputStatus] ? stored_status : '0;
 
   // Bank of the crossing from its own tag
   always_comb begin

@@ -1,3 +1,2 @@
-l1c_out_store.sv
 l1c_out_crc64.sv
 l1c_out_framer.sv

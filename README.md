@@ -42,10 +42,11 @@ master. Configuration is through APB4. The specification is `doc/interface.rst`.
 Memories sit behind two wrappers in `rtl/mem`: `l1c_ram_sp` (one port, ASAP7 fakeram macros)
 and `l1c_ram_dp` (one write and one read port, flops up to 4,096 bits and fakeregfile macros
 above, or at any size with `ForceMacros`, as for the lane elastic buffers). The derandomizer's 16-entry header table is read by two ports in the same cycle, so it
-stays a flop array outside the wrappers. Per-crossing results that are read more than ten cycles
-after they are made (the ρ of the jet finder and of the merge sorters, the towers of the energy
-sums) sit in `l1c_serial_store`, which indexes an `l1c_ram_dp` by the low bits of the crossing
-serial and carries a bound serial-match assertion.
+stays a flop array outside the wrappers. Per-crossing results that wait for a later stage (the ρ
+of the jet finder and of the merge sorters, the towers of the energy sums and the five inputs of
+the framer) sit in `l1c_serial_store`, which indexes an `l1c_ram_dp` by the low bits of the
+crossing serial and carries a bound serial-match assertion. The framer's sums store also passes a
+write through to a read of the same cycle.
 
 The C register header is `sw/l1c_regs.h`.
 
@@ -129,7 +130,10 @@ Unit figures (`make synth DESIGN=<unit>`). The units marked with an asterisk wer
 commit 261c324 and the unmarked ones at commit 1f2e453. Later changes to their sources leave the
 full-size logic as it was. The jet sorter's padded network and the link registers' part group of
 lanes and the calibration's unmapped columns take effect only at the reduced geometry, the
-presort's wider rank comparison was proved equivalent at full size with Yosys. The window (†) was
+presort's wider rank comparison was proved equivalent at full size with Yosys. The framer's input
+stores later moved into `l1c_serial_store`, which took the framer's reduced-geometry synthesis
+from 36,386 cells (+1475 ps) to 36,187 cells (+1463 ps) with the same 7,643 registers. Its
+full-size figures were not measured again. The window (†) was
 synthesized from its shared-partials change, before the sharing change described below, which was
 measured at the reduced geometry only.
 The link receiver, the calibration, the readout, the spy and the control unit (‡) were synthesized
@@ -246,7 +250,7 @@ Cells after synthesis at the reduced geometry:
 | `l1c_link_rx` | 23,107 and 12 register-file macros | +1409 ps | `make synth DESIGN=l1c_link_rx GEOMETRY=reduced` |
 | `l1c_pileup` | 30,560 | +830 ps | `make synth DESIGN=l1c_pileup GEOMETRY=reduced` |
 | `l1c_readout` | 32,873 and 18 SRAM macros | +961 ps | `make synth DESIGN=l1c_readout GEOMETRY=reduced` |
-| `l1c_out_framer` | 36,386 | +1475 ps | `make pnr DESIGN=l1c_out_framer GEOMETRY=reduced`, timed after its synthesis |
+| `l1c_out_framer` | 36,187 | +1463 ps | `make synth DESIGN=l1c_out_framer GEOMETRY=reduced` |
 | `l1c_tower_cal` | 45,931 | +977 ps | `make synth DESIGN=l1c_tower_cal GEOMETRY=reduced` |
 | `l1c_window` | 63,330 | +602 ps | `make synth DESIGN=l1c_window GEOMETRY=reduced` |
 
@@ -269,7 +273,6 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | The end of the lock wait has no specified edge | On a 16-crossing orbit the block ended its lock wait at least two edges after the C model, so a crossing zero just after the wait aligned one orbit later than the model expected. The testbench keeps the first crossing zero at least 12 crossings into a short orbit. |
 | Some control registers are sampled before the read's setup edge | `CROSSING`, `ORBIT_COUNT` and `STATUS` show the timebase up to two edges before the setup edge of the read. The specification gives the edge of a counter read but not of these registers, so no test checks it. |
 | CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. CI was not measured on a 2-core machine. |
-| A fourth serial-indexed store remains | The framer's `l1c_out_store` (with a same-cycle bypass, read on every cycle) is the same mechanism as `l1c_serial_store`. It was not merged into it, because the store's serial-match assertion expects a read only where the consumer uses the data. |
 | Sum overflow is not clamped | No sum can overflow at this geometry, which an elaboration check enforces, so the clamp of the Energy sums section is not built and no test reaches it. |
 | Rate results never saturate in a test | A 32-bit result cannot fill within one interval of at most 65,535 orbits, so only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
 | The testbench's own HT evaluation uses the frame's twelve jets | The C model computes HT over all 24 candidates and every sums word is compared with it. The testbench's cross-check of the model is exact only when a crossing has fewer than twelve jets, so it is skipped on the others. |
