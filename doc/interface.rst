@@ -573,8 +573,28 @@ from zero, and ``φ_r = (18 q + r − 4) mod 72``:
      - ``floor((−Σ_r S[φ_r] × Y_r + 2^16) / 2^17)``, 24 bits two's complement
 
 Each sum word carries the value in bits 23:0, zero in bits 30:24 and a saturation flag in bit
-31. The flag is set when a contributing tower or jet is saturated or the value does not fit,
-in which case the value is clamped to the largest magnitude of its sign.
+31. The flag is set when a contributing tower or jet is saturated. The value is not clamped,
+because no sum can leave its 24 bits on the 18 × 28 core towers of a chip:
+
+.. list-table:: Largest sums
+   :header-rows: 1
+
+   * - Sum
+     - Bound of the magnitude
+     - Range of the field
+   * - ET
+     - 516,088, from 504 towers of ``T = 131,070``
+     - 0 to 16,777,215
+   * - HT
+     - 98,280, from 24 jets of ``ET = 0xFFF``
+     - 0 to 16,777,215
+   * - MEx, MEy
+     - 516,088, with ``|C[φ]|`` and ``|S[φ]|`` bounded by 1024
+     - −8,388,608 to 8,388,607
+
+The energy sums unit (``l1c_energy_sums``) computes these bounds from the tower and jet formats
+and the grid, and stops elaboration with an error when one of them no longer fits its field. A
+larger grid or a wider format therefore needs a clamp before it builds.
 
 Sort order
 ~~~~~~~~~~

@@ -273,7 +273,6 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | The end of the lock wait has no specified edge | On a 16-crossing orbit the block ended its lock wait at least two edges after the C model, so a crossing zero just after the wait aligned one orbit later than the model expected. The testbench keeps the first crossing zero at least 12 crossings into a short orbit. |
 | Some control registers are sampled before the read's setup edge | `CROSSING`, `ORBIT_COUNT` and `STATUS` show the timebase up to two edges before the setup edge of the read. The specification gives the edge of a counter read but not of these registers, so no test checks it. |
 | CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. CI was not measured on a 2-core machine. |
-| Sum overflow is not clamped | No sum can overflow at this geometry, which an elaboration check enforces, so the clamp of the Energy sums section is not built and no test reaches it. |
 | Rate results never saturate in a test | A 32-bit result cannot fill within one interval of at most 65,535 orbits, so only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
 | The testbench's own HT evaluation uses the frame's twelve jets | The C model computes HT over all 24 candidates and every sums word is compared with it. The testbench's cross-check of the model is exact only when a crossing has fewer than twelve jets, so it is skipped on the others. |
 | The testbench does not compare frames read within 20 cycles of a resync | The specification does not fix the edge at which a resync starts on the read side. The spy tests accept either the aligned words or zeros there. |
