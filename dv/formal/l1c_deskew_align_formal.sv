@@ -30,13 +30,9 @@ module l1c_deskew_align_formal
   (* anyconst *) logic [InputLanes-1:0] mask;
   (* anyconst *) offset_t [InputLanes-1:0] offset;
 
-  // Orbit length as the register rules allow
-  orbit_in_rules :
-  assume property (@(posedge clk_i) orbit_length_i >= crossing_t'(MinOrbit));
-
   // Start an orbit's crossing-zero headers at most once per shortest orbit. Orbits are free
   // beyond that, which covers every orbit length the register allows.
-  logic   orbit_seen_q;
+  logic orbit_seen_q;
   since_t since_q;
 
   orbits_apart :
@@ -83,8 +79,11 @@ module l1c_deskew_align_formal
 
   assign within_limit = {1'b0, latest} <= {1'b0, earliest} + (OffsetWidth + 1)'(WindowEdges);
 
-  // Read timebase, started in reset
-  l1c_deskew_formal u_timebase (
+  // Read timebase, started in reset, with the orbit rules and its invariants
+  l1c_deskew_formal #(
+      .MinOrbit  (MinOrbit),
+      .Invariants(1'b1)
+  ) u_timebase (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .zero_header_i   (zero_header),
@@ -125,9 +124,6 @@ module l1c_deskew_align_formal
   localparam logic [2:0] AlignWindow = 3'd2;
   localparam logic [2:0] AlignSwitch = 3'd3;
   localparam logic [2:0] AlignDone = 3'd4;
-
-  alignment_state_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) u_timebase.u_deskew.state_q <= AlignDone);
 
   search_quiet_is_real :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -171,9 +167,5 @@ module l1c_deskew_align_formal
       (u_timebase.u_deskew.state_q == AlignSwitch && !u_timebase.u_deskew.aligned_q) ||
       (u_timebase.u_deskew.state_q == AlignDone &&
        tag_o.valid && tag_o.beat == '0 && tag_o.aligned));
-
-  unaligned_until_done :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_timebase.u_deskew.state_q == AlignDone || !u_timebase.u_deskew.aligned_q);
 
 endmodule

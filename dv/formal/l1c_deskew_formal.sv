@@ -3,7 +3,12 @@
 module l1c_deskew_formal
   import l1c_pkg::*;
   import l1c_link_pkg::*;
-(
+#(
+    // Shortest orbit length allowed, zero for any
+    parameter int unsigned MinOrbit   = 0,
+    // Add the alignment state invariants that an induction proof needs
+    parameter bit          Invariants = 1'b0
+) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
     input  logic      [InputLanes-1:0] zero_header_i,
@@ -67,5 +72,23 @@ module l1c_deskew_formal
       .clk_i (clk_i),
       .rst_ni(rst_ni)
   );
+
+  // Orbit length as the register rules allow
+  if (MinOrbit > 0) begin : g_orbit_rules
+    orbit_in_rules :
+    assume property (@(posedge clk_i) orbit_length_i >= crossing_t'(MinOrbit));
+  end
+
+  // Strengthen the induction with invariants of the alignment state
+  if (Invariants) begin : g_invariants
+    localparam logic [2:0] AlignDone = 3'd4;
+
+    timebase_state_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) u_deskew.state_q <= AlignDone);
+
+    timebase_unaligned_until_done :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        u_deskew.state_q == AlignDone || !u_deskew.aligned_q);
+  end
 
 endmodule

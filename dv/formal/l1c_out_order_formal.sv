@@ -18,10 +18,6 @@ module l1c_out_order_formal
 
   localparam int unsigned MinOrbit = 16;
 
-  // Orbit length as the register rules allow
-  orbit_in_rules :
-  assume property (@(posedge clk_i) orbit_length_i >= crossing_t'(MinOrbit));
-
   // Frame words are left unused, so the proof keeps only the logic the checker reads
   logic [OutputLanes-1:0] tx_valid;
   logic [OutputLanes-1:0] tx_ctrl;
@@ -29,8 +25,11 @@ module l1c_out_order_formal
 
   tag_t read_tag;
 
-  // Read timebase, started in reset
-  l1c_deskew_formal u_timebase (
+  // Read timebase, started in reset, with the orbit rules and its invariants
+  l1c_deskew_formal #(
+      .MinOrbit  (MinOrbit),
+      .Invariants(1'b1)
+  ) u_timebase (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .zero_header_i   (zero_header_i),
@@ -99,8 +98,6 @@ module l1c_out_order_formal
   );
 
   // Strengthen the induction with invariants of the read timebase
-  localparam logic [2:0] AlignDone = 3'd4;
-
   timebase_orbit_in_rules :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       u_timebase.u_deskew.orbit_q >= crossing_t'(MinOrbit) &&
@@ -110,13 +107,6 @@ module l1c_out_order_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       u_timebase.u_deskew.phase_q < 4'(BeatsPerCrossing) &&
       (!u_timebase.u_deskew.open_q || u_timebase.u_deskew.phase_q != '0));
-
-  timebase_state_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) u_timebase.u_deskew.state_q <= AlignDone);
-
-  timebase_unaligned_until_done :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_timebase.u_deskew.state_q == AlignDone || !u_timebase.u_deskew.aligned_q);
 
   // Note an alignment whose first frame has not reached the lanes yet
   logic restart_on_way_q;

@@ -11,8 +11,7 @@ depth 30
 smtbmc yices
 
 [script]
-! sed -i -e 's/\(InputLanes = \)RowsPerGroup \* LanesPerRow;/\14;/' -e 's/\(CrossingWidth = \)12;/\16;/' -e 's/\(OrbitLengthDefault = \)3564;/\150;/' -e 's/\(FixedLatency = \)32;/\18;/' rtl/l1c_pkg.sv
-! test $(grep -c -e 'InputLanes = 4;' -e 'CrossingWidth = 6;' -e 'OrbitLengthDefault = 50;' -e 'FixedLatency = 8;' rtl/l1c_pkg.sv) -eq 4
+! bash timebase_sizes.sh rtl/l1c_pkg.sv 8
 read_slang --no-synthesis-define -D FORMAL -F rtl/l1c.f rtl/check/l1c_out_order_checker.sv l1c_formal_reset.sv l1c_deskew_formal.sv l1c_out_order_formal.sv --top l1c_out_order_formal
 prep -top l1c_out_order_formal
 cutpoint w:u_out_framer.lane_objects w:u_out_framer.sum_words w:u_out_framer.status_bits w:u_out_framer.crc_field
@@ -26,6 +25,7 @@ chformal -assert -remove l1c_out_order_formal/*wrap_matches_orbit
 
 [files]
 rtl
+dv/formal/timebase_sizes.sh
 dv/formal/l1c_formal_reset.sv
 dv/formal/l1c_deskew_formal.sv
 dv/formal/l1c_out_order_formal.sv
