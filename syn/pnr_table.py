@@ -20,6 +20,7 @@ CORNER_LINES = {
 }
 PLAIN_LINES = {
     "design": re.compile(r"^design (\S+)$"),
+    "parameters": re.compile(r"^parameters (.+)$"),
     "geometry": re.compile(r"^geometry (\S+)$"),
     "period": re.compile(rf"^clock period {NUMBER} ps$"),
     "signal_nets": re.compile(r"^signal nets: ([0-9]+)$"),
@@ -31,10 +32,40 @@ PLAIN_LINES = {
     "die_area": re.compile(rf"^die area: {NUMBER} um\^2$"),
 }
 VIOLATIONS = re.compile(r"Number of violations = ([0-9]+)")
+OPTIONAL_LINES = ("parameters",)
+LAYOUT_NAME = re.compile(r"^(?:(\w+)/)?(\w+)(?::(\w+=\w+(?:,\w+=\w+)*))?$")
 
 
 class LayoutError(Exception):
     pass
+
+
+class Layout:
+    """One line of the unit list: [UNIT/]MODULE[:NAME=VALUE,...] GEOMETRY REASON."""
+
+    def __init__(self, whole, module, params, geometry, reason):
+        self.whole = whole
+        self.module = module
+        self.params = params
+        self.geometry = geometry
+        self.reason = reason
+
+    def values(self):
+        return " ".join(f"{name} {value}" for name, value in self.params)
+
+    def name(self):
+        return self.module + (f" ({self.values()})" if self.params else "")
+
+    def folder(self, build):
+        run = self.module + "".join(f"_{name}{value}" for name, value in self.params)
+        if self.geometry == "reduced":
+            return build / "syn" / "reduced" / run
+        return build / "syn" / run
+
+    def target(self):
+        return (f"make pnr DESIGN={self.module}"
+                + (f' PARAMS="{self.values()}"' if self.params else "")
+                + (" GEOMETRY=reduced" if self.geometry == "reduced" else ""))
 
 
 def read_units(list_path):
@@ -44,21 +75,19 @@ def read_units(list_path):
         if not line or line.startswith("#"):
             continue
         fields = line.split(None, 2)
-        if len(fields) < 3 or fields[1] not in ("full", "reduced"):
-            raise LayoutError(f"{list_path}:{number}: expected unit, full or reduced, and a reason")
-        units.append(tuple(fields))
+        match = LAYOUT_NAME.match(fields[0])
+        if len(fields) < 3 or not match or fields[1] not in ("full", "reduced"):
+            raise LayoutError(f"{list_path}:{number}: expected [unit/]module[:name=value,...], "
+                              "full or reduced, and a reason")
+        whole, module, params = match.groups()
+        params = [tuple(pair.split("=")) for pair in params.split(",")] if params else []
+        units.append(Layout(whole, module, params, fields[1], fields[2]))
     if not units:
         raise LayoutError(f"{list_path} lists no unit")
     return units
 
 
-def run_folder(build, unit, geometry):
-    if geometry == "reduced":
-        return build / "syn" / "reduced" / unit
-    return build / "syn" / unit
-
-
-def read_corner_report(path, unit, geometry):
+def read_corner_report(path, layout):
     if not path.is_file():
         raise LayoutError(f"{path} is missing")
     values = {}
@@ -79,14 +108,18 @@ def read_corner_report(path, unit, geometry):
                     break
             else:
                 raise LayoutError(f"{path}:{number}: unparsed line: {line}")
-    missing = [key for key in PLAIN_LINES if key not in values]
+    missing = [key for key in PLAIN_LINES if key not in values and key not in OPTIONAL_LINES]
     for corner in CORNERS:
         missing += [f"{corner} {key}" for key in CORNER_LINES
                     if key not in corners.get(corner, {})]
     if missing:
         raise LayoutError(f"{path}: no {', '.join(missing)}")
-    if values["design"] != unit or values["geometry"] != geometry:
+    params = layout.values()
+    if values["design"] != layout.module or values["geometry"] != layout.geometry:
         raise LayoutError(f"{path}: holds {values['design']} at the {values['geometry']} geometry")
+    if values.get("parameters", "") != params:
+        raise LayoutError(f"{path}: parameters '{values.get('parameters', '')}', "
+                          f"expected '{params}'")
     if float(values["period"]) != PERIOD_PS:
         raise LayoutError(f"{path}: clock period {values['period']} ps, expected {PERIOD_PS:.0f}")
     values["corners"] = corners
@@ -109,15 +142,16 @@ def check_constraints(path, constraints):
         raise LayoutError(f"{path} differs from {constraints}, the layout used other constraints")
 
 
-def layout_row(build, unit, geometry, reason, constraints):
-    folder = run_folder(build, unit, geometry)
+def layout_row(build, layout, constraints):
+    unit = layout.module
+    folder = layout.folder(build)
     reports = folder / "reports" / PLATFORM / unit / VARIANT
     logs = folder / "logs" / PLATFORM / unit / VARIANT
     check_constraints(folder / "results" / PLATFORM / unit / VARIANT / "1_2_yosys.sdc", constraints)
     for log in ("5_2_route.log", "6_report.log"):
         if not (logs / log).is_file():
             raise LayoutError(f"{logs / log} is missing, the layout did not finish")
-    values = read_corner_report(reports / "6_corners.rpt", unit, geometry)
+    values = read_corner_report(reports / "6_corners.rpt", layout)
     drc = read_drc_count(logs / "5_2_route.log")
 
     # Collect the violations
@@ -138,10 +172,9 @@ def layout_row(build, unit, geometry, reason, constraints):
     if int(values["macros"]):
         area += f" + {int(values['macros'])} macros {float(values['macro_area']):,.0f}"
     routing = "routed" if not unrouted else f"{unrouted} of {values['signal_nets']} nets open"
-    target = f"make pnr DESIGN={unit}" + (" GEOMETRY=reduced" if geometry == "reduced" else "")
     cells = [
-        unit,
-        reason,
+        layout.name() + (f", part of {layout.whole}" if layout.whole else ""),
+        layout.reason,
         f"{int(values['cells']):,}",
         area,
         f"{corners['WC']['setup']:+.0f}",
@@ -150,7 +183,7 @@ def layout_row(build, unit, geometry, reason, constraints):
         f"{corners['BC']['hold']:+.0f}",
         str(drc),
         routing,
-        f"`{target}`",
+        f"`{layout.target()}`",
     ]
     return "| " + " | ".join(cells) + " |", problems
 
@@ -173,22 +206,30 @@ def main():
     except LayoutError as error:
         print(f"pnr_table: FAIL, {error}", file=sys.stderr)
         return 1
-    for unit, geometry, reason in units:
-        print(f"pnr_table: reading {unit} at the {geometry} geometry", file=sys.stderr)
+    for layout in units:
+        name = layout.name()
+        print(f"pnr_table: reading {name} at the {layout.geometry} geometry", file=sys.stderr)
         try:
-            row, problems = layout_row(arguments.build, unit, geometry, reason, arguments.sdc)
+            row, problems = layout_row(arguments.build, layout, arguments.sdc)
         except LayoutError as error:
-            print(f"pnr_table: FAIL {unit}, {error}", file=sys.stderr)
+            print(f"pnr_table: FAIL {name}, {error}", file=sys.stderr)
             failed = True
             continue
         rows.append(row)
         if problems:
-            print(f"pnr_table: FAIL {unit}, {'; '.join(problems)}", file=sys.stderr)
+            print(f"pnr_table: FAIL {name}, {'; '.join(problems)}", file=sys.stderr)
             failed = True
         else:
-            print(f"pnr_table: {unit} clean", file=sys.stderr)
+            print(f"pnr_table: {name} clean", file=sys.stderr)
 
+    # Name the parts of each unit laid out in parts
     table = "\n".join(rows) + "\n"
+    wholes = {layout.whole: [] for layout in units if layout.whole}
+    for layout in units:
+        if layout.whole:
+            wholes[layout.whole].append(layout.name())
+    for whole, parts in wholes.items():
+        table += f"\n{whole} is laid out in parts: {', '.join(parts)}.\n"
     print(table, end="")
     if arguments.output:
         arguments.output.parent.mkdir(parents=True, exist_ok=True)

@@ -1,6 +1,7 @@
 # Synthesis and layout targets
 #
-# Usage: make synth|pnr [DESIGN=l1c_top|<unit>] [GEOMETRY=reduced] [PNR_TARGET=finish|route|grt]
+# Usage: make synth|pnr [DESIGN=l1c_top|<unit>|<part>] [PARAMS="<name> <value> ..."]
+#          [GEOMETRY=reduced] [PNR_TARGET=finish|route|grt]
 #        make pnr-table | gls
 #
 # make synth of l1c_top synthesizes every stale unit, links the unit netlists
@@ -11,6 +12,11 @@ SYN_SCRIPT := $(dir $(lastword $(MAKEFILE_LIST)))synth.sh
 SYN_TOP_SCRIPT := $(dir $(lastword $(MAKEFILE_LIST)))top.sh
 DESIGN ?= l1c_top
 PNR_TARGET ?= finish
+
+# Hand the part parameters to the single-design runs only
+PARAMS ?=
+unexport PARAMS
+
 SYN_UNITS := l1c_link_rx l1c_tower_cal l1c_pileup l1c_window l1c_jet_finder \
   l1c_jet_sort l1c_cluster l1c_merge_sort l1c_energy_sums l1c_out_framer l1c_readout \
   l1c_spy l1c_ctrl
@@ -19,9 +25,10 @@ SYN_UNITS := l1c_link_rx l1c_tower_cal l1c_pileup l1c_window l1c_jet_finder \
 
 synth:
 ifeq ($(DESIGN),l1c_top)
+	@test -z "$(PARAMS)" || { echo "synth: FAIL, l1c_top takes no PARAMS"; exit 1; }
 	$(SYN_TOP_SCRIPT) $(SYN_UNITS)
 else
-	$(SYN_SCRIPT) synth $(DESIGN)
+	PARAMS="$(PARAMS)" $(SYN_SCRIPT) synth $(DESIGN)
 endif
 
 synth-units:
@@ -33,7 +40,7 @@ synth-units:
 	echo "synth-units: PASS"
 
 pnr:
-	$(SYN_SCRIPT) pnr $(DESIGN) $(PNR_TARGET)
+	PARAMS="$(PARAMS)" $(SYN_SCRIPT) pnr $(DESIGN) $(PNR_TARGET)
 
 pnr-units:
 	@for unit in $(SYN_UNITS); do \

@@ -1,7 +1,10 @@
 #!/usr/bin/env bash
 # Synthesis and layout runs
 #
-# Usage: synth.sh synth|report|pnr|hash DESIGN [FLOW_TARGET]
+# Usage: [PARAMS="NAME VALUE ..."] synth.sh synth|report|pnr|hash DESIGN [FLOW_TARGET]
+#
+# PARAMS sets top parameters of a layout part. Each set of values gets a work
+# folder of its own, named after the design and the values.
 
 set -euo pipefail
 
@@ -10,10 +13,23 @@ design=${2:?design name}
 target=${3:-route}
 
 root=$(cd "$(dirname "$0")/.." && pwd)
+
+# Name the run after the design and its parameters
+params=${PARAMS:-}
+read -r -a words <<<"$params"
+if ((${#words[@]} % 2)) || [[ $params =~ [^A-Za-z0-9_\ ] ]]; then
+  echo "synth.sh: FAIL, PARAMS is '$params', expected names and values in pairs" >&2
+  exit 1
+fi
+run=$design
+for ((index = 0; index < ${#words[@]}; index += 2)); do
+  run+=_${words[index]}${words[index + 1]}
+done
+
 geometry=${GEOMETRY:-full}
 case $geometry in
-  full) work=$root/build/syn/$design ;;
-  reduced) work=$root/build/syn/reduced/$design ;;
+  full) work=$root/build/syn/$run ;;
+  reduced) work=$root/build/syn/reduced/$run ;;
   *)
     echo "synth.sh: FAIL, GEOMETRY is $geometry, expected full or reduced" >&2
     exit 1
@@ -61,6 +77,7 @@ flow=(make -f "$FLOW_HOME/Makefile" -C "$work"
   DESIGN_NAME="$design"
   GEOMETRY="$geometry"
   WORK_HOME="$work"
+  VERILOG_TOP_PARAMS="${words[*]}"
   NUM_CORES="${NUM_CORES:-2}")
 
 case $step in
@@ -70,7 +87,7 @@ case $step in
 
     # Synthesize from scratch
     if [[ $step == synth ]]; then
-      echo "synth.sh: synthesizing $design ($geometry geometry), log in $work/synth.log"
+      echo "synth.sh: synthesizing $run ($geometry geometry), log in $work/synth.log"
       rm -f "$work/inputs.sha256"
       "${flow[@]}" clean_synth >/dev/null
       if ! "${measure[@]}" -o "$work/synth.time" "${flow[@]}" synth >"$work/synth.log" 2>&1; then
@@ -110,9 +127,9 @@ case $step in
     ;;
 
   pnr)
-    echo "synth.sh: layout of $design ($geometry geometry) to $target, logs in $work/logs"
+    echo "synth.sh: layout of $run ($geometry geometry) to $target, logs in $work/logs"
     "${flow[@]}" "$target"
-    echo "synth.sh: layout of $design reached $target"
+    echo "synth.sh: layout of $run reached $target"
     ;;
 
   *)
