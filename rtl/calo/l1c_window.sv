@@ -13,24 +13,20 @@ module l1c_window
 );
 
   localparam int unsigned TagStages = 3;
-  localparam int unsigned NewestRow = BufferRows - RowsPerGroup;
 
-  // Region and tag, delayed with the data
+  // Tag and eta side, delayed with the data
   tag_t [TagStages-1:0] tag_q;
   tag_t site_tag_q;
-  logic [1:0] quadrant_q;
   logic [1:0] eta_side_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       tag_q <= '0;
       site_tag_q <= '0;
-      quadrant_q <= '0;
       eta_side_q <= '0;
     end else begin
       tag_q <= {tag_q[TagStages-2:0], tower.tag};
       site_tag_q <= tag_q[TagStages-1];
-      quadrant_q <= quadrant_i;
       eta_side_q <= {eta_side_q[0], eta_side_i};
     end
   end
@@ -60,37 +56,10 @@ module l1c_window
     );
   end
 
-  // Window row masks for the group leaving the row stages
-  logic [Row5First-1:0] row_valid;
-  logic [RowsPerGroup-1:0][WindowRows-1:0] row_upper;
-  logic [Row5First-1:0] row_valid_q;
-  logic run_valid;
-  logic run_valid_q;
-  logic [RowsPerGroup-1:0][WindowRows-1:0] row_upper_q;
-
-  always_comb begin
-    int first_row;
-    first_row = RowsPerGroup * int'(tag_q[0].beat) - int'(RowsPerGroup) - int'(BufferRows);
-    for (int row = 0; row < Row5First; row++) begin
-      row_valid[row] = first_row + row >= 0 && first_row + row < int'(Rows);
-    end
-    run_valid = first_row + 2 >= 0;
-    for (int centre = 0; centre < RowsPerGroup; centre++) begin
-      for (int row = 0; row < WindowRows; row++) begin
-        row_upper[centre][row] = phi_key(first_row + row, quadrant_q) >
-            phi_key(first_row + centre + int'(JetRadius), quadrant_q);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    row_valid_q <= row_valid;
-    run_valid_q <= run_valid;
-    row_upper_q <= row_upper;
-  end
-
-  // Nine-wide partials of the arriving rows, for the line buffer and the column stages
+  // Split the arriving rows by field, for the line buffer and the column stages
   row_done_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_wide;
+  row5_sum_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_sum5;
+  column_t [RowsPerGroup-1:0][Columns-1:EdgeColumn] arriving_tower;
   half_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_half;
   row3_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_row3;
 
@@ -100,83 +69,51 @@ module l1c_window
         arriving_wide[row][column].max9  = arriving[row][column].max9;
         arriving_wide[row][column].sum9  = arriving[row][column].sum9;
         arriving_wide[row][column].sat9  = arriving[row][column].sat9;
+        arriving_sum5[row][column]       = arriving[row][column].sum5;
         arriving_half[row][column].low   = arriving[row][column].half_low;
         arriving_half[row][column].high  = arriving[row][column].half_high;
         arriving_row3[row][column].t_max = arriving[row][column].t3_max;
         arriving_row3[row][column].e_max = arriving[row][column].e3_max;
         arriving_row3[row][column].t_sum = arriving[row][column].sum3;
       end
+      arriving_tower[row] = arriving_column[row][Columns-1:EdgeColumn];
     end
   end
 
-  // Line buffer by window row
-  // A field is held only from the first row that a window reads it. The 3 x 3 rows are held one
-  // group longer, because stage 3 reads their maxima and the centre towers one cycle later.
-  row_done_t [BufferRows-1:0][CoreColumns-1:0] wide_q;
-  row5_sum_t [BufferRows-1:Row5First][CoreColumns-1:0] sum5_q;
-  column_t [BufferRows-1:CentreLateFirst][Columns-1:EdgeColumn] tower_q;
-  half_t [BufferRows-1:CentreRowFirst][CoreColumns-1:0] half_q;
-  row3_t [BufferRows-1:Row3LateFirst][CoreColumns-1:0] row3_q;
+  // Line buffer and row masks
+  row_done_t [BufferRows-1:0][CoreColumns-1:0] held_wide;
+  row5_sum_t [BufferRows-1:Row5First][CoreColumns-1:0] held_sum5;
+  column_t [BufferRows-1:CentreLateFirst][Columns-1:EdgeColumn] held_tower;
+  half_t [BufferRows-1:CentreRowFirst][CoreColumns-1:0] held_half;
+  row3_t [BufferRows-1:Row3LateFirst][CoreColumns-1:0] held_row3;
+  logic run_valid;
+  logic [RowsPerGroup-1:0][WindowRows-1:0] row_upper;
 
-  always_ff @(posedge clk_i) begin
-    // Move the held rows up by one group
-    for (int row = 0; row + RowsPerGroup < BufferRows; row++) begin
-      wide_q[row] <= wide_q[row+RowsPerGroup];
-    end
-    for (int row = Row5First; row + RowsPerGroup < BufferRows; row++) begin
-      sum5_q[row] <= sum5_q[row+RowsPerGroup];
-    end
-    for (int row = CentreLateFirst; row + RowsPerGroup < BufferRows; row++) begin
-      tower_q[row] <= tower_q[row+RowsPerGroup];
-    end
-    for (int row = Row3LateFirst; row + RowsPerGroup < BufferRows; row++) begin
-      row3_q[row] <= row3_q[row+RowsPerGroup];
-    end
-    for (int row = CentreRowFirst; row + RowsPerGroup < BufferRows; row++) begin
-      half_q[row] <= half_q[row+RowsPerGroup];
-    end
+  l1c_window_buffer u_buffer (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .quadrant_i (quadrant_i),
+      .beat_i     (tag_q[0].beat),
+      .wide_i     (arriving_wide),
+      .sum5_i     (arriving_sum5),
+      .tower_i    (arriving_tower),
+      .half_i     (arriving_half),
+      .row3_i     (arriving_row3),
+      .wide_o     (held_wide),
+      .sum5_o     (held_sum5),
+      .tower_o    (held_tower),
+      .half_o     (held_half),
+      .row3_o     (held_row3),
+      .run_valid_o(run_valid),
+      .row_upper_o(row_upper)
+  );
 
-    // Load the arriving group as the newest rows
-    for (int row = 0; row < RowsPerGroup; row++) begin
-      wide_q[NewestRow+row] <= arriving_wide[row];
-      for (int column = 0; column < CoreColumns; column++) begin
-        sum5_q[NewestRow+row][column] <= arriving[row][column].sum5;
-      end
-      for (int column = EdgeColumn; column < Columns; column++) begin
-        tower_q[NewestRow+row][column] <= arriving_column[row][column];
-      end
-      half_q[NewestRow+row] <= arriving_half[row];
-      row3_q[NewestRow+row] <= arriving_row3[row];
-    end
-  end
-
-  // Window rows
-  // Rows outside the crossing arrive cleared. Only window rows 0 and 1 can still hold a row from
-  // before the crossing's first beat when a site of the crossing reads them, so they alone keep
-  // the row mask.
+  // Window rows, the held rows followed by the arriving group
   row_done_t [WindowRows-1:0][CoreColumns-1:0] wide_row;
   row5_sum_t [WindowRows-1:Row5First][CoreColumns-1:0] sum5_row;
 
-  always_comb begin
-    for (int row = 0; row < WindowRows; row++) begin
-      if (row < Row5First) begin
-        wide_row[row] = row_valid_q[row] ? wide_q[row] : '0;
-      end else if (row < BufferRows) begin
-        wide_row[row] = wide_q[row];
-      end else begin
-        wide_row[row] = arriving_wide[row-BufferRows];
-      end
-    end
-    for (int row = Row5First; row < WindowRows; row++) begin
-      for (int column = 0; column < CoreColumns; column++) begin
-        if (row < BufferRows) begin
-          sum5_row[row][column] = sum5_q[row][column];
-        end else begin
-          sum5_row[row][column] = arriving[row-BufferRows][column].sum5;
-        end
-      end
-    end
-  end
+  assign wide_row = {arriving_wide, held_wide};
+  assign sum5_row = {arriving_sum5, held_sum5};
 
   // Partials that several centre rows read
   shared_site_t [CoreColumns-1:0] shared;
@@ -187,8 +124,8 @@ module l1c_window
       .clk_i       (clk_i),
       .wide_i      (wide_row),
       .sum5_i      (sum5_row[CentreRowFirst+RowsPerGroup-1:CentreRowFirst]),
-      .tower_i     (tower_q[BufferRows-1:TowerRowFirst]),
-      .run_valid_i (run_valid_q),
+      .tower_i     (held_tower[BufferRows-1:TowerRowFirst]),
+      .run_valid_i (run_valid),
       .shared_o    (shared),
       .run_max_o   (run_max),
       .column_sum_o(column_sum)
@@ -204,13 +141,13 @@ module l1c_window
         .clk_i       (clk_i),
         .wide_i      (wide_row),
         .sum5_i      (sum5_row),
-        .tower_i     (tower_q),
-        .half_i      (half_q[CentreRowFirst+centre]),
+        .tower_i     (held_tower),
+        .half_i      (held_half[CentreRowFirst+centre]),
         .shared_i    (shared),
         .run_max_i   (run_max),
-        .row3_i      (row3_q),
+        .row3_i      (held_row3),
         .column_sum_i(column_sum[centre]),
-        .row_upper_i (row_upper_q[centre]),
+        .row_upper_i (row_upper[centre]),
         .eta_side_i  (eta_side_q[1]),
         .site_o      (centre_site[centre])
     );
