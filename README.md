@@ -171,6 +171,11 @@ the ECAL sum. This took `make synth DESIGN=l1c_window GEOMETRY=reduced` from 99,
 registers, +863 ps) to 63,330 cells (12,239 registers, +602 ps). The full-size figures in the table
 above were measured before this change and were not measured again.
 
+The line buffer and the row masks then moved out of `l1c_window` into `l1c_window_buffer`, so
+that the window can be laid out in parts. At the reduced geometry this left the 12,239 registers
+as they were and gave 63,159 cells and +558 ps, on the same kind of path from a row stage into
+centre row 1 (`make synth DESIGN=l1c_window GEOMETRY=reduced`).
+
 The linked top (`make synth` at commit 1f2e453, before the spy and readout registered their
 macro writes) has 2,007,762 cells (241,342 registers,
 269,184 µm²) and 42 SRAM macros (100,765 µm²). Its unit netlists are those of the table above,
@@ -201,7 +206,8 @@ The elaboration of the glue took 38 s at 0.8 GB and the timing of the linked top
 Units are laid out one at a time with `make pnr DESIGN=<unit>` from the one `syn/config.mk` and
 `syn/constraints.sdc`, at the WC and BC corners with hold repaired to 20 ps, because detailed
 routing lost about 11 ps of hold at the spy's macro data pins after the last repair. A unit past
-40,000 cells is laid out at the reduced geometry, where it passes its own unit testbench.
+40,000 cells is laid out at the reduced geometry, where it passes its own unit testbench, and the
+window, which stays past it there, is laid out in parts (see Window in parts below).
 `make pnr-table` reads the finished layouts named in `syn/pnr_units.txt` and fails on a missing
 report or section, an unparsed line, any violation, or a layout whose constraints differ from
 `syn/constraints.sdc`.
@@ -217,6 +223,14 @@ report or section, an unparsed line, any violation, or a layout whose constraint
 | l1c_merge_sort | Reduced geometry (4 cluster slots), 20,517 cells after synthesis against 99,783 at full size | 19,958 | 2,818 | +794 | +40 | +1520 | +32 | 0 | routed | `make pnr DESIGN=l1c_merge_sort GEOMETRY=reduced` |
 | l1c_link_rx | Reduced geometry (6 lanes), 23,107 cells and 12 register-file macros after synthesis against 88,121 cells and 48 macros at full size | 24,970 | 3,659 + 12 macros 1,226 | +778 | +65 | +1417 | +17 | 0 | routed | `make pnr DESIGN=l1c_link_rx GEOMETRY=reduced` |
 | l1c_pileup | Reduced geometry (4 core columns), 30,560 cells after synthesis against 118,614 at full size | 30,405 | 3,821 | +547 | +81 | +1335 | +50 | 0 | routed | `make pnr DESIGN=l1c_pileup GEOMETRY=reduced` |
+| l1c_window_row, part of l1c_window | Reduced geometry (4 core columns), row stage, one of three instances, 6,207 cells after synthesis | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | `make pnr DESIGN=l1c_window_row GEOMETRY=reduced` |
+| l1c_window_shared, part of l1c_window | Reduced geometry (4 core columns), partials shared between the centre rows, 8,047 cells after synthesis | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | `make pnr DESIGN=l1c_window_shared GEOMETRY=reduced` |
+| l1c_window_centre (CentreIndex 0), part of l1c_window | Reduced geometry (4 core columns), column stages of centre row 0, 10,735 cells after synthesis | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | `make pnr DESIGN=l1c_window_centre PARAMS="CentreIndex 0" GEOMETRY=reduced` |
+| l1c_window_centre (CentreIndex 1), part of l1c_window | Reduced geometry (4 core columns), column stages of centre row 1, 12,854 cells after synthesis | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | `make pnr DESIGN=l1c_window_centre PARAMS="CentreIndex 1" GEOMETRY=reduced` |
+| l1c_window_centre (CentreIndex 2), part of l1c_window | Reduced geometry (4 core columns), column stages of centre row 2, 13,157 cells after synthesis | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | `make pnr DESIGN=l1c_window_centre PARAMS="CentreIndex 2" GEOMETRY=reduced` |
+| l1c_window_buffer, part of l1c_window | Reduced geometry (4 core columns), line buffer and row masks, 6,546 cells after synthesis | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | `make pnr DESIGN=l1c_window_buffer GEOMETRY=reduced` |
+
+l1c_window is laid out in parts: l1c_window_row, l1c_window_shared, l1c_window_centre (CentreIndex 0), l1c_window_centre (CentreIndex 1), l1c_window_centre (CentreIndex 2), l1c_window_buffer.
 
 The flow took 26 minutes and 3.2 GB for the control unit, 31 minutes and 5.6 GB for the spy,
 29 minutes and 3.8 GB for the jet sorter, 42 minutes and 5.2 GB for the jet finder, 42 minutes and
@@ -248,7 +262,50 @@ Cells after synthesis at the reduced geometry:
 | `l1c_readout` | 32,873 and 18 SRAM macros | +961 ps | `make synth DESIGN=l1c_readout GEOMETRY=reduced` |
 | `l1c_out_framer` | 36,386 | +1475 ps | `make pnr DESIGN=l1c_out_framer GEOMETRY=reduced`, timed after its synthesis |
 | `l1c_tower_cal` | 45,931 | +977 ps | `make synth DESIGN=l1c_tower_cal GEOMETRY=reduced` |
-| `l1c_window` | 63,330 | +602 ps | `make synth DESIGN=l1c_window GEOMETRY=reduced` |
+| `l1c_window` | 63,159 | +558 ps | `make synth DESIGN=l1c_window GEOMETRY=reduced` |
+
+### Window in parts
+
+The window engine has 63,159 cells after synthesis at the reduced geometry, more than one layout
+can take on this machine, so it is laid out in parts. Each part is a submodule of `l1c_window`
+and is laid out as a design of its own from the same `syn/config.mk` and `syn/constraints.sdc`.
+`l1c_window` itself holds only the wiring between the parts and the registers that delay the
+crossing tag and the η side, which no part contains.
+
+| Part | Instances | Contents | Cells | Worst setup slack |
+|---|---|---|---|---|
+| `l1c_window_row` | 3 | row stage of one arriving row: tower totals and the nine-, five- and three-wide row partials | 6,207 | +1040 ps |
+| `l1c_window_buffer` | 1 | line buffer of eight window rows and the row masks | 6,546 | +1770 ps |
+| `l1c_window_shared` | 1 | partials that several centre rows read: 9 × 9 and 5 × 5 row sums, runs of row maxima, 3 × 3 column sums | 8,047 | not timed, see Known issues |
+| `l1c_window_centre`, `CentreIndex` 0 | 1 | column stages and site registers of centre row 0 | 10,735 | +896 ps |
+| `l1c_window_centre`, `CentreIndex` 1 | 1 | the same for centre row 1 | 12,854 | +761 ps |
+| `l1c_window_centre`, `CentreIndex` 2 | 1 | the same for centre row 2 | 13,157 | +723 ps |
+
+The cells and slacks are after synthesis, measured by `make synth DESIGN=<part> GEOMETRY=reduced`,
+with `PARAMS="CentreIndex <n>"` for a centre row. The shared stage's run stops when OpenROAD
+reads the SDC, so its count is from the Yosys statistics of that run. Synthesized on their own,
+the eight instances add up to 69,960 cells, against 63,159 for the window synthesized whole. The
+layouts of the parts are the rows marked as parts of `l1c_window` in the layout table. Their run
+times and peak memory are TO FILL (wall time and peak memory of each part's `make pnr`).
+
+A part with top parameters takes them in `PARAMS`, as names and values in pairs, which the flow
+hands to slang as `-G` options. Each set of values is built in a work folder of its own, named
+after the module and the values, so that
+`make pnr DESIGN=l1c_window_centre PARAMS="CentreIndex 1" GEOMETRY=reduced` runs in
+`build/syn/reduced/l1c_window_centre_CentreIndex1`. `make synth` takes the same arguments. In
+`syn/pnr_units.txt` a part is written as `l1c_window/l1c_window_centre:CentreIndex=1`, and
+`make pnr-table` marks its row as a part of `l1c_window`, names the parts below the table and
+fails on a layout made with other parameters.
+
+A part's layout times only the paths inside it. The SDC treats its ports as unit ports, with
+500 ps of input and output delay that stand for a register on the far side, but the parts of the
+window do not all meet at registers. The shared stage forms its sums and the row maxima of the
+arriving group without a register, and the centre rows add them to their own partials in the
+same cycle, so a path from a row stage or the line buffer can cross two parts before it reaches a
+register. The paths between the parts are timed by the linked top of `make synth`, whose window
+netlist holds the parts flattened, and at the reduced geometry by
+`make synth DESIGN=l1c_window GEOMETRY=reduced`. Both time the netlist after synthesis, without
+the wires of a layout. No layout times these paths.
 
 ## Known issues
 
@@ -257,7 +314,8 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 
 | Issue | Reason |
 |---|---|
-| Four units are not laid out | `make pnr` is met by the units in the layout table only. The readout's second attempt, with every input timed from its first register, met hold in clock tree synthesis after 6,187 hold buffers (worst setup slack +459 ps there) and then spent 48 minutes in global routing removing overflow around the ring's macro read data (3,716 congested spots after 5 extra iterations, 251 after 10, 32 after 15). It was stopped after 18 of 30 extra iterations, so that the layouts of the table could finish within the work's time. Its first attempt failed hold in clock tree synthesis (−131 ps after 9,046 buffers). The framer's first attempt failed hold under the former constraints, and its second was stopped in detailed routing after 45 minutes at 12.5 GB with 5,686 violations, most of them M2 end-of-line and spacing. `syn/config.mk` now places the framer at 30% utilization and a density of 0.50, which no layout has used yet. The calibration (45,931 cells) and the window (63,330 cells) stay above 40,000 cells at the reduced geometry after two rounds of reduction. In the calibration, the 48 slope multipliers of a beat (8 × 8 bits, with their slope select) take 42%, the offset select, add and clamp 16%, the segment select 14%, the 3,840 flop bits of the two-bank tables 19% and the register read 6%. Every table bit is read every cycle, so the tables cannot move into a register-file macro. In the window, the sums and maxima of its 12 sites take about 55% and the row stages about 27%, and its 12,239 registers are mostly the registered site bus (3,132) and the line buffer. Both need a layout in parts or a layout slot of about 18 GB. |
+| Four units are not laid out | `make pnr` is met by the units in the layout table only. The readout's second attempt, with every input timed from its first register, met hold in clock tree synthesis after 6,187 hold buffers (worst setup slack +459 ps there) and then spent 48 minutes in global routing removing overflow around the ring's macro read data (3,716 congested spots after 5 extra iterations, 251 after 10, 32 after 15). It was stopped after 18 of 30 extra iterations, so that the layouts of the table could finish within the work's time. Its first attempt failed hold in clock tree synthesis (−131 ps after 9,046 buffers). The framer's first attempt failed hold under the former constraints, and its second was stopped in detailed routing after 45 minutes at 12.5 GB with 5,686 violations, most of them M2 end-of-line and spacing. `syn/config.mk` now places the framer at 30% utilization and a density of 0.50, which no layout has used yet. The calibration (45,931 cells) and the window (63,159 cells) stay above 40,000 cells at the reduced geometry after two rounds of reduction. In the calibration, the 48 slope multipliers of a beat (8 × 8 bits, with their slope select) take 42%, the offset select, add and clamp 16%, the segment select 14%, the 3,840 flop bits of the two-bank tables 19% and the register read 6%. Every table bit is read every cycle, so the tables cannot move into a register-file macro. In the window, the sums and maxima of its 12 sites take about 55% and the row stages about 27%, and its 12,239 registers are mostly the registered site bus (3,132) and the line buffer. Both need a layout in parts or a layout slot of about 18 GB. |
+| The window's shared stage stops in synthesis | `make synth DESIGN=l1c_window_shared GEOMETRY=reduced` stops when OpenROAD reads `syn/constraints.sdc` (STA-2204). The input delay procedure looks up the cell of every endpoint in an input's fanout to find its first register, and the shared stage's sums and row maxima reach output ports without a register, so an endpoint is a port, which has no such cell. Skipping port endpoints in that procedure would fix it, but it changes the SDC that every finished layout was made with, and `make pnr-table` rejects a layout whose constraints differ. The shared stage cannot be laid out until then. |
 | The synthesis table does not come from one commit | The link receiver, the calibration, the readout, the spy and the control unit were synthesized from this release's RTL, the other units from commits 1f2e453 and 261c324 (the same full-size logic, see Synthesis), and the window's full-size figures predate its latest sharing change. Re-synthesizing every unit at one commit takes about two hours of machine time, which did not fit beside the layouts. The linked top is that of commit 1f2e453, before the elastic buffers moved into macros and the spy and the readout registered their macro writes. |
 | Full-size gate-level runs not made | The linked top has 2,007,762 cells. A probe of `l1c_link_rx` alone (360,703 cells, before its elastic buffers moved into macros) grew past 3.5 GB in Verilator after 13 minutes and past 3 GB in Icarus within 21 s, so the whole netlist does not fit in this machine's memory beside other work. `make gls GLS_RTL_UNITS="l1c_link_rx l1c_tower_cal l1c_pileup l1c_window l1c_jet_finder l1c_jet_sort l1c_cluster l1c_merge_sort l1c_energy_sums"` passes: `jet_single` in Verilator (613 crossings, latency 32, every frame and event checked) and the Icarus reset from X with every control output known, with `l1c_ctrl`, `l1c_spy`, `l1c_out_framer` and `l1c_readout` at gate level. These four units drive every checked control output. |
 | The reduced build differs in its registers | The lane and crossing fields of `SPY_ADDR` take the widths of the reduced build (3 and 4 bits), and the reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8), so that build does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
