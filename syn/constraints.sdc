@@ -86,6 +86,10 @@ proc l1c_input_delay { ports min max } {
   foreach port $ports {
     set reference [lindex $clock_pins 0]
     foreach pin [get_fanout -from $port -flat -endpoints_only] {
+      # Skip output ports, which have no cell, on a path through the unit
+      if { [sta::Pin_is_top_level_port $pin] } {
+        continue
+      }
       set cell [get_full_name [get_cells -of_objects $pin]]
       if { [dict exists $clock_pin_of $cell] } {
         set reference [dict get $clock_pin_of $cell]
