@@ -58,6 +58,23 @@ ifeq ($(DESIGN_NAME),l1c_out_framer)
   export PLACE_DENSITY = 0.50
 endif
 
+# Window parts
+#
+# A part of the window has thousands of port bits and few cells, so its die is sized by its
+# pins rather than its cells. Pins may sit on adjacent tracks, and the core is mostly empty.
+ifneq ($(filter l1c_window_%,$(DESIGN_NAME)),)
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+ifeq ($(DESIGN_NAME),l1c_window_row)
+  export CORE_UTILIZATION = 15
+endif
+ifeq ($(DESIGN_NAME),l1c_window_shared)
+  export CORE_UTILIZATION = 6
+endif
+ifneq ($(filter l1c_window_buffer l1c_window_centre,$(DESIGN_NAME)),)
+  export CORE_UTILIZATION = 3
+endif
+
 # Hold margin
 #
 # Detailed routing moved the hold slack of the spy's buffer macro data pins
