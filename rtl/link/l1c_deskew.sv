@@ -50,6 +50,7 @@ module l1c_deskew
   localparam int unsigned QuietWidth = $clog2(QuietCycles + 1);
   localparam int unsigned AgeWidth = $clog2(WindowEdges + 1);
   localparam int unsigned DecadeWidth = 3;
+  localparam int unsigned WaitWidth = TimeoutWidth + 4;
   localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(BeatsPerCrossing - 1);
   // The first header beat leaves at R0 + 10, so the read stage loads it at R0 + 8
   localparam logic [PhaseWidth-1:0] ResetPhase = PhaseWidth'(2);
@@ -63,7 +64,7 @@ module l1c_deskew
   } align_state_e;
 
   align_state_e                   state_q;
-  timeout_t                       wait_count_q;
+  logic         [  WaitWidth-1:0] wait_edges_q;
   logic         [ QuietWidth-1:0] quiet_q;
   logic         [   AgeWidth-1:0] window_age_q;
   logic         [ InputLanes-1:0] window_set_q;
@@ -87,6 +88,9 @@ module l1c_deskew
   logic                           open_window;
   logic                           window_last;
   logic                           switching;
+  logic         [  WaitWidth-1:0] timeout_edges;
+  logic         [  WaitWidth-1:0] wait_edges_now;
+  logic                           wait_over;
   logic                           p_reset;
   logic         [ PhaseWidth-1:0] p_phase_now;
   logic         [DecadeWidth-1:0] p_decade_now;
@@ -97,6 +101,12 @@ module l1c_deskew
   assign open_window = state_q == AlignSearch && arrival && quiet_q == QuietWidth'(QuietCycles);
   assign window_last = state_q == AlignWindow && window_age_q == AgeWidth'(WindowEdges);
   assign switching = state_q == AlignSwitch || window_last;
+
+  // End the lock wait. The wait count is one more than the edges since the realignment started,
+  // and a realignment reaches this unit one edge after its start edge, which it then judges.
+  assign timeout_edges = (WaitWidth'(timeout_i) << 3) + (WaitWidth'(timeout_i) << 1);
+  assign wait_edges_now = realign_i ? WaitWidth'(1) : wait_edges_q;
+  assign wait_over = all_locked || wait_edges_now > timeout_edges;
 
   // Count edges since the latest arrival in the window
   assign p_reset = open_window || (state_q == AlignWindow && arrival);
@@ -212,14 +222,13 @@ module l1c_deskew
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       state_q            <= AlignWait;
-      wait_count_q       <= '0;
+      wait_edges_q       <= '0;
       quiet_q            <= '0;
       window_age_q       <= '0;
       window_set_q       <= '0;
       p_phase_q          <= '0;
       p_decade_q         <= '0;
       aligned_q          <= 1'b0;
-      orbit_q            <= crossing_t'(OrbitLengthDefault);
       lane_aligned_o     <= '0;
       out_of_alignment_o <= '0;
       align_done_o       <= 1'b0;
@@ -240,18 +249,20 @@ module l1c_deskew
       end
 
       if (realign_i) begin
-        state_q      <= AlignWait;
-        wait_count_q <= '0;
+        state_q      <= wait_over ? AlignSearch : AlignWait;
+        wait_edges_q <= WaitWidth'(2);
+        quiet_q      <= QuietWidth'(!arrival);
         aligned_q    <= 1'b0;
       end else begin
         unique case (state_q)
           AlignWait: begin
-            if (begin_crossing && wait_count_q != '1) begin
-              wait_count_q <= wait_count_q + 1'b1;
+            if (wait_edges_q != '1) begin
+              wait_edges_q <= wait_edges_q + 1'b1;
             end
-            if (all_locked || wait_count_q >= timeout_i) begin
+            // The edge that ends the wait is the first edge of the search
+            if (wait_over) begin
               state_q <= AlignSearch;
-              quiet_q <= '0;
+              quiet_q <= QuietWidth'(!arrival);
             end
           end
           AlignSearch: begin
@@ -283,9 +294,29 @@ module l1c_deskew
         endcase
         if (new_start) begin
           aligned_q    <= 1'b1;
-          orbit_q      <= orbit_length_i;
           align_done_o <= 1'b1;
         end
+      end
+    end
+  end
+
+  // Take the orbit length when the closed crossings turn aligned. The local crossing counter
+  // loads it from the same status at the same edge, so both wrap at one value.
+  logic status_aligned_q;
+  logic status_aligned_last_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      status_aligned_q      <= 1'b0;
+      status_aligned_last_q <= 1'b0;
+      orbit_q               <= crossing_t'(OrbitLengthDefault);
+    end else begin
+      if (tag_o.valid && tag_o.beat == '0 && closed_any_o) begin
+        status_aligned_q <= closed_tag_o.aligned;
+      end
+      status_aligned_last_q <= status_aligned_q;
+      if (status_aligned_q && !status_aligned_last_q) begin
+        orbit_q <= orbit_length_i;
       end
     end
   end

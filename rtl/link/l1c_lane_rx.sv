@@ -22,6 +22,7 @@ module l1c_lane_rx
 
     // Lock and header events
     output logic locked_o,
+    output logic locked_next_o,
     output logic zero_header_o,
     output logic header_error_o,
     output logic lock_loss_o,
@@ -196,6 +197,7 @@ module l1c_lane_rx
   end
 
   assign locked_o = state_q == LockLocked;
+  assign locked_next_o = state_d == LockLocked;
   assign zero_header_o = record && header_crossing == '0;
 
   // Check the payload CRC

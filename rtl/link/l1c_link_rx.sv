@@ -51,6 +51,7 @@ module l1c_link_rx
 
   // Receive every lane
   logic         [InputLanes-1:0]                    locked;
+  logic         [InputLanes-1:0]                    locked_next;
   logic         [InputLanes-1:0]                    zero_header;
   logic         [InputLanes-1:0]                    header_error;
   logic         [InputLanes-1:0]                    lock_loss;
@@ -90,6 +91,7 @@ module l1c_link_rx
         .loss_i           (loss),
         .orbit_length_i   (cfg.orbit_length),
         .locked_o         (locked[lane]),
+        .locked_next_o    (locked_next[lane]),
         .zero_header_o    (zero_header[lane]),
         .header_error_o   (header_error[lane]),
         .lock_loss_o      (lock_loss[lane]),
@@ -114,7 +116,8 @@ module l1c_link_rx
     );
   end
 
-  // Align the lanes and run the read timebase
+  // Align the lanes and run the read timebase. Alignment takes each lane's lock together with
+  // the header that sets it, at the edge it sees that header's crossing-zero flag.
   tag_t                  read_tag;
   logic                  read_flip;
   // The status takes only crossing, serial, aligned and bank of the closed tag
@@ -130,7 +133,7 @@ module l1c_link_rx
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .zero_header_i     (zero_header),
-      .locked_i          (locked),
+      .locked_i          (locked_next),
       .mask_i            (mask),
       .stale_i           (stale),
       .timeout_i         (timeout),

@@ -72,6 +72,7 @@ module tb_l1c_link_rx;
   logic [31:0] drive_wdata = '0;
   bit          drive_realign = 1'b0;
   bit          drive_switch = 1'b0;
+  int          drive_orbit = Orbit;
 
   int          errors = 0;
   int          checks = 0;
@@ -110,15 +111,16 @@ module tb_l1c_link_rx;
 
   // Lane sources
   int unsigned seed = 1;
-  int          src_base     [Lanes];
-  bit          src_on       [Lanes];
-  int          src_drop_from[Lanes];
-  int          src_drop_to  [Lanes];
-  int          src_bad_crc  [Lanes];
-  bit          src_wrong    [Lanes];
-  int          src_hole     [Lanes];
-  int          src_stray    [Lanes];
-  int          src_bad_id   [Lanes];
+  int          src_base          [Lanes];
+  bit          src_on            [Lanes];
+  int          src_drop_from     [Lanes];
+  int          src_drop_to       [Lanes];
+  int          src_bad_crc       [Lanes];
+  bit          src_wrong         [Lanes];
+  int          src_hole          [Lanes];
+  int          src_stray         [Lanes];
+  int          src_bad_id        [Lanes];
+  int          src_orbit = Orbit;
 
   function automatic logic [63:0] mix(input logic [63:0] value);
     logic [63:0] z;
@@ -162,7 +164,7 @@ module tb_l1c_link_rx;
     if (word == 0) begin
       crc = frame_crc(lane, frame - 1);
       if (frame == src_bad_crc[lane]) crc = crc ^ 32'h0000_0100;
-      crossing = src_wrong[lane] ? 12'd100 : 12'(frame % Orbit);
+      crossing = src_wrong[lane] ? 12'd100 : 12'(frame % src_orbit);
       ctrl = 1'b1;
       data = {crc, 4'h0, crossing, 8'(lane), 8'hBC};
       if (at == src_bad_id[lane]) data[15:8] = 8'(lane) ^ 8'h01;
@@ -181,6 +183,10 @@ module tb_l1c_link_rx;
   logic [Lanes-1:0] m_mask;
   logic [     31:0] m_lock_config;
   logic [Lanes-1:0] mask_hist     [History];
+  int               timeout_hist  [History];
+  int               orbit_hist    [History];
+  logic [Lanes-1:0] locked_hist   [History];
+  logic [Lanes-1:0] arrival_hist  [History];
   bit               aligned_hist  [History];
   bit               switch_hist   [History];
 
@@ -206,15 +212,16 @@ module tb_l1c_link_rx;
 
   // Alignment model
   int                  al_state;
-  int                  al_count;
+  int                  al_start;
+  int                  al_search;
   int                  al_quiet;
   int                  al_w0;
   int                  al_p;
   logic    [Lanes-1:0] al_set;
   logic    [Lanes-1:0] m_lane_aligned;
-  logic    [Lanes-1:0] kept_lane_aligned;
   bit                  m_aligned;
   int                  orbit_eff;
+  int                  orbit_load_at;
   int                  align_count;
   int                  last_w0;
   int                  last_p;
@@ -272,13 +279,14 @@ module tb_l1c_link_rx;
     m_mask = '0;
     m_lock_config = LockConfigReset;
     al_state = AlWait;
-    al_count = 0;
+    al_start = NoEdge;
+    al_search = NoEdge;
     al_quiet = 0;
     al_set = '0;
     m_lane_aligned = '0;
-    kept_lane_aligned = '0;
     m_aligned = 0;
     orbit_eff = OrbitLengthDefault;
+    orbit_load_at = NoEdge;
     have_crossing = 0;
     sw_pending = 0;
     sw_realigned = 0;
@@ -395,8 +403,8 @@ module tb_l1c_link_rx;
   endfunction
 
   function automatic bit lane_locked(int lane, int at);
-    // Locked as seen by the alignment during the cycle after edge `at`
-    return lock_edge[lane] != NoEdge && lock_edge[lane] <= at - 1;
+    // Locked after the header word sampled at port edge `at`
+    return locked_hist[at%History][lane];
   endfunction
 
   function automatic int count_events(ref int events[$], input int last_edge);
@@ -458,9 +466,9 @@ module tb_l1c_link_rx;
     if (have_crossing) close_crossing();
     else exp_status_valid = 0;
     if (switched) begin
-      crossing  = sw_k;
-      aligned   = 1;
-      orbit_eff = Orbit;
+      crossing = sw_k;
+      aligned = 1;
+      orbit_load_at = at + 10;
       if (!sw_realigned) begin
         m_aligned = 1;
         al_state  = AlDone;
@@ -481,7 +489,7 @@ module tb_l1c_link_rx;
     if (exp_flip) m_bank = !m_bank;
     // Fixed phase: crossing n of the aligned timebase leaves at P + 4 + 10 n
     if (aligned && ((at - last_p - 4) % 10 != 0 || at < last_p + 4 ||
-                    crossing != ((at - last_p - 4) / 10) % Orbit)) begin
+                    crossing != ((at - last_p - 4) / 10) % orbit_eff)) begin
       fail($sformatf("crossing %0d header beat at %0d, P %0d", crossing, at, last_p));
     end
     cur_r = at;
@@ -526,10 +534,12 @@ module tb_l1c_link_rx;
                                      logic [31:0] wdata, bit realign);
     logic [Lanes-1:0] arrivals;
     int state_now;
+    int port;
     if (in_reset) begin
       r0 = at;
       in_reset = 0;
       next_r = r0 + 10;
+      al_start = at;
       $display("[%0d] model: reset released, R0 %0d", at, r0);
     end
 
@@ -544,21 +554,32 @@ module tb_l1c_link_rx;
         ev_lane[(word_addr-RegLaneCounters)/16][word_addr[3:2]].delete();
       end
     end
-    mask_hist[at%History]   = m_mask;
-    switch_hist[at%History] = drive_switch;
+    mask_hist[at%History]    = m_mask;
+    timeout_hist[at%History] = int'(m_lock_config[31:16]);
+    orbit_hist[at%History]   = int'(cfg.orbit_length);
+    switch_hist[at%History]  = drive_switch;
 
-    // Restart the alignment
-    if (realign) begin
-      al_state  = AlWait;
-      al_count  = 0;
-      m_aligned = 0;
+    // Both timebases take the orbit length at one edge, P + 14 + 10 k in port edges
+    if (at == orbit_load_at) begin
+      orbit_eff = orbit_hist[at%History];
+      $display("[%0d] model: orbit length %0d taken", at, orbit_eff);
     end
 
-    // The receiver closes the window one edge after the model, so a realignment then keeps the
-    // previous alignment results
-    if (realign && sw_pending && at == last_w0 + WindowEdges + 1) begin
-      m_lane_aligned = kept_lane_aligned;
-      while (ev_alignment.size() != 0 && ev_alignment[$] == at - 1) void'(ev_alignment.pop_back());
+    // Lanes
+    arrivals = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (receive(lane, at) && !m_mask[lane]) arrivals[lane] = 1;
+      locked_hist[at%History][lane] = rx_state[lane] == RxLocked;
+    end
+    arrival_hist[at%History] = arrivals;
+
+    // A realignment given at this edge starts one port edge earlier, at A = at - 1, and the
+    // alignment below judges that port edge
+    port = at - 1;
+    if (realign) begin
+      al_state  = AlWait;
+      al_start  = port;
+      m_aligned = 0;
     end
 
     // Drop a switch still waiting, keeping the old count and starting at once if its slot passed
@@ -572,33 +593,37 @@ module tb_l1c_link_rx;
     if (realign && sw_pending && at > sw_r - 2) sw_realigned = 1;
 
     aligned_hist[at%History] = m_aligned;
-    state_now = al_state;
-    if (al_state == AlWait) begin
+    if (port < r0) begin
+      state_now = AlDone;
+      arrivals  = '0;
+    end else begin
+      state_now = al_state;
+      arrivals  = arrival_hist[port%History];
+    end
+
+    // End the lock wait at E, which is the first edge of the search
+    if (state_now == AlWait) begin
       bit all_locked;
       all_locked = 1;
       for (int lane = 0; lane < Lanes; lane++) begin
-        if (!m_mask[lane] && !lane_locked(lane, at)) all_locked = 0;
+        if (!mask_hist[port%History][lane] && !lane_locked(lane, port)) all_locked = 0;
       end
-      if (all_locked || al_count >= int'(m_lock_config[31:16])) begin
-        al_state = AlSearch;
-        al_quiet = 0;
-        $display("[%0d] model: search starts at port edge %0d", at, at + 1);
+      if (all_locked || port - al_start >= 10 * timeout_hist[port%History]) begin
+        al_state  = AlSearch;
+        al_search = port;
+        al_quiet  = (arrivals != 0) ? 0 : 1;
+        $display("[%0d] model: lock wait from %0d ends at port edge %0d", at, al_start, port);
       end
     end
 
-    // Lanes
-    arrivals = '0;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      if (receive(lane, at) && !m_mask[lane]) arrivals[lane] = 1;
-    end
-
-    // Search and window
+    // Search and window, at the judged port edge
     if (state_now == AlSearch) begin
       if (arrivals != 0) begin
         if (al_quiet >= QuietEdges) begin
+          if (port < al_search + QuietEdges) fail("model: window before sixteen search edges");
           al_state = AlWindow;
-          al_w0 = at;
-          al_p = at;
+          al_w0 = port;
+          al_p = port;
           al_set = arrivals;
           $display("[%0d] model: window opens", at);
         end else begin
@@ -609,18 +634,17 @@ module tb_l1c_link_rx;
       end
     end else if (state_now == AlWindow) begin
       if (arrivals != 0) begin
-        al_p = at;
+        al_p = port;
         al_set |= arrivals;
       end
-      if (at == al_w0 + WindowEdges) begin
+      if (port == al_w0 + WindowEdges) begin
         logic [Lanes-1:0] outside;
-        kept_lane_aligned = m_lane_aligned;
         m_lane_aligned = al_set;
         outside = '0;
         for (int lane = 0; lane < Lanes; lane++) begin
-          if (lane_locked(lane, at) && !m_mask[lane] && !al_set[lane]) begin
+          if (lane_locked(lane, port) && !mask_hist[port%History][lane] && !al_set[lane]) begin
             outside[lane] = 1;
-            ev_alignment.push_back(at);
+            ev_alignment.push_back(port);
           end
         end
         al_state = AlSwitch;
@@ -631,7 +655,6 @@ module tb_l1c_link_rx;
     end
 
     // Read timebase
-    if (state_now == AlWait && at == next_r - 3) al_count++;
     exp_flip = 0;
     if (at == next_r) begin
       begin_crossing(at);
@@ -765,6 +788,7 @@ module tb_l1c_link_rx;
     cfg.wdata = drive_wdata;
     cfg.realign = drive_realign;
     cfg.switch_request = drive_switch;
+    cfg.orbit_length = crossing_t'(drive_orbit);
     for (int lane = 0; lane < Lanes; lane++) begin
       bit valid;
       bit ctrl;
@@ -906,11 +930,12 @@ module tb_l1c_link_rx;
     if (align_count < count) fail($sformatf("no alignment within %0d edges", limit));
   endtask
 
-  // Stop at the edge before the window of the running alignment closes
+  // Stop at the edge before the model closes the window of the running alignment, which it
+  // does one edge after the last window edge
   task automatic wait_window_close(int limit);
     int start;
     start = now_edge;
-    while (!(al_state == AlWindow && now_edge == al_w0 + WindowEdges - 1) &&
+    while (!(al_state == AlWindow && now_edge == al_w0 + WindowEdges) &&
            now_edge - start < limit) begin
       step();
     end
@@ -955,6 +980,10 @@ module tb_l1c_link_rx;
     int last_old;
     int target;
     int count;
+    int lane_x;
+    int lock_at;
+    int wait_end;
+    int load_at;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -983,6 +1012,7 @@ module tb_l1c_link_rx;
     cfg.quadrant = '0;
     cfg.eta_side = 1'b0;
     cfg.orbit_length = crossing_t'(Orbit);
+    drive_orbit = Orbit;
     check_realign = 1;
     model_reset();
     in_reset = 1;
@@ -1184,7 +1214,7 @@ module tb_l1c_link_rx;
     check_lane_counters();
     src_wrong[lane_wrong] = 0;
 
-    // Quiet rule: half the lanes 16 edges after the others, search from edge 8
+    // Quiet rule: half the lanes 16 edges after the others, search from edge 6
     $display("== quiet rule");
     for (int lane = 0; lane < Lanes; lane++) skew[lane] = (lane < Lanes / 2) ? 0 : 16;
     base = now_edge + 20;
@@ -1208,7 +1238,7 @@ module tb_l1c_link_rx;
     for (int quiet = 16; quiet >= 15; quiet--) begin
       $display("== quiet rule, %0d quiet edges", quiet);
       edge_z = header_edge(0, ((now_edge - base) / (Orbit * 10) + 1) * Orbit);
-      while (now_edge < edge_z - quiet - 2) step();
+      while (now_edge < edge_z - quiet) step();
       drive_realign = 1;
       step();
       wait_alignment(align_count + 1, 3 * Orbit * 10);
@@ -1285,6 +1315,97 @@ module tb_l1c_link_rx;
     end
     if (late_resumes == 0) fail("model: no realignment landed in the idle time of a switch");
     $display("%0d realignments restarted the old count late", late_resumes);
+
+    // End the lock wait 16 and 15 edges before a crossing-zero header on a 16-crossing orbit: by
+    // the lock of the last lane, by the timeout, and at once with a timeout of 0
+    $display("== lock wait on a 16-crossing orbit");
+    src_orbit   = 16;
+    drive_orbit = 16;
+    for (int lane = 0; lane < Lanes; lane++) skew[lane] = 0;
+    base = cur_r + 20;
+    lanes_start(base, skew);
+    reg_write(RegLockConfig, 32'h0028_0303);
+    drive_realign = 1;
+    step();
+    wait_alignment(align_count + 1, 6 * 16 * 10);
+    run(2 * 16 * 10);
+    lane_x = 5;
+    for (int mode = 0; mode < 3; mode++) begin
+      for (int lead = 16; lead >= 15; lead--) begin
+        edge_z   = header_edge(0, (frame_at(0, now_edge) / 16 + 3) * 16);
+        wait_end = edge_z - lead;
+        lanes_start(base, skew);
+        // Silence lane x from now on, so that it loses its lock
+        src_drop_from[lane_x] = now_edge + 2;
+        src_drop_to[lane_x]   = edge_z + 4 * 16 * 10;
+        if (mode == 0) begin
+          // Bring it back on a grid whose third good header, crossing 3, lands on the wait end
+          lock_at = wait_end;
+          src_base[lane_x] = lock_at - 10 * (16 * 8 + 3);
+          src_drop_to[lane_x] = lock_at - 20;
+          reg_write(RegLockConfig, 32'h0028_0303);
+          while (now_edge < wait_end - 101) step();
+        end else if (mode == 1) begin
+          reg_write(RegLockConfig, 32'h0005_0303);
+          while (now_edge < wait_end - 50) step();
+        end else begin
+          reg_write(RegLockConfig, 32'h0000_0303);
+          while (now_edge < wait_end) step();
+        end
+        if (rx_state[lane_x] == RxLocked) fail("lane x still locked at the realignment");
+        drive_realign = 1;
+        step();
+        $display("[%0d] mode %0d: realignment from %0d, wait end %0d, crossing zero at %0d",
+                 now_edge, mode, now_edge - 1, wait_end, edge_z);
+        while (now_edge < edge_z + 2) step();
+        if (al_search != wait_end) begin
+          fail($sformatf("model: lock wait ended at %0d, expected %0d", al_search, wait_end));
+        end
+        wait_window_close(3 * 16 * 10);
+        // Missing the first crossing zero, the window opens at the next one, which is lane x's own
+        // when it is back
+        if (lead == 16) target = edge_z;
+        else if (mode == 0) target = lock_at + 10 * (16 - 3);
+        else target = edge_z + 16 * 10;
+        if (al_w0 != target) fail($sformatf("window at %0d, expected %0d", al_w0, target));
+        wait_aligned(3 * 16 * 10);
+        run(16 * 10);
+        expect_phase();
+        check_lane_counters();
+        expect_reg(RegLaneAligned, 32'(m_lane_aligned), "LANE_ALIGNED after the lock wait");
+      end
+    end
+
+    // Write an orbit length on the edge at which both timebases take it, and one edge later
+    $display("== orbit length at the switch");
+    lanes_start(base, skew);
+    reg_write(RegLockConfig, 32'h0028_0303);
+    run(6 * 10);
+    for (int late = 0; late < 2; late++) begin
+      drive_realign = 1;
+      step();
+      wait_window_close(3 * 16 * 10);
+      step();
+      load_at = sw_r + 10;
+      while (now_edge < load_at - 1 + late) step();
+      drive_orbit = 20;
+      step();
+      if (now_edge != load_at + late) fail("orbit length written on the wrong edge");
+      run(2);
+      if (orbit_eff != ((late == 0) ? 20 : 16)) begin
+        fail($sformatf("model: orbit %0d taken with the write %0d edges late", orbit_eff, late));
+      end
+      // Let both wraps show in the tags before the lanes' orbit is restored
+      run(22 * 10);
+      drive_orbit = 16;
+      run(2 * 10);
+    end
+    drive_realign = 1;
+    step();
+    wait_aligned(3 * 16 * 10);
+    run(16 * 10);
+    if (orbit_eff != 16) fail("model: orbit length not restored");
+    expect_phase();
 
     $display("tb_l1c_link_rx: %0d edges, %0d crossings read, %0d alignments, %0d errors", now_edge,
              crossings_read, align_count, errors);
