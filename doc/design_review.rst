@@ -3,7 +3,8 @@ Design review
 
 The plan of the block was reviewed before design work by reviewers who had no part in it. They
 worked concrete cases through it and reported only faults they could show. A second reading of
-the plan against the requirements added cases 11 to 14. The table keeps each failing case, its
+the plan against the requirements added cases 11 to 14. Case 15 records edges of the
+specification that were moved after the design was built. The table keeps each failing case, its
 severity, the fix, and the test or run that covers it. Test names are ``make`` targets or test
 names in ``make test``.
 
@@ -146,3 +147,21 @@ names in ``make test``.
      - The elastic buffer keeps a valid bit per word and is written every cycle, so a payload
        word that was not received reads as zero towers.
      - The link receiver unit test (lane lost after payload word 4, its words read as zero towers).
+   * - 15
+     - The specification cleared ``aligned`` from the start of a realignment until its window
+       closed, and gave neither edge at the ports. The read timebase sets ``aligned`` only with
+       the first crossing of the new alignment, so a crossing of the old schedule read just
+       after the window closed had two readings. The lock wait ended two edges later in the
+       receiver than in the C model, and the local crossing counter took a written orbit length
+       up to twelve edges after the read timebase.
+     - model mismatch
+     - A realignment starts at a given edge after the resync strobe, the ``CONTROL`` write or
+       reset. The crossings whose header beat leaves the receiver four edges after it or later
+       have ``aligned`` clear, up to the first crossing of the new alignment. The lock wait ends
+       at the header that locks the last unmasked lane, or ten edges per timeout crossing after
+       the start, and that edge is the first of the search. Both timebases take the orbit length
+       at one edge, ten edges after the first aligned header beat.
+     - The link receiver unit test (the lock wait ending 16 and 15 edges before a crossing-zero
+       header on a 16-crossing orbit, by lock, by timeout and with a timeout of 0, an orbit
+       length written on the edge at which both timebases take it and one edge later, and
+       realignments from the window's last edge to the first aligned crossing).

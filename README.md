@@ -263,7 +263,6 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | The reduced build differs in its registers | The lane and crossing fields of `SPY_ADDR` take the widths of the reduced build (3 and 4 bits), and the reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8), so that build does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
 | The sink service proof is bounded | `dv/formal/readout_serve.sby` is a bounded proof of 50 cycles. The other eight proofs are unbounded. |
 | The lane alignment proof's skew properties have no simulation form | They rest on the proof's lane model (offsets, lock and mask held, orbits at least 160 cycles apart). In simulation the checker tests the window membership, the 16 quiet cycles before the window and the start of the first aligned crossing instead. |
-| The link receiver testbench's model differs in one case | A realignment on the edge at which an old crossing starts counts that crossing toward `LOCK_CONFIG.timeout` in the model, while the RTL restarts the count. No test checks the count there. |
 | Some cover points are weak | The two plateau-edge cover points of the calibration checker count equal towers of at least 5 GeV across the core and halo boundary, which pileup scenes also hit. The testbench's cover points `jet_tie_won_across_phi_edge` to `jet_tie_inside_core` confirm plateaus with equal 9 × 9 sums at the ports in the `ties` tests. |
 | Some specified behaviour has no check against the C model | Busy raised by an uncopied window 384 serials behind the latest record (the model cannot predict when a window is copied), a switch cancel that arrives once the read side is idle (the specification leaves the edge of "at once" open), windows older than the ring depth, and `ORBIT_COUNT` and `CROSSING`, which the model does not predict. |
 | Some control registers are sampled before the read's setup edge | `CROSSING`, `ORBIT_COUNT` and `STATUS` show the timebase up to two edges before the setup edge of the read. The specification gives the edge of a counter read but not of these registers, so no test checks it. |
