@@ -69,6 +69,12 @@ Features and targets
    * - Deskew up to 16 cycles and alignment to crossing zero
      - ``l1c_link_rx``, ``links`` (``SKEW=16``), ``jet_skew0`` (``SKEW=0``)
      - ``skew_zero``, ``skew_sixteen``, ``alignment_done``, ``lane_out_of_alignment``
+   * - Edges of the lock wait, of a realignment and of a new orbit length
+     - ``l1c_link_rx`` (the wait ending 16 and 15 edges before a crossing-zero header on a
+       16-crossing orbit by lock, by timeout and with a timeout of 0, realignments from the
+       window's last edge to the first aligned crossing, an orbit length written on the edge
+       at which both timebases take it and one edge later)
+     - ``alignment_done``
    * - Lane loss, relock and masking
      - ``l1c_link_rx``, ``links``, ``spy_mask``
      - ``lane_lost_and_relocked``, ``lane_lost_then_masked``, ``lane_masked_while_locked``,
