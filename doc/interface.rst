@@ -221,21 +221,48 @@ were not received (valid low) read as zero towers.
 Alignment
 ~~~~~~~~~
 
-After reset, after a resync and after a write of ``CONTROL.resync``, the receiver realigns.
+After reset, after a resync and after a write of ``CONTROL.resync``, the receiver realigns. The
+realignment starts at edge ``A``:
 
-1. It waits until every lane that is not masked by ``LANE_MASK`` is locked, or until
-   ``LOCK_CONFIG.timeout`` crossings have passed.
-2. It searches for crossing-zero headers from locked, unmasked lanes. A crossing-zero header
-   opens the alignment window only if it follows at least 16 cycles of searching in which no
-   such lane showed one. Otherwise the search waits for the next orbit.
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - ``A``
+   * - reset
+     - ``R0``, the first edge at which ``rst_ni`` is sampled high
+   * - resync strobe sampled at edge ``s``
+     - ``s + 2``
+   * - ``CONTROL`` write with ``resync`` set, ``pready_o`` sampled at edge ``W``
+     - ``W + 1``
+
+Lane words sampled at ``A`` and later belong to the new alignment, and a window of the previous
+one that has not closed before ``A`` is dropped. In the steps below a lane is locked at edge
+``e`` when it is locked after the header word sampled at ``e``, so the header that completes
+verification counts. ``LANE_MASK`` and ``LOCK_CONFIG.timeout`` are taken at edge ``e`` as they
+stand after every write whose ``pready_o`` is sampled at ``e`` or earlier.
+
+1. The lock wait ends at edge ``E``, the first edge from ``A`` on at which every lane that is not
+   masked by ``LANE_MASK`` is locked, or at ``A + 10 T`` with ``T = LOCK_CONFIG.timeout``,
+   whichever comes first. When every unmasked lane is locked at ``A``, or ``T`` is 0, ``E = A``.
+2. The search starts at ``E``. A crossing-zero header from a locked, unmasked lane, sampled at
+   edge ``h``, opens the alignment window when ``h ≥ E + 16`` and no locked unmasked lane showed
+   a crossing-zero header at edges ``h − 16`` to ``h − 1``. A header that completes a lane's
+   verification comes from a locked lane. Otherwise the search goes on, which normally means it
+   waits for the next orbit.
 3. The window covers the opening edge ``w0`` and the 16 edges after it. Every locked unmasked
    lane whose crossing-zero header arrives in ``[w0, w0 + 16]`` is aligned. The latest of these
-   arrivals is ``P``. Other locked unmasked lanes are out of alignment. They are counted in
-   ``CNT_ALIGNMENT`` and cleared in ``LANE_ALIGNED``.
+   arrivals is ``P``. Other lanes that are locked and unmasked at ``w0 + 16`` are out of
+   alignment. They are counted in ``CNT_ALIGNMENT`` and cleared in ``LANE_ALIGNED``.
 4. The read timebase finishes the crossing it is reading, stays idle for less than one frame
    time, and then reads crossing ``k`` with its header beat leaving the receiver at edge
-   ``P + 4 + 10k``, for the first ``k ≥ 0`` that allows this. The orbit length written in
-   ``ORBIT_LENGTH`` takes effect here.
+   ``P + 4 + 10k``, for the first ``k ≥ 0`` that allows this (see Read schedule).
+
+The read timebase and the local crossing counter of the fast-command decoder take a new orbit
+length at one edge. It is the value of ``ORBIT_LENGTH`` after every write whose ``pready_o`` is
+sampled at or before edge ``P + 13 + 10k``. The read timebase wraps at it from crossing ``k`` on,
+and the local crossing counter from the strobe sampled at ``P + 13 + 10k`` on. Before the first
+alignment both wrap at the reset value of the orbit length.
 
 The latest aligned lane defines the latency. For crossing ``n`` its header arrives at
 ``P_n = P + 10n`` (in orbit-relative crossings) and its last payload word at ``X_n = P_n + 9``.
@@ -244,16 +271,22 @@ A lane's frame for crossing ``n`` is on time when its header arrived at an edge 
 ``P_n − 27 ≤ p ≤ P_n``. Only on-time frames are read. Lanes within 16 cycles of skew of the
 latest lane are therefore always on time.
 
-Before the first alignment the read timebase runs freely from crossing 0 at reset and wraps at
-the reset value of the orbit length. A realignment clears ``aligned`` from its start until its
-window closes, and the lanes keep their lock meanwhile. While ``aligned`` is clear every lane
-reads as missing, and the output frames carry zero objects and zero sums.
+Before the first alignment the read timebase runs freely from crossing 0 at reset. Every crossing
+read before crossing ``k`` of the first alignment has ``aligned`` clear. After a later
+realignment, the crossings whose header beat leaves the receiver at ``A + 4`` or later have
+``aligned`` clear, up to and not including crossing ``k`` of the alignment that completes. A
+crossing whose header beat leaves at ``A + 3`` or earlier is read as the previous alignment
+reads it. The lanes keep their lock meanwhile. While ``aligned`` is clear every lane reads as
+missing, and the output frames carry zero objects and zero sums (see Output lanes).
 
-A realignment that starts after the window has closed and before crossing ``k`` of step 4 is
-read cancels that switch, and alignment starts again at step 1. The read timebase keeps its old
-crossing count. If it is still reading, it goes on at its old slots. If it is already idle, it
-reads the next crossing of the old count at once and keeps ten edges between header beats from
-there. Either way it idles for less than one frame time.
+A realignment that starts at ``w0 + 16`` or later, and no later than three edges before the
+header beat of crossing ``k`` of step 4 would leave the receiver, cancels that switch, and
+alignment starts again at step 1. The read timebase keeps its old crossing count and its old
+orbit length. With the header beat of its last crossing at ``B``, it reads the next crossing of
+the old count with its header beat at the later of ``B + 10`` and ``A + 3``, and headers follow
+every ten edges from there. Either way it idles for less than one frame time. A realignment that
+starts at that header beat less two or later leaves crossing ``k`` aligned, and the crossings
+after it follow the rule above.
 
 Read schedule
 ~~~~~~~~~~~~~
@@ -274,10 +307,14 @@ The schedule is fixed to the edge ``R0``, the first edge at which ``rst_ni`` is 
        that header. It carries crossing ``k`` and the next serial
    * - after an alignment
      - every ten edges, crossing numbers counting up and wrapping at the orbit length
+   * - at the start ``A`` of a realignment
+     - no change. The frames whose headers are sent at ``A + 40`` or earlier are the last ones
+       read as the previous alignment reads them. From ``A + 41`` on, frames carry ``aligned``
+       clear until the frame of crossing ``k`` of the alignment that completes
    * - at a cancelled switch
-     - the next header is sent ten edges after the previous one, or later when the read timebase
-       was already idle, but never more than 19 edges after it. It carries the next crossing
-       number of the old count and the next serial. Headers then follow every ten edges
+     - the next header is sent at the later of ``H + 10`` and ``A + 40``, where ``H`` is the
+       previous header, which is never more than 19 edges after ``H``. It carries the next
+       crossing number of the old count and the next serial. Headers then follow every ten edges
 
 Consecutive output headers are ten edges apart, except at an alignment or a cancelled switch,
 where they are 10 to 19 edges apart.
@@ -323,7 +360,10 @@ Each lane gets two status bits per crossing, ``missing`` and ``crc_error``.
 ``crc_error`` is never set together with ``missing``. A lane that relocks rejoins by itself as
 soon as its frames are on time. When an unmasked lane is missing for 16 consecutive crossings
 after alignment, ``STATUS.realign_needed`` is set until the next alignment, because only a
-resync can move the read timebase without breaking the fixed latency.
+resync can move the read timebase without breaking the fixed latency. Bit 49 of the link quality
+word is set in the frame of the 16th missing crossing and in every frame after it, with
+``aligned`` set or clear, up to the frame of crossing ``k`` of the next alignment, where it is
+clear. Crossings read with ``aligned`` clear end a run of missing crossings.
 
 Every counter of the register map, per lane or global, is 16 bits wide, saturates at 0xFFFF and
 is cleared by any write. A write in the cycle of a count clears the counter. A read returns the
@@ -383,8 +423,7 @@ arrives when the counter was not at orbit length − 1 is counted in ``CNT_BC0``
 BC0 after reset or after a phase relearn. Until that first BC0 the counter is not trusted, busy
 stays raised and L1 accepts are refused. The local crossing of a strobe is the counter value
 after that strobe's update. The counter wraps at the orbit length that the read timebase took at
-its latest alignment, so a write of ``ORBIT_LENGTH`` reaches the fast-command side when the next
-alignment completes.
+its latest alignment, from the strobe given in the Alignment section on.
 
 An L1 accept is refused, and counted in ``CNT_REFUSED``, before the first BC0, during a phase
 error, during a resync and while readout is disabled. A refused accept does not advance the
@@ -659,6 +698,13 @@ first header after reset carries zero in the CRC field.
 
 ``tx_valid_o`` is set on every word of a frame. It is clear in reset, before the first frame
 after reset, and during the idle gap at alignment, which is shorter than one frame.
+
+A crossing read with ``aligned`` clear (see Alignment) still gets a full frame at its slot, with
+its crossing number and serial in the header and the CRC of the previous frame. Words 1 to 8 are
+zero. Its link quality word has every lane missing and no CRC error, aligned clear, the realign
+needed bit as described under Link status, and the bank. After a resync these frames run from
+the first header sent at ``A + 41`` or later up to the frame of crossing ``k``, which is the
+first with aligned set and follows the idle gap. A cancelled switch adds more of them.
 
 Fixed latency
 ~~~~~~~~~~~~~
@@ -1117,7 +1163,10 @@ Spy buffer
 
 The spy buffer keeps the input lane words of 64 consecutive crossings of the read timebase, as
 the receiver reads them: for each crossing the header beat and the nine payload beats of all 24
-lanes. A lane that reads as missing in a crossing is stored as ten zero words. A lane with a CRC
+lanes. A lane that reads as missing in a crossing is stored as ten zero words, so every crossing
+read with ``aligned`` clear is stored as zeros on all lanes. After a resync that starts at ``A``
+the last crossing stored as read before it is the one whose header beat leaves the receiver at
+``A + 3`` or earlier. A lane with a CRC
 error is stored as read, with payload words that were not received as zero. Word 9 of lanes 16
 to 23, which would carry row 26, is stored as zero.
 
@@ -1187,7 +1236,8 @@ lane, then the next beat, then the next crossing, and from crossing 63 back to c
    * - bank switch or ``LANE_MASK`` change during a capture
      - no effect on the capture, the words are stored as read
    * - resync or realignment during a capture
-     - the capture goes on with the crossings the read timebase reads
+     - the capture goes on with the crossings the read timebase reads, those read with
+       ``aligned`` clear as zeros
    * - reset during a capture
      - the buffer returns to idle, neither armed nor frozen, and its contents are undefined
 
@@ -1305,7 +1355,8 @@ accepted normally.
 
 A resync (fast command, or ``CONTROL.resync``) raises busy and refuses further accepts. Every
 event already accepted is still sent, and its ring records stay valid because the ring keeps
-being written. The receiver realigns meanwhile. The resync ends, and busy falls, when the block
+being written. The receiver realigns meanwhile, starting two edges after a resync strobe and one
+edge after the ``CONTROL`` write (see Alignment). The resync ends, and busy falls, when the block
 is aligned and no event is pending.
 
 Requests that meet
@@ -1328,9 +1379,9 @@ Requests that meet
    * - resync during an event
      - the event and every queued event are sent in full
    * - resync while aligning
-     - alignment restarts. A resync after the window has closed and before the first aligned
-       crossing cancels the switch, and the read timebase keeps its old crossing slots (see
-       Alignment)
+     - alignment restarts. A resync whose realignment starts from the last edge of the window
+       to three edges before the header beat of the first aligned crossing cancels the switch,
+       and the read timebase keeps its old crossing count and orbit length (see Alignment)
    * - counter reset and L1 accept in one command word
      - the accept takes the old event number, then the counters clear
    * - APB access in the first cycle after reset

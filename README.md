@@ -266,7 +266,6 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | The link receiver testbench's model differs in one case | A realignment on the edge at which an old crossing starts counts that crossing toward `LOCK_CONFIG.timeout` in the model, while the RTL restarts the count. No test checks the count there. |
 | Some cover points are weak | The two plateau-edge cover points of the calibration checker count equal towers of at least 5 GeV across the core and halo boundary, which pileup scenes also hit. The testbench's cover points `jet_tie_won_across_phi_edge` to `jet_tie_inside_core` confirm plateaus with equal 9 × 9 sums at the ports in the `ties` tests. |
 | Some specified behaviour has no check against the C model | Busy raised by an uncopied window 384 serials behind the latest record (the model cannot predict when a window is copied), a switch cancel that arrives once the read side is idle (the specification leaves the edge of "at once" open), windows older than the ring depth, and `ORBIT_COUNT` and `CROSSING`, which the model does not predict. |
-| The end of the lock wait has no specified edge | On a 16-crossing orbit the block ended its lock wait at least two edges after the C model, so a crossing zero just after the wait aligned one orbit later than the model expected. The testbench keeps the first crossing zero at least 12 crossings into a short orbit. |
 | Some control registers are sampled before the read's setup edge | `CROSSING`, `ORBIT_COUNT` and `STATUS` show the timebase up to two edges before the setup edge of the read. The specification gives the edge of a counter read but not of these registers, so no test checks it. |
 | CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. CI was not measured on a 2-core machine. |
 | A fourth serial-indexed store remains | The framer's `l1c_out_store` (with a same-cycle bypass, read on every cycle) is the same mechanism as `l1c_serial_store`. It was not merged into it, because the store's serial-match assertion expects a read only where the consumer uses the data. |
