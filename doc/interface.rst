@@ -231,10 +231,14 @@ realignment starts at edge ``A``:
      - ``A``
    * - reset
      - ``R0``, the first edge at which ``rst_ni`` is sampled high
-   * - resync strobe sampled at edge ``s``
-     - ``s + 2``
+   * - resync strobe sampled at edge ``f``
+     - ``f + 2``
    * - ``CONTROL`` write with ``resync`` set, ``pready_o`` sampled at edge ``W``
      - ``W + 1``
+
+A realignment by a resync has its start edge ``s = A − 1``, the edge after the one at which the
+resync strobe is sampled, or the edge at which ``pready_o`` of the ``CONTROL.resync`` write is
+sampled.
 
 Lane words sampled at ``A`` and later belong to the new alignment, and a window of the previous
 one that has not closed before ``A`` is dropped. In the steps below a lane is locked at edge
@@ -365,10 +369,13 @@ word is set in the frame of the 16th missing crossing and in every frame after i
 ``aligned`` set or clear, up to the frame of crossing ``k`` of the next alignment, where it is
 clear. Crossings read with ``aligned`` clear end a run of missing crossings.
 
+``STATUS.aligned`` and ``STATUS.realign_needed`` belong to the link status of a crossing. A
+crossing read while the block is not aligned has ``aligned`` clear. Both bits change at the edge
+at which the link status of a crossing leaves the receiver, with the header beat of the next
+crossing, 37 edges before that next crossing's output header.
+
 Every counter of the register map, per lane or global, is 16 bits wide, saturates at 0xFFFF and
-is cleared by any write. A write in the cycle of a count clears the counter. A read returns the
-counter as it stands after the edge at which the read's setup phase is sampled, so it includes a
-count taken at that edge.
+is cleared by any write. A write in the cycle of a count clears the counter.
 
 A fast-command count is taken at the edge at which its strobe is sampled at the ports. This
 holds for ``CNT_L1A``, ``CNT_REFUSED``, ``CNT_FC_SINGLE``, ``CNT_FC_DOUBLE``, ``CNT_FC_PHASE``,
@@ -425,10 +432,14 @@ stays raised and L1 accepts are refused. The local crossing of a strobe is the c
 after that strobe's update. The counter wraps at the orbit length that the read timebase took at
 its latest alignment, from the strobe given in the Alignment section on.
 
+The local crossing counter, the orbit counter, ``STATUS.fc_phase_error`` and
+``STATUS.bc0_seen`` change at the edge at which the strobe that changes them is sampled at the
+ports.
+
 An L1 accept is refused, and counted in ``CNT_REFUSED``, before the first BC0, during a phase
 error, during a resync and while readout is disabled. A refused accept does not advance the
 event number. Counter reset clears the orbit counter and the event number. A counter reset by
-``CONTROL.counter_reset`` clears the event number like a counter write, after the accepts of
+``CONTROL.counter_reset`` clears them like a counter write, after the accepts and BC0 strobes of
 every strobe up to the edge at which its ``pready_o`` is sampled.
 
 .. list-table:: Fast-command corner cases
@@ -858,6 +869,13 @@ Every transfer has two wait states: ``pready_o`` is set in the third cycle of th
 returns zero. Bytes not selected by ``pstrb_i`` keep their value. Any write to a counter clears
 it, whatever its data.
 
+The setup edge of a transfer is the edge at which ``psel_i`` is sampled high with ``penable_i``
+low, three edges before ``pready_o`` is sampled. A read returns every register as it stands after
+its setup edge, so it includes every change placed at that edge or earlier and none placed later.
+The access errors that depend on the block's state (``BANK_SWITCH.pending`` and
+``CONTROL.readout_enable``) are judged at the same edge. A write takes effect at the edge at
+which its ``pready_o`` is sampled.
+
 .. list-table:: Access errors
    :header-rows: 1
 
@@ -889,6 +907,14 @@ addresses reach the shadow bank. The same offsets plus 0x2000 read the active ba
 A write of 1 to ``BANK_SWITCH.request`` sets ``BANK_SWITCH.pending``. At the next crossing 0
 of the read timebase the active bank flips, and 64 cycles later, when the last crossing of the
 old bank has left the pipeline, pending clears. Both banks reset to the same values.
+
+The next crossing 0 is the first crossing 0 whose header beat leaves the receiver at least three
+edges after the edge at which ``pready_o`` of the request is sampled, including one read at once
+after a cancelled switch. For its output header at edge ``H``, the active bank
+(``BANK_SWITCH.active`` and ``STATUS.active_bank``) flips at edge ``H − 37``, the edge at which
+that header beat leaves the receiver, and pending clears at edge ``H + 27``. A read of the
+active-bank mirror reaches the bank that is active after its setup edge. A request whose
+``pready_o`` is sampled at or after the edge at which pending clears starts a new switch.
 
 Register map
 ~~~~~~~~~~~~
@@ -922,8 +948,8 @@ Register map
      - ``STATUS``
      - RO
      - 0x08
-     - 0 aligned, 1 realign_needed, 2 fc_phase_error, 3 busy, 4 bc0_seen, 5 switch_pending,
-       6 active_bank, 7 resync_active
+     - 0 aligned, 1 realign_needed, 2 fc_phase_error, 3 busy (``busy_o`` as sampled at the
+       setup edge of the read), 4 bc0_seen, 5 switch_pending, 6 active_bank, 7 resync_active
    * - 0x0010
      - ``REGION``
      - RW
@@ -1340,9 +1366,11 @@ Before the first interval ends the results read as zero.
      - 0
      - 31:0 result of the last whole interval, saturating at 0xFFFFFFFF
 
-A write of ``RATE_INTERVAL`` or of a threshold takes effect when the open interval ends, so every
-interval is counted with one length and one set of thresholds. Writes to the result registers
-answer with PSLVERR. Counter reset does not affect the rate counters.
+A write of ``RATE_INTERVAL`` or of a threshold whose ``pready_o`` is sampled at or before the
+closing edge of the open interval applies from the next interval, so every interval is counted
+with one length and one set of thresholds. A write whose ``pready_o`` is sampled at the edge
+after the closing edge waits for the end of the interval that has just opened. Writes to the
+result registers answer with PSLVERR. Counter reset does not affect the rate counters.
 
 
 Reset and resync
@@ -1358,6 +1386,14 @@ event already accepted is still sent, and its ring records stay valid because th
 being written. The receiver realigns meanwhile, starting two edges after a resync strobe and one
 edge after the ``CONTROL`` write (see Alignment). The resync ends, and busy falls, when the block
 is aligned and no event is pending.
+
+The resync starts at the start edge ``s`` of its realignment (see Alignment), where
+``STATUS.resync_active`` is set. It ends at the first edge at which ``STATUS.aligned`` is set,
+after having been clear at some edge after ``s``, and no event is pending, the last beat of every
+pending event having been taken at that edge or earlier. ``STATUS.resync_active`` clears at that
+edge. An accept whose strobe is sampled at ``s`` or later and before the end is refused. The
+resync holds ``busy_o`` high from the value sampled at ``s + 3`` through the value sampled at the
+second edge after its end.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -1388,3 +1424,20 @@ Requests that meet
      - accepted
    * - ``LANE_MASK`` change
      - applies from the next crossing read
+   * - register read set up at the edge of a fast-command strobe
+     - the read includes that strobe's effect on ``CROSSING``, ``ORBIT_COUNT``, ``STATUS``,
+       ``EVENT_COUNT`` and the counters, except a resync, which starts at the next edge
+   * - ``CONTROL.counter_reset`` and an L1 accept strobe at the edge of its ``pready_o``
+     - the accept takes the old event number, then the event number and the orbit counter clear
+   * - L1 accept strobe at the edge at which a resync ends
+     - the accept is taken
+   * - ``RATE_INTERVAL`` or threshold write and the closing BC0 of an interval
+     - a write whose ``pready_o`` is sampled at or before the closing edge applies to the next
+       interval, one sampled later to the interval after it
+   * - resync while the read timebase is idle at an alignment switch
+     - the switch is cancelled and the next crossing of the old count is read at once, its
+       output header at ``s + 41`` (see Read schedule)
+   * - bank switch request and the edge at which pending clears
+     - a request whose ``pready_o`` is sampled at that edge or later starts a new switch
+   * - register read set up at the edge at which the active bank flips
+     - ``STATUS``, ``BANK_SWITCH`` and the mirror show the new active bank
