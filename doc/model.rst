@@ -316,10 +316,19 @@ resyncs, counter resets and L1 accepts, each with its edge), and fetches the exp
 frames and readout events in order, which it compares word by word. Every edge that the
 testbench passes is one of its own clock counts, and the model never looks at the design.
 
-The model predicts ``CNT_L1A``, ``CNT_DROPPED``, ``CNT_NODATA``, ``CNT_REFUSED``,
-``CNT_ALIGNMENT`` and the four lane counters, each 16 bits wide and holding at 0xFFFF. It does
-not predict ``STATUS`` or the fast-command counters, which the testbench's own decoder
-predicts.
+The model predicts every counter, each 16 bits wide and holding at 0xFFFF, and the read data
+of ``STATUS``, ``ORBIT_COUNT``, ``EVENT_COUNT`` and ``CROSSING``. The testbench reports each
+fast-command strobe to the model before its effects, and the model decodes it as the block does:
+the phase and its relearn, single error correction, the local crossing counter, the orbit counter
+and the BC0 check. The testbench's own decoder runs beside it and is compared with it after
+every strobe. ``STATUS.busy`` is ``busy_o`` as sampled at the setup edge of the read, which the
+testbench gives.
+
+``STATUS.aligned`` and ``STATUS.realign_needed`` are bits 48 and 49 of the link quality word of
+the last crossing whose link status has left the receiver, which happens at the next crossing's
+read beat. ``STATUS.resync_active`` is set at the resync's start edge, one edge before the start
+of its realignment, and clears at the first later edge at which ``STATUS.aligned`` is set after
+it was clear and no event is pending, counting the events fetched at that edge.
 
 The model also counts the pending events, from each accept that is not refused to the fetch of
 its event, and gives the part of busy that ``BUSY_LEVELS`` sets. Because the specification gives
@@ -335,10 +344,19 @@ first, then the lane words and sink handshakes of that edge, and the APB transfe
 is reported at the edge at which ``pready_o`` is sampled and takes effect after every count of
 that edge, because a write in the cycle of a count clears the counter. A read is reported at
 the edge at which its setup phase is sampled, where it takes its value, so it sees every count
-up to and including that edge. The specification gives this edge for the counters and for the
-rate result registers, and the testbench applies it to every register. A strobe one edge
-after a transfer therefore always reaches the model after it, and the ``counters_strobe_edges``
-test places reads and clears one edge before, on and after a counting strobe.
+up to and including that edge, as the specification gives for every register. The alignment
+takes ``LANE_MASK`` and ``LOCK_CONFIG.timeout`` as written up to that edge before it looks at the
+lane words of the edge, and a state-dependent write error (a banked write while a switch is
+pending) is judged at the setup edge, three edges before ``pready_o``. A strobe one edge after a
+transfer therefore always reaches the model after it, and the ``counters_strobe_edges`` and
+``timebase_read_edges`` tests place reads and clears one edge before, on and after a strobe.
+
+A realignment starts at ``R0`` after reset, two edges after a resync strobe and one edge after
+the ``pready_o`` of a ``CONTROL.resync`` write, and the model follows the Alignment section from
+there: the end of the lock wait, the quiet rule, the window, the read beats that keep the
+previous alignment's reading, a cancelled switch, and the edge at which a new orbit length is
+taken. The bank flips at the first crossing 0 whose read beat is at least three edges after the
+request's ``pready_o``.
 
 Where the specification leaves an edge open, the model fixes it as below. Stimulus should
 stay a few edges clear of each of these points.
@@ -349,31 +367,18 @@ stay a few edges clear of each of these points.
 
    * - Point
      - Model choice
-   * - Read beat of a crossing
-     - Output header edge − 37
    * - ``LANE_MASK`` write
      - Applies to crossings whose read beat is later
-   * - Bank switch
-     - At the first crossing 0 whose read beat is later than the request, pending clears 64
-       edges after that read beat
-   * - End of the lock wait
-     - Header edge that locks the last unmasked lane, or ``LOCK_CONFIG.timeout`` × 10 edges
-       after the start of the alignment
+   * - New orbit length on the fast-command side
+     - From the strobe at the last read beat of the first new crossing (``P + 13 + 10 k``), with
+       ``ORBIT_LENGTH`` as written before the strobes of that edge. A write whose ``pready_o`` is
+       sampled at that edge reaches the read timebase but not a strobe of the same edge
    * - Record in the ring
      - From output header edge + 16, and an accept sees the records written before its edge
-   * - Orbit before the first alignment
-     - Read crossing numbers wrap at 3564
-   * - Realignment
-     - A crossing whose read beat lies from the start of the realignment (reset release, resync
-       strobe or ``CONTROL`` write) to the last edge of its window (``w0 + 16``), both included,
-       is read with aligned clear. The old schedule keeps running meanwhile.
-   * - Free-running crossings
-     - Stay unaligned, even the one read just after the first window closes
-   * - Cancelled switch
-     - A realignment from the close of a window until the new schedule reads its first crossing
-       keeps the old crossing count. When the old schedule has read its last crossing already,
-       the next one is read at the edge of the realignment, or the edge after it for a
-       ``CONTROL`` write
+   * - Realignment that starts at the close of a window (``A = w0 + 16``)
+     - The window closes with the lane words of that edge and the realignment then cancels its
+       switch. The specification also says that such a window is dropped, so stimulus should
+       keep clear of it
 
 Self-tests
 ----------
@@ -414,13 +419,16 @@ Self-tests
    * - alignment and readout
      - Frames before alignment, the output CRC chain, the quiet rule, the idle gap at each
        alignment, realign needed, lane masking, APB error responses, and no-data, behind, ahead
-       and dropped-accept events. From a resync to the close of its window every frame has
-       aligned clear, all lanes missing, no objects and zero sums, and no late crossing is
-       counted
+       and dropped-accept events. From the fourth edge after the start of a realignment to the
+       first crossing of the new schedule every frame has aligned clear, all lanes missing, no
+       objects and zero sums, the frames read before it and from that crossing on are aligned,
+       and no late crossing is counted
    * - cancelled switch
      - A resync four edges after a window closes, while the free-running schedule still reads its
-       last crossing, keeps the free-running crossing count and slots, and the next window aligns
-       the block with the lanes' crossing numbers
+       last crossing, keeps the free-running crossing count and slots. A resync whose realignment
+       starts in the idle gap before the new schedule keeps the count, and the next crossing is
+       read three edges after the start. In both cases the next window aligns the block with the
+       lanes' crossing numbers
    * - counters
      - ``CNT_REFUSED`` and ``LANE_HEADER`` hold at 0xFFFF past 65,535 events, and a write of any
        data clears only the counter written

@@ -38,22 +38,15 @@ extern "C" {
  *
  * Edges the specification leaves open are fixed as below. Keep stimulus a
  * few edges clear of them.
- *  - The read beat of a crossing is its output header edge - 37.
  *  - A LANE_MASK write applies to crossings whose read beat is later.
- *  - A bank switch flips at the first crossing 0 whose read beat is later
- *    than the request, and pending clears 64 edges after that read beat.
- *  - The lock wait of an alignment ends at the header edge that locks the
- *    last unmasked lane, or LOCK_CONFIG.timeout x 10 edges after the start.
- *    The start is the reset release, the resync strobe or the CONTROL write.
  *  - The crossing record is in the ring from output header edge + 16. An
  *    accept at edge e sees the records that were in the ring before e.
- *  - Before the first alignment the read crossing numbers wrap at 3564.
- *  - A crossing is read with aligned clear (every lane missing, no objects,
- *    zero sums) when its read beat lies between the start of a realignment
- *    and the last edge of its window (w0 + 16), both included. Lanes keep
- *    their lock meanwhile, and the old schedule runs on until the new one
- *    takes over. Free-running crossings after reset stay unaligned even when
- *    read after the first window has closed.
+ *  - A realignment that starts at the edge at which a window closes
+ *    (w0 + 16) closes that window first and then cancels its switch.
+ *  - A strobe at the last read beat of the first new crossing wraps at the
+ *    new orbit length as written before the APB write of that edge.
+ * The alignment, the read beats of a realignment and of a cancelled switch,
+ * the bank flip and the register read edges follow the specification.
  *  - A frame is read when its header was recorded (lane locked at arrival)
  *    and on time, even if the lane lost lock before the read. This matters
  *    only with LOCK_CONFIG.loss below 3.
@@ -105,10 +98,14 @@ void l1c_model_reset(long long edge_r0);
  * CONTROL.counter_reset, counter clears. strb is the 4-bit pstrb_i. */
 int l1c_model_apb_write(long long edge, int addr, int data, int strb);
 
-/* Predicts an APB read whose setup phase is sampled at edge. Returns 1 when *data is predicted
- * (configuration registers, ID, VERSION, BANK_SWITCH, the active-bank
- * mirror, LANE_ALIGNED and EVENT_COUNT), 0 when it is not (STATUS, the
- * fast-command registers and counters). *pslverr is always predicted. */
+/* Predicts an APB read whose setup phase is sampled at edge, after the
+ * fast-command strobe and the event fetches of that edge. Returns 1 when
+ * *data is predicted (configuration registers, ID, VERSION, STATUS,
+ * BANK_SWITCH, the active-bank mirror, ORBIT_COUNT, EVENT_COUNT, CROSSING
+ * and LANE_ALIGNED), 0 when it is not (the counters, see
+ * l1c_model_counter). STATUS.busy reads as 0, because busy_o as sampled at
+ * the setup edge is the testbench's to give. *pslverr is always
+ * predicted. */
 int l1c_model_apb_read(long long edge, int addr, int *data, int *pslverr);
 
 /* Fast-command effects, edge of the fc_valid strobe that carried them. A
@@ -124,6 +121,16 @@ void l1c_model_counter_reset(long long edge);
  * of the first crossing of the new one. */
 int l1c_model_switch_waiting(long long *window_close, long long *last_old_beat,
                              long long *first_beat);
+
+/* Count of alignment windows closed since init, with the end of the latest
+ * lock wait, the first crossing-zero header of a locked unmasked lane seen
+ * from then on (-1 when none yet) and the opening edge of the latest window. */
+int l1c_model_alignment_edges(long long *wait_end, long long *first_zero,
+                              long long *window_open);
+
+/* Count of cancelled switches since init, and in *idle of those whose
+ * realignment started while the read timebase was idle. */
+int l1c_model_cancels(int *idle);
 
 /* Declares that every input up to and including edge has been reported. */
 void l1c_model_advance(long long edge);
@@ -226,6 +233,25 @@ int l1c_model_pending(void);
  * at 0xFFFF. Ask for it right after l1c_model_apb_read at the setup edge
  * of the read. */
 int l1c_model_counter(int addr);
+
+/* Reports the fast-command strobe sampled at edge, before its effects
+ * (l1c_model_l1a, l1c_model_counter_reset, l1c_model_resync). The model
+ * decodes it as the block does: phase check and relearn (FC_CONFIG), single
+ * error correction, the local crossing counter, which wraps at the orbit
+ * length of the read timebase, the orbit counter and the BC0 check. It keeps
+ * CNT_FC_SINGLE, CNT_FC_DOUBLE, CNT_FC_PHASE, CNT_BC0, CROSSING and
+ * ORBIT_COUNT. Returns the command bits, or -1 when the strobe is ignored
+ * (off phase or a double error). */
+int l1c_model_fc_strobe(long long edge, int word);
+
+/* Orbit length at which the local crossing counter of a strobe at edge
+ * wraps, the one that the read timebase took at its latest alignment (the
+ * reset value before the first). */
+int l1c_model_fc_orbit(long long edge);
+
+/* Local crossing counter and orbit counter after the last strobe. Returns
+ * bc0_seen in bit 0 and the phase error flag in bit 1. */
+int l1c_model_fc_state(int *crossing, long long *orbit_count);
 
 /* Extended Hamming (8,4) code of the four command bits (bit 0 BC0, 1 L1
  * accept, 2 resync, 3 counter reset). Decoding returns 0 for a clean word,

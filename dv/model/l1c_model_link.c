@@ -15,6 +15,7 @@
 #define RING_DEPTH 512
 #define DEFAULT_ORBIT 3564
 #define BUSY_SETTLE 16
+#define REALIGN_QUEUE 4
 
 enum { HUNT, VERIFY, LOCKED };
 enum { NEXT_UNKNOWN, NEXT_GOOD, NEXT_BAD };
@@ -93,24 +94,34 @@ static struct {
   lane_state lane[L1C_LANES];
   int warned_late_report;
 
-  /* alignment */
+  /* alignment, with LANE_MASK and the lock timeout as they stand after the writes of an edge */
   int align_state;
   long long align_start, search_start, last_zero, window_open, latest_zero;
   int have_last_zero;
-  uint32_t window_lanes;
-  int ever_aligned;
+  uint32_t window_lanes, align_mask;
+  int align_timeout;
   long long window_close;
+  long long realign_at[REALIGN_QUEUE];
+  int realign_count;
+
+  /* alignment history for the testbench's cover points */
+  long long wait_end, first_zero;
+  int windows_closed, cancels, idle_cancels;
 
   /* read timebase */
-  long long next_beat, next_serial;
+  long long next_beat, next_serial, last_beat;
   int next_crossing, read_orbit, epoch_aligned, epoch_first_pending;
   int schedule_switch;
-  long long switch_after_beat, new_beat;
-  int new_crossing, new_orbit;
+  long long switch_after_beat, new_beat, orbit_take_edge;
+  int new_crossing;
+
+  /* crossings read with aligned clear from unaligned_from until the next switch */
+  int realign_active, realign_after_switch;
+  long long unaligned_from, unaligned_after;
 
   /* old schedule, kept until the new one reads its first crossing */
   int switch_waiting, old_crossing, old_orbit, old_aligned;
-  long long old_beat, last_old_beat;
+  long long last_old_beat;
   int realign_needed;
 
   /* frames */
@@ -130,7 +141,23 @@ static struct {
   /* busy from the pending events */
   int pending, busy_level;
   long long pending_since;
+
+  /* STATUS: link status of the last crossing that left the receiver, and the resync */
+  int status_aligned, status_realign;
+  int resync_active, resync_saw_unaligned;
+  long long resync_start, accept_edge;
+  int accepts_at_edge;
+
+  /* fast-command decoder and local timebase */
+  int fc_have_phase, fc_phase, fc_phase_error;
+  int fc_new_phase, fc_new_count, fc_back_count;
+  long long fc_new_last, fc_back_last;
+  int fc_bc0_seen, fc_crossing;
+  uint32_t fc_orbit_count;
+  uint32_t count_fc_single, count_fc_double, count_fc_phase, count_bc0;
 } m;
+
+static void fc_reset(void);
 
 /* Scene store */
 static crossing_entry *store_get(long long seq) {
@@ -191,6 +218,9 @@ static void registers_reset(void) {
   m.pending_clear_edge = 0;
   m.lane_aligned = 0;
   m.count_l1a = m.count_dropped = m.count_nodata = m.count_refused = m.count_alignment = 0;
+  m.count_fc_single = m.count_fc_double = m.count_fc_phase = m.count_bc0 = 0;
+  m.align_mask = m.global[L1C_G_LANE_MASK] & 0xFFFFFFu;
+  m.align_timeout = (int)(m.global[L1C_G_LOCK] >> 16);
 }
 
 static int switch_pending(long long edge) {
@@ -325,7 +355,7 @@ static void start_alignment(long long edge) {
 }
 
 static void finish_alignment(long long edge) {
-  uint32_t unmasked = ~m.global[L1C_G_LANE_MASK] & 0xFFFFFFu;
+  uint32_t unmasked = ~m.align_mask & 0xFFFFFFu;
   uint32_t locked = 0;
   for (int l = 0; l < L1C_LANES; l++)
     if (m.lane[l].state == LOCKED) locked |= 1u << l;
@@ -339,18 +369,16 @@ static void finish_alignment(long long edge) {
   long long first = m.latest_zero + 4;
   while (first < last_old + 10) first += 10;
   m.new_beat = first;
-  m.new_orbit = (int)m.global[L1C_G_ORBIT];
-  m.new_crossing = (int)(((first - m.latest_zero - 4) / 10) % m.new_orbit);
+  m.new_crossing = (int)((first - m.latest_zero - 4) / 10);
+  m.orbit_take_edge = first + 9;
   m.switch_waiting = 1;
-  m.old_beat = m.next_beat;
-  m.old_crossing = m.next_crossing;
-  m.old_orbit = m.read_orbit;
-  m.old_aligned = m.epoch_aligned;
   m.last_old_beat = last_old;
   if (m.next_beat > window_open + 18) {
+    m.old_crossing = m.next_crossing;
+    m.old_orbit = m.read_orbit;
+    m.old_aligned = m.epoch_aligned;
     m.next_beat = m.new_beat;
     m.next_crossing = m.new_crossing;
-    m.read_orbit = m.new_orbit;
     m.epoch_aligned = 1;
     m.epoch_first_pending = 1;
     m.schedule_switch = 0;
@@ -359,25 +387,27 @@ static void finish_alignment(long long edge) {
     m.switch_after_beat = last_old;
   }
   m.align_state = ALIGN_IDLE;
-  m.ever_aligned = 1;
   m.window_close = edge;
+  m.windows_closed++;
 }
 
 static void alignment_step(long long edge, uint32_t zero_lanes) {
-  uint32_t unmasked = ~m.global[L1C_G_LANE_MASK] & 0xFFFFFFu;
+  uint32_t unmasked = ~m.align_mask & 0xFFFFFFu;
   zero_lanes &= unmasked;
   if (m.align_state == ALIGN_WAIT_LOCK) {
     int all_locked = 1;
     for (int l = 0; l < L1C_LANES; l++)
       if (((unmasked >> l) & 1) && m.lane[l].state != LOCKED) all_locked = 0;
-    long long timeout = 10LL * (long long)(m.global[L1C_G_LOCK] >> 16);
-    if (all_locked || edge >= m.align_start + timeout) {
+    if (all_locked || edge >= m.align_start + 10LL * m.align_timeout) {
       m.align_state = ALIGN_SEARCH;
       m.search_start = edge;
       m.have_last_zero = 0;
+      m.wait_end = edge;
+      m.first_zero = -1;
     }
   }
   if (m.align_state == ALIGN_SEARCH && zero_lanes) {
+    if (m.first_zero < 0) m.first_zero = edge;
     if (edge - m.search_start >= 16 && (!m.have_last_zero || edge - m.last_zero > 16)) {
       m.align_state = ALIGN_WINDOW;
       m.window_open = edge;
@@ -396,22 +426,82 @@ static void alignment_step(long long edge, uint32_t zero_lanes) {
   if (m.align_state == ALIGN_WINDOW && edge == m.window_open + 16) finish_alignment(edge);
 }
 
+/* A realignment that starts from the close of a window to three edges before the new schedule's
+ * first read beat cancels the switch. The old count goes on, its next read beat no earlier than
+ * three edges after the start. */
+static void cancel_switch(long long edge) {
+  m.cancels++;
+  if (!m.schedule_switch && edge >= m.last_beat + 10) m.idle_cancels++;
+  m.switch_waiting = 0;
+  m.orbit_take_edge = -1;
+  m.epoch_first_pending = 0;
+  if (m.schedule_switch) {
+    m.schedule_switch = 0;
+  } else {
+    m.next_crossing = m.old_crossing;
+    m.read_orbit = m.old_orbit;
+    m.epoch_aligned = m.old_aligned;
+  }
+  m.next_beat = m.last_beat + 10 > edge + 3 ? m.last_beat + 10 : edge + 3;
+}
+
+/* Start a realignment at edge, before the lane words of that edge */
+static void start_realignment(long long edge) {
+  if (m.switch_waiting && edge <= m.new_beat - 3) {
+    cancel_switch(edge);
+  } else if (m.switch_waiting) {
+    m.realign_after_switch = 1;
+    m.unaligned_after = edge + 4;
+  }
+  if (!m.realign_active) {
+    m.realign_active = 1;
+    m.unaligned_from = edge + 4;
+  }
+  start_alignment(edge);
+}
+
+static void schedule_realignment(long long edge) {
+  m.resync_active = 1;
+  m.resync_saw_unaligned = 0;
+  m.resync_start = edge - 1;
+  if (m.realign_count == REALIGN_QUEUE) {
+    fprintf(stderr, "l1c_model: realignment queue full\n");
+    return;
+  }
+  int at = m.realign_count++;
+  while (at > 0 && m.realign_at[at - 1] > edge) {
+    m.realign_at[at] = m.realign_at[at - 1];
+    at--;
+  }
+  m.realign_at[at] = edge;
+}
+
 static void create_slot(long long beat) {
   slot_entry *slot = &m.slots[m.next_serial % SLOT_HISTORY];
-  if (m.switch_waiting && beat >= m.new_beat) m.switch_waiting = 0;
+  if (m.switch_waiting && beat >= m.new_beat) {
+    m.switch_waiting = 0;
+    m.realign_active = m.realign_after_switch;
+    m.unaligned_from = m.unaligned_after;
+    m.realign_after_switch = 0;
+  }
+  /* The link status of the previous crossing leaves the receiver with this header beat */
+  if (m.next_serial > 0) {
+    const slot_entry *previous = &m.slots[(m.next_serial - 1) % SLOT_HISTORY];
+    m.status_aligned = (int)((previous->words[0][9] >> 48) & 1);
+    m.status_realign = (int)((previous->words[0][9] >> 49) & 1);
+  }
   memset(slot, 0, sizeof(*slot));
   slot->serial = m.next_serial;
   slot->beat = beat;
   slot->edge = beat + 37;
-  slot->crossing = m.next_crossing;
-  /* Read every lane as missing until the window closes */
-  slot->aligned = m.epoch_aligned && m.align_state == ALIGN_IDLE && beat > m.window_close;
+  slot->crossing = m.next_crossing % m.read_orbit;
+  slot->aligned = m.epoch_aligned && !(m.realign_active && beat >= m.unaligned_from);
   slot->epoch_first = m.epoch_first_pending;
   m.epoch_first_pending = 0;
   slot->mask = m.global[L1C_G_LANE_MASK] & 0xFFFFFFu;
   slot->quadrant = (int)(m.global[L1C_G_REGION] & 3u);
   slot->side = (int)((m.global[L1C_G_REGION] >> 2) & 1u);
-  if (m.switch_requested && slot->crossing == 0 && beat > m.switch_request_edge) {
+  if (m.switch_requested && slot->crossing == 0 && beat >= m.switch_request_edge + 3) {
     m.active_bank ^= 1;
     m.switch_requested = 0;
     m.pending_clear_edge = beat + 64;
@@ -419,17 +509,17 @@ static void create_slot(long long beat) {
   slot->bank = m.active_bank;
   m.next_serial++;
   m.slots_created = m.next_serial;
+  m.last_beat = beat;
 
+  /* Wrap at the next read, because a new orbit length is taken nine edges after this beat */
   m.next_beat = beat + 10;
-  m.next_crossing = (m.next_crossing + 1) % m.read_orbit;
+  m.next_crossing = slot->crossing + 1;
   if (m.schedule_switch && beat == m.switch_after_beat) {
-    m.old_beat = m.next_beat;
     m.old_crossing = m.next_crossing;
     m.old_orbit = m.read_orbit;
     m.old_aligned = m.epoch_aligned;
     m.next_beat = m.new_beat;
     m.next_crossing = m.new_crossing;
-    m.read_orbit = m.new_orbit;
     m.epoch_aligned = 1;
     m.epoch_first_pending = 1;
     m.schedule_switch = 0;
@@ -504,7 +594,7 @@ static void evaluate_slot(slot_entry *slot) {
       for (int i = 0; i < 4; i++) raw[row][4 * (l % 8) + i] = (uint16_t)(words[g] >> (16 * i));
     }
   }
-  status |= (uint64_t)slot->aligned << 48 | (uint64_t)(slot->aligned && m.realign_needed) << 49 |
+  status |= (uint64_t)slot->aligned << 48 | (uint64_t)m.realign_needed << 49 |
             (uint64_t)slot->bank << 50;
 
   /* Run the algorithms */
@@ -559,10 +649,41 @@ static void evaluate_slot(slot_entry *slot) {
   m.slots_evaluated = slot->serial + 1;
 }
 
+/* The resync ends at the first edge after its start with STATUS.aligned set, after it was clear,
+ * and no event pending. Judge the edge before this one, whose reports are all in, leaving out
+ * the accepts of this edge. */
+static void resync_end_step(long long edge) {
+  long long last = edge - 1;
+  if (!m.resync_active || last <= m.resync_start) return;
+  if (!m.status_aligned) {
+    m.resync_saw_unaligned = 1;
+    return;
+  }
+  int pending = m.pending - (m.accept_edge > last ? m.accepts_at_edge : 0);
+  if (m.resync_saw_unaligned && pending <= 0) m.resync_active = 0;
+}
+
 static void step(long long edge) {
+  resync_end_step(edge);
+
+  /* Take the new orbit length after the writes of the edge of the first new crossing's last beat */
+  if (m.orbit_take_edge >= 0 && edge == m.orbit_take_edge + 1) {
+    m.read_orbit = (int)m.global[L1C_G_ORBIT];
+    m.orbit_take_edge = -1;
+  }
   uint32_t zero_lanes = 0;
   for (int l = 0; l < L1C_LANES; l++)
     if (lane_step(l, edge)) zero_lanes |= 1u << l;
+
+  /* A window that closes at the start of a realignment closes first, and its switch is cancelled */
+  if (m.realign_count && m.realign_at[0] <= edge) {
+    if (m.align_state == ALIGN_WINDOW && edge == m.window_open + 16) alignment_step(edge, zero_lanes);
+    while (m.realign_count && m.realign_at[0] <= edge) {
+      memmove(&m.realign_at[0], &m.realign_at[1], sizeof(long long) * (size_t)(m.realign_count - 1));
+      m.realign_count--;
+    }
+    start_realignment(edge);
+  }
   if (m.align_state != ALIGN_IDLE) alignment_step(edge, zero_lanes);
   if (edge == m.next_beat) create_slot(edge);
   while (m.slots_evaluated < m.slots_created) {
@@ -646,12 +767,17 @@ void l1c_model_reset(long long edge_r0) {
   m.done = edge_r0 - 1;
   m.in_run = 1;
   start_alignment(edge_r0);
-  m.ever_aligned = 0;
   m.window_close = edge_r0 - 1;
+  m.realign_count = 0;
+  m.realign_active = 1;
+  m.unaligned_from = edge_r0;
+  m.realign_after_switch = 0;
   m.next_beat = edge_r0 + 10;
+  m.last_beat = edge_r0;
   m.next_serial = 0;
   m.next_crossing = 0;
   m.read_orbit = DEFAULT_ORBIT;
+  m.orbit_take_edge = -1;
   m.epoch_aligned = 0;
   m.epoch_first_pending = 0;
   m.schedule_switch = 0;
@@ -666,6 +792,11 @@ void l1c_model_reset(long long edge_r0) {
   m.pending = 0;
   m.busy_level = 0;
   m.pending_since = edge_r0;
+  m.status_aligned = m.status_realign = 0;
+  m.resync_active = m.resync_saw_unaligned = 0;
+  m.accept_edge = -1;
+  m.accepts_at_edge = 0;
+  fc_reset();
 }
 
 /* APB */
@@ -681,10 +812,17 @@ static int is_stopped_register(int addr) {
 }
 
 int l1c_model_apb_write(long long edge, int addr, int data, int strb) {
-  /* Take the counts of this edge first, so that a clear in the same cycle wins */
-  simulate_to(edge + 1);
   int a = addr & 0xFFFC;
   uint32_t bytes = byte_mask(strb), value = (uint32_t)data & bytes;
+
+  /* The alignment takes LANE_MASK and the lock timeout after the writes of its edge */
+  simulate_to(edge);
+  if (a == 0x001C) m.align_mask = ((m.global[L1C_G_LANE_MASK] & ~bytes) | value) & 0xFFFFFFu;
+  if (a == 0x0020 && (bytes & 0xFFFF0000u))
+    m.align_timeout = (int)((((m.global[L1C_G_LOCK] & ~bytes) | value) & l1c_reg_mask(a)) >> 16);
+
+  /* Take the counts of this edge first, so that a clear in the same cycle wins */
+  simulate_to(edge + 1);
   int index = 0;
   const l1c_reg_def *def = l1c_reg_find(a, &index);
   if (!def || def->kind == L1C_REG_RO) return 1;
@@ -696,6 +834,10 @@ int l1c_model_apb_write(long long edge, int addr, int data, int strb) {
       if (a == 0x0064) m.count_dropped = 0;
       if (a == 0x0068) m.count_nodata = 0;
       if (a == 0x006C) m.count_refused = 0;
+      if (a == 0x0070) m.count_fc_single = 0;
+      if (a == 0x0074) m.count_fc_double = 0;
+      if (a == 0x0078) m.count_fc_phase = 0;
+      if (a == 0x007C) m.count_bc0 = 0;
       if (a == 0x0080) m.count_alignment = 0;
       if (a >= 0x0100) {
         lane_state *lane = &m.lane[(a - 0x0100) / 16];
@@ -708,7 +850,8 @@ int l1c_model_apb_write(long long edge, int addr, int data, int strb) {
       }
       return 0;
     case L1C_REG_BANKED: {
-      if (switch_pending(edge)) return 1;
+      /* Judge the pending switch at the setup edge */
+      if (switch_pending(edge - 3)) return 1;
       uint32_t *word = &m.bank[m.active_bank ^ 1][index];
       *word = ((*word & ~bytes) | value) & mask;
       return 0;
@@ -721,7 +864,7 @@ int l1c_model_apb_write(long long edge, int addr, int data, int strb) {
       return 0;
     case L1C_REG_CONTROL:
       if (bytes & 0xFF) m.global[L1C_G_CONTROL] = value & 1u;
-      if (value & 2u) l1c_model_resync(edge);
+      if (value & 2u) schedule_realignment(edge + 1);
       if (value & 4u) l1c_model_counter_reset(edge);
       return 0;
     default: {
@@ -784,32 +927,39 @@ int l1c_model_apb_read(long long edge, int addr, int *data, int *pslverr) {
         *data = m.event_counter;
         return 1;
       }
+      if (a == 0x0040) {
+        *data = (int)m.fc_orbit_count;
+        return 1;
+      }
+      if (a == 0x000C) {
+        resync_end_step(edge + 1);
+        *data = m.status_aligned | m.status_realign << 1 | m.fc_phase_error << 2 | m.fc_bc0_seen << 4 |
+                switch_pending(edge) << 5 | m.active_bank << 6 | m.resync_active << 7;
+        return 1;
+      }
+      if (a == 0x0048) {
+        *data = m.fc_crossing;
+        return 1;
+      }
       return 0;
   }
 }
 
-/* A realignment that starts before the new schedule reads its first crossing cancels the switch.
- * The old count goes on at its old slots, or at once when the old schedule has already read its
- * last crossing, which is the model's choice of an edge the specification leaves open. */
-static void cancel_switch(long long edge) {
-  if (!m.switch_waiting) return;
-  m.switch_waiting = 0;
-  if (m.schedule_switch) {
-    m.schedule_switch = 0;
-    return;
-  }
-  long long now = m.done + 1 > edge ? m.done + 1 : edge;
-  m.next_beat = m.old_beat > now ? m.old_beat : now;
-  m.next_crossing = m.old_crossing;
-  m.read_orbit = m.old_orbit;
-  m.epoch_aligned = m.old_aligned;
-  m.epoch_first_pending = 0;
-}
-
 void l1c_model_resync(long long edge) {
   simulate_to(edge);
-  cancel_switch(edge);
-  start_alignment(edge);
+  schedule_realignment(edge + 2);
+}
+
+int l1c_model_alignment_edges(long long *wait_end, long long *first_zero, long long *window_open) {
+  *wait_end = m.wait_end;
+  *first_zero = m.first_zero;
+  *window_open = m.window_open;
+  return m.windows_closed;
+}
+
+int l1c_model_cancels(int *idle) {
+  *idle = m.idle_cancels;
+  return m.cancels;
 }
 
 int l1c_model_switch_waiting(long long *window_close, long long *last_old_beat,
@@ -823,6 +973,90 @@ int l1c_model_switch_waiting(long long *window_close, long long *last_old_beat,
 void l1c_model_counter_reset(long long edge) {
   simulate_to(edge);
   m.event_counter = 0;
+  m.fc_orbit_count = 0;
+}
+
+/* Fast-command decoder */
+static void fc_reset(void) {
+  m.fc_have_phase = m.fc_phase = m.fc_phase_error = 0;
+  m.fc_new_phase = -1;
+  m.fc_new_count = m.fc_back_count = 0;
+  m.fc_new_last = m.fc_back_last = 0;
+  m.fc_bc0_seen = m.fc_crossing = 0;
+  m.fc_orbit_count = 0;
+}
+
+int l1c_model_fc_strobe(long long edge, int word) {
+  simulate_to(edge);
+  int relearn = (int)(m.global[L1C_G_FC] & 0xFu);
+  if (relearn < 1) relearn = 1;
+  int phase = (int)(((edge - m.r0) % 10 + 10) % 10);
+
+  /* Check the phase, learn a new one after relearn strobes on it */
+  if (!m.fc_have_phase) {
+    m.fc_have_phase = 1;
+    m.fc_phase = phase;
+  }
+  if (phase != m.fc_phase) {
+    if (phase == m.fc_new_phase && edge == m.fc_new_last + 10) m.fc_new_count++;
+    else m.fc_new_count = 1;
+    m.fc_new_phase = phase;
+    m.fc_new_last = edge;
+    m.fc_back_count = 0;
+    if (m.fc_new_count < relearn) {
+      m.fc_phase_error = 1;
+      m.count_fc_phase = saturating_increment(m.count_fc_phase);
+      return -1;
+    }
+    m.fc_phase = phase;
+    m.fc_phase_error = 0;
+    m.fc_bc0_seen = 0;
+    m.fc_new_count = 0;
+    m.fc_new_phase = -1;
+  } else {
+    m.fc_new_count = 0;
+    m.fc_new_phase = -1;
+
+    /* Strobes back on the learned phase clear the flag and keep the BC0 state */
+    if (m.fc_phase_error) {
+      if (m.fc_back_count > 0 && edge == m.fc_back_last + 10) m.fc_back_count++;
+      else m.fc_back_count = 1;
+      m.fc_back_last = edge;
+      if (m.fc_back_count >= relearn) {
+        m.fc_phase_error = 0;
+        m.fc_back_count = 0;
+      }
+    }
+  }
+
+  /* Correct the word, then step the local crossing counter */
+  int command = 0;
+  int kind = l1c_hamming_decode(word & 0xFF, &command);
+  if (kind == 1) m.count_fc_single = saturating_increment(m.count_fc_single);
+  int orbit = m.orbit_take_edge >= 0 && edge >= m.orbit_take_edge ? (int)m.global[L1C_G_ORBIT] : m.read_orbit;
+  m.fc_crossing = m.fc_crossing + 1 >= orbit ? 0 : m.fc_crossing + 1;
+  if (kind == 2) {
+    m.count_fc_double = saturating_increment(m.count_fc_double);
+    return -1;
+  }
+  if (command & 1) {
+    if (m.fc_bc0_seen && m.fc_crossing != 0) m.count_bc0 = saturating_increment(m.count_bc0);
+    m.fc_crossing = 0;
+    m.fc_orbit_count++;
+    m.fc_bc0_seen = 1;
+  }
+  return command;
+}
+
+int l1c_model_fc_orbit(long long edge) {
+  simulate_to(edge);
+  return m.orbit_take_edge >= 0 && edge >= m.orbit_take_edge ? (int)m.global[L1C_G_ORBIT] : m.read_orbit;
+}
+
+int l1c_model_fc_state(int *crossing, long long *orbit_count) {
+  *crossing = m.fc_crossing;
+  *orbit_count = (long long)m.fc_orbit_count;
+  return m.fc_bc0_seen | m.fc_phase_error << 1;
 }
 
 /* Lane frames */
@@ -929,6 +1163,9 @@ void l1c_model_l1a(long long edge, int local_crossing, long long orbit_count, in
     return;
   }
   m.count_l1a = saturating_increment(m.count_l1a);
+  if (m.accept_edge != edge) m.accepts_at_edge = 0;
+  m.accept_edge = edge;
+  m.accepts_at_edge++;
   pending_change(edge, 1);
   if (m.accept_count == ACCEPT_QUEUE) {
     fprintf(stderr, "l1c_model: accept queue full\n");
@@ -1044,6 +1281,10 @@ int l1c_model_counter(int addr) {
     case 0x0064: return (int)m.count_dropped;
     case 0x0068: return (int)m.count_nodata;
     case 0x006C: return (int)m.count_refused;
+    case 0x0070: return (int)m.count_fc_single;
+    case 0x0074: return (int)m.count_fc_double;
+    case 0x0078: return (int)m.count_fc_phase;
+    case 0x007C: return (int)m.count_bc0;
     case 0x0080: return (int)m.count_alignment;
     default: break;
   }

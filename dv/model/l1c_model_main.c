@@ -697,6 +697,12 @@ static void test_alignment(const char *cfg) {
     }
   }
 
+  /* The realignment starts two edges after the strobe, and its first aligned crossing follows the
+   * window by less than two frame times */
+  long long resync_start = resync_edge + 2, realigned_beat = -1;
+  for (int i = 0; i < count && realigned_beat < 0; i++)
+    if (kept[i].edge - 37 > resync_w0 + 16 && ((kept[i].words[0][9] >> 48) & 1)) realigned_beat = kept[i].edge - 37;
+
   /* Check the frame stream */
   int pre_good = 1, chain_good = 1, gaps = 0, spacing_good = 1, first_aligned = -1, realign_seen = 0;
   int clean_after = 1, masked_good = 1;
@@ -707,8 +713,8 @@ static void test_alignment(const char *cfg) {
 
     /* Realignment after the resync */
     long long beat = f->edge - 37;
-    if (beat >= resync_edge && beat <= resync_w0 + 16) {
-      int empty = (status & ~(1ull << 50)) == 0x555555555555ull;
+    if (beat >= resync_start + 4 && beat < realigned_beat) {
+      int empty = (status & ~(3ull << 49)) == 0x555555555555ull;
       for (int lane = 0; lane < 3; lane++)
         for (int w = 1; w <= 8; w++)
           if (f->words[lane][w]) empty = 0;
@@ -717,8 +723,8 @@ static void test_alignment(const char *cfg) {
                (unsigned long long)status);
       if (!empty) resync_clear = 0;
       resync_frames++;
-    } else if ((beat >= resync_edge - 30 && beat < resync_edge) ||
-               (beat > resync_w0 + 16 && beat <= resync_w0 + 60)) {
+    } else if ((beat >= resync_edge - 30 && beat <= resync_start + 3) ||
+               (beat >= realigned_beat && beat <= realigned_beat + 60)) {
       if (!((status >> 48) & 1)) aligned_around = 0;
     }
 
@@ -757,11 +763,12 @@ static void test_alignment(const char *cfg) {
         "quiet rule skips the first orbit, alignment at the second");
   check(gaps == 2 && spacing_good, "one idle gap under a frame time at each alignment");
   check(realign_seen, "realign needed raised while the shifted lanes were late");
-  printf("    resync at %lld, window closed at %lld, %d frames read between\n", resync_edge,
-         resync_w0 + 16, resync_frames);
-  check(resync_w0 > 0 && resync_frames >= (int)((resync_w0 + 16 - resync_edge) / 10) && resync_clear,
-        "resync to window close: aligned clear, lanes missing, no objects");
-  check(aligned_around, "aligned before the resync and from the first read after the window");
+  printf("    resync at %lld, window closed at %lld, first aligned read beat %lld, %d frames read between\n",
+         resync_edge, resync_w0 + 16, realigned_beat, resync_frames);
+  check(resync_w0 > 0 && realigned_beat > resync_w0 + 16 && realigned_beat < resync_w0 + 16 + 20 &&
+            resync_frames >= (int)((resync_w0 + 16 - resync_start - 4) / 10) && resync_clear,
+        "from the resync start + 4 to the first new crossing: aligned clear, lanes missing, no objects");
+  check(aligned_around, "aligned up to the resync start + 3 and from the first new crossing on");
   check(late_before >= 0 && late_after == late_before, "no late crossings counted while realigning");
   check(clean_after, "clean link status after the resync alignment");
   check(masked_good && l1c_model_counter(0x010C + 16 * 4) == late_at_mask, "masked lane missing and not counted late");
@@ -770,9 +777,9 @@ static void test_alignment(const char *cfg) {
         "refused, dropped and no-data counters");
 }
 
-/* A resync after a window closes and before the new schedule reads its first crossing */
-static void test_cancel(const char *cfg) {
-  printf("cancelled switch\n");
+/* A resync after a window closes and before the new schedule reads its first crossing, once while
+ * the old schedule still reads its last crossing and once while it is idle */
+static void test_cancel_case(const char *cfg, int idle) {
   if (l1c_model_init(cfg, "readout", 4, -1, -1, -1, 0, 0)) {
     check(0, "init");
     return;
@@ -783,7 +790,8 @@ static void test_cancel(const char *cfg) {
   const int orbit = 64, start = 30, crossings = 300;
   l1c_model_reset(r0);
   int apb_errors = l1c_model_apb_write(r0 + 2, 0x0014, orbit, 0xF);
-  long long cancel_edge = -1, window_close = -1, last_old = -1, second_close = -1;
+  long long cancel_edge = -1, window_close = -1, first_close = -1, last_old = -1, first_new = -1;
+  long long second_close = -1;
   int made = 0, windows = 0, count = 0;
   for (long long edge = r0; edge < base + 10LL * crossings; edge++) {
     if ((edge - base) % 10 == 0) {
@@ -795,14 +803,16 @@ static void test_cancel(const char *cfg) {
     if (edge == cancel_edge) l1c_model_resync(edge);
     l1c_model_advance(edge);
 
-    /* Cancel the first switch four edges after its window closes */
+    /* Cancel the first switch four edges after its window closes, or two edges into the idle gap */
     long long close, last, first;
     if (l1c_model_switch_waiting(&close, &last, &first) && close != window_close) {
       window_close = close;
       windows++;
       if (cancel_edge < 0) {
-        cancel_edge = close + 4;
+        cancel_edge = idle ? last + 9 : close + 4;
+        first_close = close;
         last_old = last;
+        first_new = first;
       } else {
         second_close = close;
       }
@@ -820,23 +830,41 @@ static void test_cancel(const char *cfg) {
     }
   }
 
-  /* The free-running count goes on at its slots until the second alignment */
+  /* The free-running count goes on until the second alignment, at its slots up to the last old
+   * crossing and from the later of ten edges after it and three edges after the start on */
+  long long realign = cancel_edge + 2;
+  long long resumed = last_old + 10 > realign + 3 ? last_old + 10 : realign + 3;
   int free_good = 1, first_aligned = -1;
   for (int i = 0; i < count && first_aligned < 0; i++) {
     const kept_frame *f = &kept[i];
+    long long beat = r0 + 10 + 10LL * i;
+    if (beat > last_old) beat += resumed - last_old - 10;
     if ((f->words[0][9] >> 48) & 1) {
       first_aligned = i;
-    } else if (f->edge != r0 + 47 + 10LL * i || f->crossing != i % 3564) {
+    } else if (f->edge - 37 != beat || f->crossing != i % 3564) {
       if (free_good) printf("    serial %d crossing %d at edge %lld\n", f->serial, f->crossing, f->edge);
       free_good = 0;
     }
   }
-  check(apb_errors == 0 && windows == 2 && cancel_edge > 0 && cancel_edge <= last_old + 9,
-        "resync while the last crossing of the old schedule is read");
-  check(free_good, "free-running count and slots kept through the cancelled switch");
+  printf("    %s: window closed at %lld, last old read beat %lld, first new %lld, realignment at %lld, next read beat %lld\n",
+         idle ? "idle" : "reading", first_close, last_old, first_new, realign, resumed);
+  if (idle)
+    check(apb_errors == 0 && windows == 2 && realign > last_old + 9 && realign <= first_new - 3,
+          "resync while idle between the old and the new schedule");
+  else
+    check(apb_errors == 0 && windows == 2 && cancel_edge > 0 && realign <= last_old + 9,
+          "resync while the last crossing of the old schedule is read");
+  check(free_good, idle ? "free-running count kept, next read three edges after the realignment start"
+                        : "free-running count and slots kept through the cancelled switch");
   check(first_aligned >= 0 && kept[first_aligned].edge - 37 > second_close &&
             kept[first_aligned].crossing == (int)((kept[first_aligned].edge - 37 - base - 4) / 10 + start) % orbit,
         "alignment at the next window with the lanes' crossing numbers");
+}
+
+static void test_cancel(const char *cfg) {
+  printf("cancelled switch\n");
+  test_cancel_case(cfg, 0);
+  test_cancel_case(cfg, 1);
 }
 
 /* Counter width and clearing */
