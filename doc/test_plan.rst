@@ -69,6 +69,12 @@ Features and targets
    * - Deskew up to 16 cycles and alignment to crossing zero
      - ``l1c_link_rx``, ``links`` (``SKEW=16``), ``jet_skew0`` (``SKEW=0``)
      - ``skew_zero``, ``skew_sixteen``, ``alignment_done``, ``lane_out_of_alignment``
+   * - End of the lock wait and the quiet rule on a 16-crossing orbit
+     - ``lock_wait_zero16`` (the first crossing zero 16 edges after the header that locks the last
+       lane, the first edge at which it may open the window), ``lock_wait_zero15`` (15 edges
+       after it, so the window opens one orbit later), ``readout_orbit16`` (crossing zeros at
+       any phase of the orbit). Every frame is compared with the model
+     - ``align_zero_just_after_lock_wait``
    * - Lane loss, relock and masking
      - ``l1c_link_rx``, ``links``, ``spy_mask``
      - ``lane_lost_and_relocked``, ``lane_lost_then_masked``, ``lane_masked_while_locked``,
@@ -132,8 +138,12 @@ Features and targets
        WINDOW=5 SINK_READY=50``
      - ``tready_low_inside_event``
    * - Fast-command decoding and the local timebase
-     - ``l1c_ctrl``, ``commands``, ``orbit_change``, ``fc_words``, ``readout_orbit16``
-     - ``fc_bc0``, ``fc_l1a``, ``fc_resync``, ``fc_counter_reset``,
+     - ``l1c_ctrl``, ``commands``, ``orbit_change``, ``fc_words``, ``readout_orbit16``. The model
+       decodes every strobe, the testbench's decoder is compared with it after each one, and
+       every read of ``CROSSING``, ``ORBIT_COUNT``, ``STATUS`` and the counters is compared with
+       the model. ``timebase_read_edges`` reads ``CROSSING``, ``ORBIT_COUNT`` and ``STATUS`` set
+       up one edge before, on and after a strobe that changes them
+     - ``timebase_read_at_strobe``, ``fc_bc0``, ``fc_l1a``, ``fc_resync``, ``fc_counter_reset``,
        ``fc_two_commands_in_one_word``, ``fc_single_error_corrected``,
        ``fc_unknown_code_ignored``, ``fc_strobe_off_phase``, ``fc_phase_error_raised``,
        ``fc_phase_relearned``, ``fc_accept_refused``
@@ -321,9 +331,11 @@ and they are tested in the same way: alone, in mid-traffic, followed by an acces
        ``spy_reset_while_capturing``
    * - Resync by fast command and by ``CONTROL.resync`` under traffic
      - ``commands``, ``spy_resync``, ``resync_queued``, ``orbit_change``, ``l1c_readout``,
-       ``l1c_ctrl``
+       ``l1c_ctrl``. The frames read in the first 20 edges after a resync are compared with the
+       model like every other frame, and ``spy_resync`` checks every spy word of the crossings
+       read there exactly
      - ``fc_resync``, ``resync_with_accepts_in_flight``, ``resync_with_events_queued``,
-       ``resync_inside_event``, ``resync_with_accept_in_word``
+       ``resync_inside_event``, ``resync_with_accept_in_word``, ``resync_frame_compared``
    * - Resync while aligning, which restarts the alignment
      - ``restart_align`` (``CONTROL.resync`` eight edges into the first window after reset, and six
        edges before the next orbit's window would open, so that the quiet rule defers it again).
@@ -336,8 +348,11 @@ and they are tested in the same way: alone, in mid-traffic, followed by an acces
        after the window closed, while the free-running schedule still reads its last crossing,
        then an alignment that completes). Every frame is compared with the model, which keeps the
        free-running crossing count and slots, and ``CNT_BC0`` shows that the local timebase
-       kept the reset orbit length until the alignment completed
-     - ``alignment_done``
+       kept the reset orbit length until the alignment completed. ``cancel_switch_idle`` cancels
+       the first switch with a realignment that starts while the read timebase is idle between
+       the old and the new schedule, so the next crossing of the old count is read three edges
+       after the start
+     - ``alignment_done``, ``switch_cancelled_while_idle``
    * - Counter reset, alone and with an accept in one word
      - ``commands``, ``l1c_ctrl``, ``l1c_readout``, ``fc_words`` (BC0, accept and counter reset in
        one word, accept and counter reset, BC0 and counter reset, and BC0 and accept, each
@@ -587,6 +602,21 @@ then showed, so they confirm a case at the ports rather than a condition inside 
    * - ``resync_with_accept_in_word``
      - ``tb_l1c_top``
      - a fast-command word carries both an accept that is taken and the resync
+   * - ``resync_frame_compared``
+     - ``tb_l1c_top``
+     - a frame whose crossing is read within 20 edges after a resync is compared with the model
+   * - ``align_zero_just_after_lock_wait``
+     - ``tb_l1c_top``
+     - the model's first crossing zero after the end of a lock wait arrives within 20 edges of
+       it, and the alignment completes
+   * - ``timebase_read_at_strobe``
+     - ``tb_l1c_top``
+     - a read of ``CROSSING``, ``ORBIT_COUNT`` or ``STATUS`` set up at the edge of a strobe that
+       changes it returns the model's new value
+   * - ``switch_cancelled_while_idle``
+     - ``tb_l1c_top``
+     - the model cancels an alignment switch with a realignment that starts while the read
+       timebase is idle
    * - ``rate_interval_closed``
      - ``l1c_ctrl_checker``
      - a rate interval ends

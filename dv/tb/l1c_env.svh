@@ -19,19 +19,15 @@ class l1c_env extends l1c_env_base;
     // resync there finds the old schedule still reading its last crossing
     if (cfg.scene == "cancel") begin
       r0 = 13;
-      cancels_wanted = 2;
+      cancel_idle = $test$plusargs("CANCEL_IDLE=1");
+      cancels_wanted = cancel_idle ? 1 : 2;
       void'($value$plusargs("CANCELS=%d", cancels_wanted));
     end
-    hold_orbit = cfg.scene == "cancel" || cfg.scene == "restart";
 
     // Place crossing zero after the configuration and the lock wait
     guard = 10 + 4 * (list_addr.size() + 6) + 400;
     if (cfg.scene == "links") guard += 10 * lock_timeout + 600;
     g_zero = (r0 + guard - LaneStart) / 10;
-
-    // On a short orbit, keep the first crossing zero well clear of the end of the lock wait,
-    // whose edge the specification leaves open, so that the quiet rule cannot go either way
-    if (g_zero % cfg.orbit < 12) g_zero += 12 - g_zero % cfg.orbit;
     store = new(cfg.orbit, int'((longint'(cfg.orbit) - g_zero % cfg.orbit) % cfg.orbit));
     g_l1a_on = g_zero + l1a_latency + 12;
 
@@ -52,6 +48,7 @@ class l1c_env extends l1c_env_base;
     end
     lanes[shuffle[0]].skew = 0;
     lanes[shuffle[1]].skew = cfg.skew;
+    if ($value$plusargs("ZERO_AFTER_WAIT=%d", zero_after_wait)) place_zero_after_wait();
 
     fc = new(store, rng);
     fc.start_edge = LaneStart;
@@ -285,6 +282,33 @@ class l1c_env extends l1c_env_base;
     end
   endfunction
 
+  // Place the first crossing zero of the earliest lane zero_after_wait edges after the end of the
+  // lock wait that follows reset, which is the header edge that locks the last lane
+  function void place_zero_after_wait();
+    longint wait_end;
+    longint first;
+    longint zero_edge;
+    wait_end = 0;
+    foreach (lanes[l]) begin
+      first = lanes[l].header_edge(0);
+      while (first < r0) first += 10;
+      first += 10 * (lock_verify - 1);
+      if (first > wait_end) wait_end = first;
+    end
+    g_zero = (wait_end + zero_after_wait - LaneStart + 9) / 10;
+    zero_edge = lanes[0].start_edge + 10 * g_zero;
+    store.first_crossing = int'((longint'(cfg.orbit) - g_zero % cfg.orbit) % cfg.orbit);
+    g_l1a_on = g_zero + l1a_latency + 12;
+    $display(
+        "[tb] lock wait ends at edge %0d, first crossing zero at edge %0d on the unskewed lane, %0d edges after it",
+        wait_end, zero_edge, zero_edge - wait_end);
+    if (zero_edge - wait_end != zero_after_wait) begin
+      run_errors++;
+      $display("[tb] ERROR: no crossing zero falls %0d edges after the lock wait with skew %0d",
+               zero_after_wait, cfg.skew);
+    end
+  endfunction
+
   // Scene actions at the middle of each crossing of the lane timebase
   function void scene_step();
     longint g;
@@ -343,10 +367,7 @@ class l1c_env extends l1c_env_base;
       end
 
       // Follow the new length once the alignment at crossing zero of the new orbit is over
-      if (g == g_orbit_change + new_orbit + 50) begin
-        fc_ref.orbit = new_orbit;
-        store.orbit  = new_orbit;
-      end
+      if (g == g_orbit_change + new_orbit + 50) store.orbit = new_orbit;
     end
     if (g_flood >= 0) begin
       int counters[3];
@@ -421,13 +442,23 @@ class l1c_env extends l1c_env_base;
     end
   endfunction
 
-  // Cancel each alignment switch while the old schedule still reads its last crossing
+  // Cancel each alignment switch while the old schedule still reads its last crossing, or with
+  // CANCEL_IDLE while the read timebase is idle between the old and the new schedule
   function void cancel_step();
     longint window_close;
     longint last_old;
     longint first_new;
     longint low;
     longint high;
+    if (cancel_push >= 0 && e == cancel_push) begin
+      if (!apb.idle()) begin
+        run_errors++;
+        $display("[tb] ERROR edge %0d: APB busy, the cancelling resync for edge %0d cannot be placed",
+                 e, cancel_target);
+      end
+      apb.push(cancel_txn);
+      cancel_push = -1;
+    end
     if (cancel_txn != null && cancel_txn.done_edge > 0) begin
       if (cancel_txn.done_edge != cancel_target) begin
         run_errors++;
@@ -441,20 +472,19 @@ class l1c_env extends l1c_env_base;
     if (window_close == cancel_window) return;
     cancel_window = window_close;
 
-    // The local timebase takes the written orbit length only from an alignment that completes
-    if (cancels_done + cancels_missed >= cancels_wanted) begin
-      if (fc_ref.orbit != cfg.orbit) begin
-        fc_ref.orbit = cfg.orbit;
-        $display("[tb] alignment with its window closed at %0d kept, local orbit %0d crossings",
-                 window_close, cfg.orbit);
-      end
-      return;
-    end
+    if (cancels_done + cancels_missed >= cancels_wanted) return;
 
-    // Keep four edges after the close and four before the old schedule's last read beat ends
+    // The realignment starts the edge after pready_o of the CONTROL write. Keep it four edges
+    // after the close and three before the old schedule's last read beat ends, or inside the
+    // idle gap, at least three edges before the new schedule's first read beat.
     low  = window_close + 4;
     high = last_old + 5;
-    if (e + 4 < low || e + 4 > high || !apb.idle()) begin
+    if (cancel_idle) begin
+      low  = last_old + 9;
+      high = first_new - 4;
+    end
+    if (e + 4 > low) low = e + 4;
+    if (low > high || (low == e + 4 && !apb.idle())) begin
       cancels_missed++;
       run_errors++;
       $display(
@@ -462,10 +492,14 @@ class l1c_env extends l1c_env_base;
           e, window_close, last_old, first_new);
       return;
     end
-    cancel_target = e + 4;
+    cancel_target = low;
+    cancel_push = low - 4;
     cancel_txn = new(1, 'h0008, 3, "cancel");
-    apb.push(cancel_txn);
     cancels_done++;
+    if (cancel_push == e) begin
+      apb.push(cancel_txn);
+      cancel_push = -1;
+    end
     $display(
         "[tb] resync planned for edge %0d: window closed at %0d, old schedule's last read beat %0d, first new beat %0d",
         cancel_target, window_close, last_old, first_new);
@@ -496,14 +530,40 @@ class l1c_env extends l1c_env_base;
     else $display("[tb] reset from edge %0d to %0d for the rate test", reset_start, r0 - 1);
   endfunction
 
+  // Follow the model's alignments and cancelled switches for the cover points
+  function void model_cover_step();
+    longint wait_end;
+    longint first_zero;
+    longint window_open;
+    int windows;
+    int cancels;
+    int idle;
+    windows = l1c_model_alignment_edges(wait_end, first_zero, window_open);
+    if (windows != windows_seen) begin
+      windows_seen = windows;
+      $display("[tb] model: window opened at %0d, lock wait ended at %0d, first crossing zero after it at %0d",
+               window_open, wait_end, first_zero);
+      if (first_zero >= 0 && first_zero - wait_end <= 20) begin
+        zero_after_wait_alignments++;
+        cover_bits[9] = 1;
+      end
+    end
+    cancels = l1c_model_cancels(idle);
+    if (cancels != cancels_seen) begin
+      $display("[tb] model: switch cancelled at edge %0d%s", e,
+               idle != idle_cancels_seen ? ", read timebase idle" : "");
+      if (idle != idle_cancels_seen) cover_bits[12] = 1;
+      cancels_seen = cancels;
+      idle_cancels_seen = idle;
+    end
+  endfunction
+
   // Word 9 of a frame was sent at edge e
   function void frame_done(bit had_expected);
-    bit boundary;
     bit [63:0] link;
     longint g;
-    boundary = sb.capture_edge >= sb.realign_from + 37 && sb.capture_edge <= sb.realign_from + 57;
-    if (had_expected) rates.frame(e, sb.expected_words, sb.actual_words, boundary);
-    else rates.frame(e, sb.actual_words, sb.actual_words, boundary);
+    if (had_expected) rates.frame(e, sb.expected_words);
+    else rates.frame(e, sb.actual_words);
     if (!had_expected) return;
     link = sb.expected_words[0][9];
     if (link[48] && first_aligned_edge < 0) first_aligned_edge = sb.capture_edge;
@@ -511,7 +571,7 @@ class l1c_env extends l1c_env_base;
     g = -1;
     if (link[48]) void'(sb.latency_of(sb.capture_edge, sb.expected_crossing, g));
     spy.frame(sb.capture_edge, sb.expected_crossing, sb.expected_serial, g, link);
-    if (!boundary && link[48] && link[47:0] == 0)
+    if (link[48] && link[47:0] == 0)
       sums_ref.check(sb.expected_serial, region_quadrant, g, sb.expected_words);
   endfunction
 
@@ -734,6 +794,7 @@ class l1c_env extends l1c_env_base;
         end
         fc_ref.step(e, fc_valid, fc_word, busy);
         l1c_model_advance(e);
+        model_cover_step();
         frames_before = sb.frames;
         had_expected = sb.have_expected;
         sb.step(e, tx_valid, tx_ctrl, tx_data);
@@ -741,6 +802,8 @@ class l1c_env extends l1c_env_base;
           frame_done(had_expected);
           cover_bits[5:0] |= sb.tie_cover;
           sb.tie_cover = '0;
+          cover_bits[10] |= sb.resync_frame_cover;
+          sb.resync_frame_cover = 0;
         end
         dropped_before = sb.events_dropped;
         sink.step(e, tvalid, tdata, tlast);
@@ -755,6 +818,7 @@ class l1c_env extends l1c_env_base;
         // Take APB transfers after the counts of the same edge, because a write in the cycle of
         // a count clears the counter and a read takes its value at its setup edge
         apb.sample(e, pready, prdata, pslverr);
+        busy_sampled = busy;
         apb_setup();
         apb_done();
         resync_step(busy);
@@ -765,11 +829,15 @@ class l1c_env extends l1c_env_base;
         if (busy && e > r0 + 10 * (g_l1a_on - g_zero)) busy_edges++;
         busy_last = busy;
         scene_step();
-        if (hold_orbit) cancel_step();
+        if (cancels_wanted > 0) cancel_step();
         restart_step();
         spy.step(e, LaneStart + 10 * (g_l1a_on + 20));
         rates.sequence_step(e);
         strobes.step(e);
+        if (strobes.timebase_cover) begin
+          cover_bits[11] = 1;
+          strobes.timebase_cover = 0;
+        end
         unit_reset_step();
         if (stage_step()) finished = 1;
       end
@@ -829,6 +897,8 @@ class l1c_env extends l1c_env_base;
         sb.events_dropped);
     $display("[tb] busy rises in traffic %0d, busy edges %0d, resets %0d", busy_rises, busy_edges,
              resets);
+    $display("[tb] fast-command decoder against the model: %0d disagreements",
+             fc_ref.model_errors);
     $display(
         "[tb] apb transfers %0d, apb errors %0d, protocol %0d/%0d, counters %0d, status %0d, reset %0d, run %0d",
         apb.transfers, apb_errors, apb.protocol_errors, sink.protocol_errors, counter_errors,
@@ -858,6 +928,18 @@ class l1c_env extends l1c_env_base;
         total++;
         $display("[tb] ERROR: the block aligned before the second resync");
       end
+    end
+    if (zero_after_wait >= 0) begin
+      $display("[tb] %0d alignments with a crossing zero within 20 edges after the lock wait",
+               zero_after_wait_alignments);
+      if (zero_after_wait_alignments == 0) begin
+        total++;
+        $display("[tb] ERROR: no crossing zero came just after the end of a lock wait");
+      end
+    end
+    if (cancel_idle && idle_cancels_seen == 0) begin
+      total++;
+      $display("[tb] ERROR: no switch was cancelled while the read timebase was idle");
     end
     if (cancels_wanted > 0) begin
       $display("[tb] cancel scene: %0d of %0d switches cancelled", cancels_done, cancels_wanted);

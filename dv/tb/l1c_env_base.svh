@@ -29,6 +29,7 @@ class l1c_env_base;
   int list_data[$];
   int l1a_latency = 128;
   int lock_timeout = 256;
+  int lock_verify = 4;
   int region_quadrant = 0;
   int region_side = 0;
   int seed_threshold = 10;
@@ -71,11 +72,15 @@ class l1c_env_base;
   longint cancel_window = -1;
   l1c_apb_txn cancel_txn;
   longint cancel_target;
+  longint cancel_push = -1;
+  bit cancel_idle = 0;
 
   // Restart scene: resyncs inside the first alignment window and just before the second opens
   longint restart_at[$];
   longint first_aligned_edge = -1;
-  bit hold_orbit = 0;
+
+  // Crossing zero placed against the end of the lock wait after reset
+  int zero_after_wait = -1;
 
   // Counter scene: a flood of refused accepts in corrected words and of CRC errors on one lane
   longint g_flood = -1;
@@ -86,7 +91,14 @@ class l1c_env_base;
   int long_orbit_frames = 0;
 
   // Testbench cover events for the next edge
-  bit [8:0] cover_bits = '0;
+  bit [12:0] cover_bits = '0;
+
+  // Alignments and cancelled switches of the model seen so far, and the cases they reached
+  int windows_seen = 0;
+  int cancels_seen = 0;
+  int idle_cancels_seen = 0;
+  int zero_after_wait_alignments = 0;
+  bit busy_sampled = 1;
 
   // Run phases
   int stage = 0;
@@ -165,7 +177,10 @@ class l1c_env_base;
       list_data.push_back(data);
       if (addr == 'h0014 && !cfg.orbit_set) cfg.orbit = data & 'hFFF;
       if (addr == 'h0028) l1a_latency = data & 'h1FF;
-      if (addr == 'h0020) lock_timeout = (data >>> 16) & 'hFFFF;
+      if (addr == 'h0020) begin
+        lock_timeout = (data >>> 16) & 'hFFFF;
+        lock_verify  = data & 'hF;
+      end
       if (addr == 'h0010) begin
         region_quadrant = data & 3;
         region_side = (data >> 2) & 1;
@@ -217,22 +232,18 @@ class l1c_env_base;
     txn.model_data = data;
     txn.model_slverr = pslverr != 0;
     txn.model_counter = l1c_model_counter(txn.addr);
-
-    // Fast-command counters come from the testbench decoder
-    case (txn.addr)
-      'h0070:  txn.model_counter = fc_ref.single_errors;
-      'h0074:  txn.model_counter = fc_ref.double_errors;
-      'h0078:  txn.model_counter = fc_ref.phase_errors;
-      'h007C:  txn.model_counter = fc_ref.bc0_errors;
-      default: ;
-    endcase
-    if (txn.model_counter > 65535) txn.model_counter = 65535;
     txn.predicted = 1;
-  endfunction
 
-  // Orbit length writes that the decoder takes at once, because the scene aligns right after them
-  function bit follows_orbit_write(l1c_apb_txn txn);
-    return txn.origin != "orbit change" && !regs.owns(txn) && !hold_orbit;
+    // STATUS.busy is busy_o as sampled at the setup edge
+    if (txn.addr == 'h000C) txn.model_data[3] = busy_sampled;
+    if (txn.addr == 'h000C || txn.addr == 'h0040 || txn.addr == 'h0048)
+      $display(
+          "[apb] edge %0d: 0x%04x (%s) set up, model 0x%08x",
+          e,
+          txn.addr,
+          txn.origin,
+          txn.model_data
+      );
   endfunction
 
   // Handle the APB transfers that ended at this edge
@@ -257,8 +268,6 @@ class l1c_env_base;
         end
         if (!txn.slverr) begin
           if (txn.addr == 'h0008) fc_ref.readout_enable = txn.data[0];
-          // The local timebase takes a changed length at the next alignment, which the scene follows
-          if (txn.addr == 'h0014 && follows_orbit_write(txn)) fc_ref.orbit = txn.data & 'hFFF;
           if (txn.addr == 'h0024 && txn.strb[0]) fc_ref.relearn = txn.data & 'hF;
           if (txn.addr == 'h001C) sb.lane_mask = longint'(txn.data) & 'hFF_FFFF;
           if (txn.addr == 'h0008 && txn.data[1]) start_resync("CONTROL.resync");
@@ -296,7 +305,7 @@ class l1c_env_base;
         if (txn.addr == 'h0064 && !txn.slverr) dropped_read = txn.rdata + rates.dropped_cleared();
         if (txn.addr == 'h000C && txn.origin == "resync") check_resync_status(txn);
         else if (txn.addr == 'h000C && txn.origin == "resync over") check_resync_over(txn);
-        else if (txn.addr == 'h000C) check_status(txn);
+        else if (txn.addr == 'h000C && txn.origin == "status") check_status(txn);
       end
     end
   endfunction
@@ -576,7 +585,8 @@ class l1c_env_base;
   function int errors();
     return sb.failures() + reset_errors + apb_errors + apb.protocol_errors + sink.protocol_errors +
         counter_errors + status_errors + run_errors + int'(watchdog_fired) + sums_ref.errors +
-        spy.errors + rates.errors + strobes.errors + regs.errors + busy_level_errors;
+        spy.errors + rates.errors + strobes.errors + regs.errors + busy_level_errors +
+        fc_ref.model_errors;
   endfunction
 
 endclass

@@ -1,7 +1,7 @@
 // Fast-command decoder reference
 
 class l1c_fc_ref;
-  // Settings as programmed
+  // Settings as programmed, and the orbit length of the read timebase
   int orbit = 3564;
   int relearn = 8;
   bit readout_enable = 0;
@@ -32,6 +32,9 @@ class l1c_fc_ref;
   int accepted_busy;
   int relearns;
   int clears;
+
+  // Disagreements with the model's decoder
+  int model_errors = 0;
 
   // Events of the last strobe
   bit got_resync;
@@ -66,6 +69,42 @@ class l1c_fc_ref;
     clears = 0;
   endfunction
 
+  function int held(int count);
+    return count > 65535 ? 65535 : count;
+  endfunction
+
+  // Check the decoder against the model's after each strobe
+  function void compare_model(longint e, int model_command);
+    int model_crossing;
+    longint model_orbit_count;
+    int flags;
+    int counts[4];
+    int model_counts[4];
+    flags  = l1c_model_fc_state(model_crossing, model_orbit_count);
+    counts = '{held(single_errors), held(double_errors), held(phase_errors), held(bc0_errors)};
+    for (int i = 0; i < 4; i++) model_counts[i] = l1c_model_counter('h0070 + 4 * i);
+    if (model_crossing == crossing && model_orbit_count == (orbit_count & 'hFFFF_FFFF) &&
+        flags == int'({phase_error, bc0_seen}) && model_counts == counts)
+      return;
+    model_errors++;
+    if (model_errors < 10)
+      $display(
+          "[fc] ERROR edge %0d: decoder crossing %0d orbit %0d flags %0d counts %p, model %0d %0d %0d %p (command %0d)",
+          e,
+          crossing,
+          orbit_count,
+          {
+            phase_error, bc0_seen
+          },
+          counts,
+          model_crossing,
+          model_orbit_count,
+          flags,
+          model_counts,
+          model_command
+      );
+  endfunction
+
   function new();
     reset();
   endfunction
@@ -74,18 +113,28 @@ class l1c_fc_ref;
     return relearn > 0 ? relearn : 1;
   endfunction
 
-  // Decode the strobe of edge e and report its effects to the model
+  // Decode the strobe of edge e, report it and its effects to the model, and compare
   function void step(longint e, bit valid, bit [7:0] word, bit busy);
-    bit [3:0] cmd;
-    int kind;
-    int ph;
-    bit refuse;
-    longint orbit_at_accept;
+    int model_command;
     got_resync = 0;
     got_counter_reset = 0;
     got_l1a = 0;
     got_bc0 = 0;
     if (!valid) return;
+
+    // The counter wraps at the orbit length of the read timebase, which the model follows
+    orbit = l1c_model_fc_orbit(e);
+    model_command = l1c_model_fc_strobe(e, int'(word));
+    decode(e, word, busy);
+    compare_model(e, model_command);
+  endfunction
+
+  function void decode(longint e, bit [7:0] word, bit busy);
+    bit [3:0] cmd;
+    int kind;
+    int ph;
+    bit refuse;
+    longint orbit_at_accept;
     ph = int'(e % 10);
 
     // Check the phase and learn a new one

@@ -2,7 +2,6 @@
 
 typedef enum int {
   GroupHeader,
-  GroupHeaderCrc,
   GroupJets,
   GroupEgamma,
   GroupTau,
@@ -45,8 +44,6 @@ class l1c_frame_checker;
   bit [63:0] actual_words[3][10];
   bit [63:0] previous_words[3][10];
   bit have_previous;
-  bit previous_uncompared[3];
-  bit [63:0] crc_basis[3][10];
 
   // Frame sequence
   int frames = 0;
@@ -62,7 +59,8 @@ class l1c_frame_checker;
   int valid_errors = 0;
   int crc_chain_errors = 0;
   longint realign_from = -1000000;
-  int boundary_frames = 0;
+  int resync_frames = 0;
+  bit resync_frame_cover = 0;
 
   // Latency
   int latency_min = 1 << 30;
@@ -148,7 +146,6 @@ class l1c_frame_checker;
     this.cfg = cfg;
     this.store = store;
     group_name[GroupHeader] = "frame header";
-    group_name[GroupHeaderCrc] = "header crc";
     group_name[GroupJets] = "jets";
     group_name[GroupEgamma] = "egamma";
     group_name[GroupTau] = "tau";
@@ -215,7 +212,6 @@ class l1c_frame_checker;
   // Reset of the block: the next header carries a zero CRC
   function void reset();
     have_previous = 0;
-    previous_uncompared = '{0, 0, 0};
     capture_word = -1;
     have_expected = 0;
     last_aligned = 0;
@@ -629,18 +625,16 @@ class l1c_frame_checker;
     bit aligned;
     int latency;
     longint input_index;
-    bit boundary;
     string text;
     frames++;
 
-    // The specification gives no edge at which a resync reaches the read side, so the crossings read in the
-    // first 20 edges after one are not compared
-    boundary = capture_edge >= realign_from + 37 && capture_edge <= realign_from + 57;
-    if (boundary) begin
-      boundary_frames++;
-      $display(
-          "[sb] frame of serial %0d at edge %0d read within 20 edges of a resync, not compared",
-          expected_serial, capture_edge);
+    // Count the frames read within 20 edges of a resync, which are compared like any other
+    if (have_expected && capture_edge >= realign_from + 37 && capture_edge <= realign_from + 57) begin
+      resync_frames++;
+      resync_frame_cover = 1;
+      $display("[sb] frame of serial %0d at edge %0d read %0d edges after a resync, aligned %0d",
+               expected_serial, capture_edge, capture_edge - 37 - realign_from,
+               expected_words[0][9][48]);
     end
     for (int lane = 0; lane < 3; lane++) begin
 
@@ -659,27 +653,12 @@ class l1c_frame_checker;
       for (int k = 0; k < 10; k++) begin
         l1c_group_e group;
         group = frame_group(lane, k);
-        if (!have_expected || boundary) continue;
+        if (!have_expected) continue;
         $sformat(text, "serial %0d crossing %0d lane %0d word %0d expected %016x seen %016x",
                  expected_serial, expected_crossing, lane, k, expected_words[lane][k],
                  actual_words[lane][k]);
-        if (k == 0) begin
-          note(GroupHeader, actual_words[lane][0][31:0] == expected_words[lane][0][31:0], text);
-
-          // The previous frame was not compared, so its CRC is taken over the words as sent
-          if (previous_uncompared[lane])
-            note(GroupHeaderCrc, actual_words[lane][0][63:32] == l1c_crc::frame(crc_basis[lane]),
-                 text);
-          else
-            note(GroupHeader, actual_words[lane][0][63:32] == expected_words[lane][0][63:32], text);
-        end else begin
-          note(group, actual_words[lane][k] == expected_words[lane][k], text);
-        end
+        note(group, actual_words[lane][k] == expected_words[lane][k], text);
       end
-      previous_uncompared[lane] = boundary;
-      for (int k = 1; k < 10; k++)
-      crc_basis[lane][k] = (boundary || !have_expected) ?
-          actual_words[lane][k] : expected_words[lane][k];
     end
     previous_words = actual_words;
     have_previous  = 1;
@@ -712,7 +691,7 @@ class l1c_frame_checker;
       end
       aligned_frames++;
       latency = latency_of(capture_edge, int'(actual_words[0][0][27:16]), input_index);
-      if (seed_check && !boundary && input_index >= 0 && expected_words[0][9][47:0] == 0) begin
+      if (seed_check && input_index >= 0 && expected_words[0][9][47:0] == 0) begin
         check_seeds(input_index);
         check_clusters(input_index);
         if (require_ties) check_jet_reference(input_index);
@@ -735,10 +714,8 @@ class l1c_frame_checker;
         );
       check_jets(capture_edge);
       for (int c = 0; c < 2; c++) check_order(c, capture_edge);
-      if (!boundary) begin
-        residuals();
-        compare_objects();
-      end
+      residuals();
+      compare_objects();
     end else if (last_aligned && capture_edge > realign_from + 200) begin
       sequence_errors++;
       $display("[sb] ERROR edge %0d: frame not aligned after alignment", capture_edge);

@@ -17,7 +17,6 @@ class l1c_rate_interval;
   int length;
   int threshold[3];
   longint count[RateCount];
-  int uncertain[3];
   int unresolved = 0;
 
   function new(longint start_edge, int length, int threshold[3]);
@@ -25,7 +24,6 @@ class l1c_rate_interval;
     this.length = length;
     this.threshold = threshold;
     foreach (count[i]) count[i] = 0;
-    uncertain = '{0, 0, 0};
   endfunction
 endclass
 
@@ -302,20 +300,14 @@ class l1c_rate_test;
   endfunction
 
   // Word 9 of a frame is sent at edge e: count the leading objects of each class
-  function void frame(longint e, bit [63:0] expected[3][10], bit [63:0] actual[3][10],
-                      bit boundary);
+  function void frame(longint e, bit [63:0] expected[3][10]);
     l1c_rate_interval open;
     if (intervals.size() == 0) return;
     open = intervals[$];
     for (int c = 0; c < 3; c++) begin
       int threshold;
-      bit model_count;
-      bit seen_count;
-      threshold   = open.threshold[c] > 0 ? open.threshold[c] : 1;
-      model_count = int'(expected[c][1][11:0]) >= threshold;
-      seen_count  = int'(actual[c][1][11:0]) >= threshold;
-      if (model_count) open.count[c]++;
-      if (boundary && model_count != seen_count) open.uncertain[c]++;
+      threshold = open.threshold[c] > 0 ? open.threshold[c] : 1;
+      if (int'(expected[c][1][11:0]) >= threshold) open.count[c]++;
       frame_et[c] = int'(expected[c][1][11:0]);
     end
     frame_edge = e;
@@ -406,7 +398,6 @@ class l1c_rate_test;
     slack = 0;
     if (closed > 0) begin
       want = intervals[closed-1].count[kind];
-      if (kind < 3) slack = intervals[closed-1].uncertain[kind];
       if (kind == RateDropped) slack = intervals[closed-1].unresolved;
     end
     if (want > 'hFFFF_FFFF) want = 'hFFFF_FFFF;

@@ -57,11 +57,6 @@ class l1c_reg_test;
       );
   endfunction
 
-  function bit owns(l1c_apb_txn txn);
-    foreach (steps[i]) if (steps[i].txn == txn) return 1;
-    return 0;
-  endfunction
-
   // Settings locked while readout runs
   function void locked_writes();
     write('h0010, 'h3, 'hF, 1, "REGION while enabled");

@@ -230,9 +230,9 @@ class l1c_scoreboard extends l1c_frame_checker;
     $display("[sb]   %-14s checked %8d mismatches %6d", group_name[g], group_checked[g],
              group_errors[g]);
     $display(
-        "[sb] crc chain %0d, lane valid %0d, sequence %0d, unexpected %0d, missing %0d, not compared at a resync %0d",
+        "[sb] crc chain %0d, lane valid %0d, sequence %0d, unexpected %0d, missing %0d, read within 20 edges of a resync %0d",
         crc_chain_errors, valid_errors, sequence_errors, unexpected_frames, missing_frames,
-        boundary_frames);
+        resync_frames);
     $display("[sb] jets seen %0d, exclusion violations %0d, order violations %0d", jets_seen,
              seed_exclusion_errors, sort_errors);
     $display("[sb] seed check on %0d frames: %0d jets that are not seeds, %0d saturated jets",

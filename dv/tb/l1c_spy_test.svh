@@ -8,10 +8,6 @@ class l1c_read_crossing;
   longint g;
   bit [63:0] link;
 
-  // Read next to a resync, aligned or not
-  bit ambiguous = 0;
-  longint g_alt = -1;
-
   function new(longint beat, int crossing, int serial, longint g, bit [63:0] link);
     this.beat = beat;
     this.crossing = crossing;
@@ -88,12 +84,10 @@ class l1c_spy_test;
   l1c_read_crossing captured[64];
   bit [63:0] captured_words[64][10][24];
   bit captured_known[64][10][24];
-  bit [63:0] captured_alt[64][10][24];
-  bit captured_has_alt[64][10][24];
   int word_errors = 0;
   int words_checked = 0;
   int zero_words = 0;
-  int either_words = 0;
+  int resync_words = 0;
 
   // Lane faults of the capture
   int drop_lane = -1;
@@ -179,17 +173,6 @@ class l1c_spy_test;
   function void frame(longint header_edge, int crossing, int serial, longint g, bit [63:0] link);
     l1c_read_crossing read;
     read = new(header_edge - 37, crossing, serial, g, link);
-
-    // Take either reading for crossings read within 20 edges of a resync, whose edge on the read
-    // side is the design's own
-    if (resync_edge >= 0 && read.beat >= resync_edge && read.beat <= resync_edge + 20) begin
-      read.ambiguous = 1;
-      read.g_alt = g;
-      if (g < 0 && reads_q.size() > 0) begin
-        if (reads_q[$].g >= 0) read.g_alt = reads_q[$].g + 1;
-        else if (reads_q[$].g_alt >= 0) read.g_alt = reads_q[$].g_alt + 1;
-      end
-    end
     reads_q.push_back(read);
     if (reads_q.size() > 4000) void'(reads_q.pop_front());
   endfunction
@@ -211,6 +194,11 @@ class l1c_spy_test;
     return word;
   endfunction
 
+  // Crossing read within 20 edges after the resync
+  function bit near_resync(l1c_read_crossing read);
+    return resync_edge >= 0 && read.beat >= resync_edge && read.beat <= resync_edge + 20;
+  endfunction
+
   // Word the receiver read for lane l, beat b of a crossing
   function bit [63:0] read_word(l1c_read_crossing read, int lane, int beat, output bit known);
     known = 1;
@@ -220,19 +208,6 @@ class l1c_spy_test;
       return '0;
     end
     return sent_word(read.g, lane, beat);
-  endfunction
-
-  // Other word that a crossing read next to a resync may hold
-  function bit [63:0] other_word(l1c_read_crossing read, int lane, int beat, output bit known);
-    known = read.ambiguous;
-    if (!read.ambiguous) return '0;
-    if (read.link[48]) return '0;
-    if (mask_now[lane]) return '0;
-    if (read.g_alt < 0) begin
-      known = 0;
-      return '0;
-    end
-    return sent_word(read.g_alt, lane, beat);
   endfunction
 
   // First crossing of the capture armed at edge arm_edge, and the next candidate when the arm
@@ -283,25 +258,19 @@ class l1c_spy_test;
     return spy_address(crossing, beat, lane, half);
   endfunction
 
-  // Expected SPY_DATA at an address of the frozen capture, and the other value it may take
-  function bit [31:0] data_at(int at, output bit known, output bit [31:0] alt, output bit has_alt);
+  // Expected SPY_DATA at an address of the frozen capture
+  function bit [31:0] data_at(int at, output bit known);
     bit [63:0] word;
-    bit [63:0] other;
     int crossing;
     int beat;
     int lane;
     known = 0;
-    alt = '0;
-    has_alt = 0;
     if (!have_capture) return '0;
     crossing = (at >> 10) & 'h3F;
     beat = (at >> 6) & 'hF;
     lane = (at >> 1) & 'h1F;
     word = captured_words[crossing][beat][lane];
     known = captured_known[crossing][beat][lane];
-    other = captured_alt[crossing][beat][lane];
-    has_alt = captured_has_alt[crossing][beat][lane];
-    alt = at[0] ? other[63:32] : other[31:0];
     return at[0] ? word[63:32] : word[31:0];
   endfunction
 
@@ -413,9 +382,7 @@ class l1c_spy_test;
 
   function void data_read(l1c_apb_txn txn);
     bit [31:0] want;
-    bit [31:0] alt;
     bit known;
-    bit has_alt;
     if (spy_state == 1 || spy_state == 2) begin
       if (!txn.slverr || txn.rdata != 0)
         fail(txn.done_edge, $sformatf(
@@ -432,23 +399,22 @@ class l1c_spy_test;
       return;
     end
     if (spy_state == 3 && address_known) begin
-      want = data_at(address, known, alt, has_alt);
+      want = data_at(address, known);
       if (known) begin
         words_checked++;
         if (want == 0) zero_words++;
-        if (has_alt) either_words++;
-        if (txn.rdata != want && !(has_alt && txn.rdata == alt)) begin
+        if (near_resync(captured[(address >> 10) & 'h3F])) resync_words++;
+        if (txn.rdata != want) begin
           word_errors++;
           if (word_errors <= 10)
             fail(txn.done_edge, $sformatf(
-                 "SPY_DATA at crossing %0d beat %0d lane %0d half %0d = 0x%08x, expected 0x%08x%s",
+                 "SPY_DATA at crossing %0d beat %0d lane %0d half %0d = 0x%08x, expected 0x%08x",
                  (address >> 10) & 'h3F,
                  (address >> 6) & 'hF,
                  (address >> 1) & 'h1F,
                  address & 1,
                  txn.rdata,
-                 want,
-                 has_alt ? $sformatf(" or 0x%08x", alt) : ""
+                 want
                  ));
           else errors++;
         end
@@ -496,8 +462,6 @@ class l1c_spy_test;
       for (int lane = 0; lane < 24; lane++) begin
         captured_words[i][beat][lane] =
             read_word(captured[i], lane, beat, captured_known[i][beat][lane]);
-        captured_alt[i][beat][lane] =
-            other_word(captured[i], lane, beat, captured_has_alt[i][beat][lane]);
       end
     end
     have_capture = 1;
@@ -770,8 +734,10 @@ class l1c_spy_test;
     expect_case(unaligned > 0 && after > 0, e, $sformatf(
                 "%0d crossings read unaligned and %0d aligned after them in the capture", unaligned,
                 after));
-    $display("[spy] resync: %0d crossings unaligned, %0d aligned after them, %0d words either way",
-             unaligned, after, either_words);
+    expect_case(resync_words > 0, e, "no word read within 20 edges of the resync was checked");
+    $display(
+        "[spy] resync: %0d crossings unaligned, %0d aligned after them, %0d words checked within 20 edges of the resync",
+        unaligned, after, resync_words);
   endfunction
 
   // Check the case once its capture was read back

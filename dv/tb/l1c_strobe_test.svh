@@ -44,6 +44,9 @@ class l1c_strobe_test;
   bit active = 0;
   bit finished = 0;
   int errors = 0;
+  string case_name = "";
+  bit timebase_cover = 0;
+  int timebase_hits = 0;
   longint g_next;
   longint last_edge = 0;
 
@@ -54,6 +57,12 @@ class l1c_strobe_test;
 
   function new(l1c_apb_driver apb);
     this.apb = apb;
+    void'($value$plusargs("STROBE_CASE=%s", case_name));
+  endfunction
+
+  // Registers that the model predicts as read data rather than as counters
+  static function bit is_register(int addr);
+    return addr == 'h0044 || addr == 'h0040 || addr == 'h0048 || addr == 'h000C;
   endfunction
 
   function void fail(longint e, string text);
@@ -72,6 +81,15 @@ class l1c_strobe_test;
     plan_at.insert(i, at);
     plan_txn.insert(i, txn);
     if (at + 4 > last_edge) last_edge = at + 4;
+  endfunction
+
+  // Next case crossing that carries a regular BC0
+  function longint next_zero_crossing();
+    longint g;
+    g = g_next;
+    while (store.crossing_of(g) != 0) g++;
+    g_next = g + CaseSpacing;
+    return g;
   endfunction
 
   // Next case crossing, two crossings clear of every regular BC0
@@ -101,6 +119,7 @@ class l1c_strobe_test;
       "single": fc.errors[g] = 1;
       "double": fc.errors[g] = 2;
       "bc0": fc.extra[g] = 4'b0001;
+      "plain", "zero": ;
       "phase": begin
         fc.off_phase[strobe_edge(g)+5] = 4'b0000;
         return strobe_edge(g) + 5;
@@ -116,7 +135,7 @@ class l1c_strobe_test;
     longint g;
     longint strobe;
     longint at;
-    g = next_crossing();
+    g = kind == "zero" ? next_zero_crossing() : next_crossing();
     strobe = place_strobe(g, kind);
     entry = new(name, addr, clear, at_setup, offset, g, strobe);
 
@@ -130,7 +149,7 @@ class l1c_strobe_test;
     end else begin
       entry.check = entry.txn;
     end
-    entry.check.check_counter = 1;
+    entry.check.check_counter = !is_register(addr);
     cases.push_back(entry);
   endfunction
 
@@ -149,11 +168,27 @@ class l1c_strobe_test;
     plan_push(strobe_edge(g) + 3, txn);
   endfunction
 
+  // Reads set up one edge before, on and after a strobe that changes the register
+  function void add_register(string name, int addr, string kind);
+    for (int d = -1; d <= 1; d++) add_case(name, addr, kind, 0, 1, d);
+  endfunction
+
   function void plan(l1c_fc_source fc, l1c_tower_store store, longint g_start);
     this.fc = fc;
     this.store = store;
     if (!active) return;
     g_next = g_start;
+
+    // The local timebase and the phase error flag
+    if (case_name == "timebase") begin
+      add_register("CROSSING", 'h0048, "plain");
+      add_register("ORBIT_COUNT", 'h0040, "zero");
+      add_register("STATUS", 'h000C, "phase");
+      add_register("CROSSING", 'h0048, "zero");
+      $display("[strobe] %0d timebase cases from crossing index %0d to %0d", cases.size(), g_start,
+               g_next);
+      return;
+    end
 
     // Accepts taken, then refused with readout disabled
     add_counter("CNT_L1A", 'h0060, "accept", 1);
@@ -210,11 +245,26 @@ class l1c_strobe_test;
              ),
              entry.strobe
              ));
-      value = entry.addr == 'h0044 ? entry.check.model_data : entry.check.model_counter;
+      value = is_register(entry.addr) ? entry.check.model_data : entry.check.model_counter;
       $display(
           "[strobe] %-13s %-22s strobe at edge %0d (index %0d, crossing %0d): reads %0d, model %0d%s",
           entry.name, entry.placement(), entry.strobe, entry.g, store.crossing_of(entry.g),
           entry.check.rdata, value, entry.check.rdata == value ? "" : ", differs");
+    end
+    // A register read set up at the strobe shows the change, one set up the edge before does not
+    foreach (cases[i]) begin
+      l1c_strobe_case entry;
+      l1c_strobe_case earlier;
+      entry = cases[i];
+      if (!is_register(entry.addr) || !entry.at_setup || entry.offset != 0 || i == 0) continue;
+      earlier = cases[i-1];
+      if (earlier.check.model_data == entry.check.model_data)
+        fail(-1, $sformatf(
+             "%s: the model shows no change at the strobe of edge %0d", entry.name, entry.strobe));
+      else if (entry.check.rdata == entry.check.model_data && !entry.check.slverr) begin
+        timebase_hits++;
+        timebase_cover = 1;
+      end
     end
     foreach (cases[i]) begin
       l1c_strobe_case entry;
@@ -231,6 +281,11 @@ class l1c_strobe_test;
   function void summary();
     if (!active) return;
     $display("[strobe] %0d cases, %0d errors", cases.size(), errors);
+    if (case_name == "timebase") begin
+      $display("[strobe] %0d timebase reads at a strobe show its change as the model does",
+               timebase_hits);
+      if (timebase_hits != 4) fail(-1, "not every timebase read at a strobe matched the model");
+    end
     if (!finished) fail(-1, "the cases did not finish");
   endfunction
 endclass

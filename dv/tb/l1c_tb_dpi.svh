@@ -41,6 +41,12 @@ import "DPI-C" function int l1c_model_switch_waiting(
   output longint first_beat
 );
 import "DPI-C" function void l1c_model_counter_reset(input longint at_edge);
+import "DPI-C" function int l1c_model_alignment_edges(
+  output longint wait_end,
+  output longint first_zero,
+  output longint window_open
+);
+import "DPI-C" function int l1c_model_cancels(output int idle);
 import "DPI-C" function void l1c_model_advance(input longint at_edge);
 
 // Input lanes
@@ -106,8 +112,17 @@ import "DPI-C" function longint l1c_model_event_word(
 import "DPI-C" function int l1c_model_busy_level(input longint at_edge);
 import "DPI-C" function int l1c_model_pending();
 
-// Counters and fast-command code
+// Counters, fast commands and their code
 import "DPI-C" function int l1c_model_counter(input int addr);
+import "DPI-C" function int l1c_model_fc_strobe(
+  input longint at_edge,
+  input int word
+);
+import "DPI-C" function int l1c_model_fc_orbit(input longint at_edge);
+import "DPI-C" function int l1c_model_fc_state(
+  output int crossing,
+  output longint orbit_count
+);
 import "DPI-C" function int l1c_model_fc_encode(input int command);
 import "DPI-C" function int l1c_model_fc_decode(
   input  int word,

@@ -29,5 +29,5 @@ interface l1c_tb_if;
   logic                                       pslverr_o;
 
   // Testbench cover events
-  logic [             8:0]                    tb_cover;
+  logic [            12:0]                    tb_cover;
 endinterface

@@ -30,6 +30,14 @@ module tb_l1c_top;
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[7]);
   resync_with_accept_in_word :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[8]);
+  align_zero_just_after_lock_wait :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[9]);
+  resync_frame_compared :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[10]);
+  timebase_read_at_strobe :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[11]);
+  switch_cancelled_while_idle :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[12]);
 
   initial begin
     l1c_tb_cfg cfg;
