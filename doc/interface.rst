@@ -249,8 +249,10 @@ latest lane are therefore always on time.
 
 Before the first alignment the read timebase runs freely from crossing 0 at reset and wraps at
 the reset value of the orbit length. A realignment clears ``aligned`` from its start until its
-window closes, and the lanes keep their lock meanwhile. While ``aligned`` is clear every lane
-reads as missing, and the output frames carry zero objects and zero sums.
+window closes, and the lanes keep their lock meanwhile. For a resync this means that every
+crossing whose header beat leaves the receiver at ``s + 5`` or later is read with ``aligned``
+clear, until crossing ``k`` of a completed alignment. While ``aligned`` is clear every lane reads
+as missing, and the output frames carry zero objects and zero sums.
 
 A realignment whose start edge ``s`` comes after the window has closed and no later than
 ``P + 10k`` (the arrival of crossing ``k`` of step 4) cancels that switch, and alignment starts

@@ -298,6 +298,17 @@ Error cases
        every count arrives two edges after its strobe at the ports, that a counter write leaves
        zero once those edges have passed, and that a read of a control counter or of
        ``EVENT_COUNT`` returns the value the counter holds when ``pready_o`` is sampled
+   * - ``CROSSING``, ``ORBIT_COUNT``, ``STATUS``, ``EVENT_COUNT`` and ``CNT_L1A`` read with the
+       setup edge at every offset from a strobe, ``STATUS`` read one edge before, at and after a
+       stray strobe and a resync strobe, and ``STATUS``, ``BANK_SWITCH`` and the active-bank
+       mirror read one edge before, at and after a bank flip
+     - ``l1c_ctrl``
+     - The testbench compares each read with its model as it stands after the setup edge
+   * - ``CONTROL.counter_reset`` with ``pready_o`` one edge before, at and after an accept strobe
+     - ``l1c_ctrl``
+     - The testbench checks the event number that the accept carries to the readout and the
+       ``EVENT_COUNT`` and ``ORBIT_COUNT`` reads after it. The checker ``l1c_ctrl_checker``
+       asserts that every accept carries the count before its own step
 
 
 Resets

@@ -50,8 +50,18 @@ module l1c_readout_formal
   assign cfg.realign = 1'b0;
   assign cfg.switch_request = 1'b0;
 
+  // Number the accepts as the control unit does, the count before each accept's own step
+  event_number_t event_number_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) event_number_q <= '0;
+    else if (counter_reset_i) event_number_q <= '0;
+    else if (l1a_i) event_number_q <= event_number_q + 1'b1;
+  end
+
   assign fc.l1a = l1a_i;
   assign fc.l1a_crossing = l1a_crossing_i;
+  assign fc.event_number = event_number_q;
   assign fc.orbit_count = orbit_count_i;
   assign fc.resync = 1'b0;
   assign fc.counter_reset = counter_reset_i;

@@ -31,6 +31,7 @@ module l1c_ctrl_checker
     input logic          [    CtrlCounters-1:0]                        count_i,
     input logic          [    CountLatency-1:0][     CtrlCounters-1:0] clear_i,
     input logic          [EventNumberWidth-1:0]                        event_count_i,
+    input logic          [EventNumberWidth-1:0]                        event_number_i,
     input logic                                                        access_write_i,
     input local_reg_e                                                  local_select_i,
     input ctrl_counter_e                                               local_counter_i,
@@ -180,6 +181,12 @@ module l1c_ctrl_checker
       pready_i && !access_write_i && local_select_i == LocalEventCount |->
       prdata_i == ApbDataWidth'(event_count_i));
 
+  // Each accept reaches the readout with the count before its own step
+  accept_carries_event_number :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l1a_i |-> event_number_i == $past(
+      event_count_i
+  ));
+
   // Control error counters at saturation, then cleared by a write
   for (genvar counter = 0; counter < CtrlCounters; counter++) begin : g_counter
     ctrl_counter_read_current :
@@ -240,6 +247,7 @@ bind l1c_ctrl l1c_ctrl_checker u_checker (
     .count_i         (count),
     .clear_i         (u_regs.clear_q),
     .event_count_i   (u_regs.event_count_q),
+    .event_number_i  (fc.event_number),
     .access_write_i  (u_apb_slave.write_q),
     .local_select_i  (local_select),
     .local_counter_i (local_counter),

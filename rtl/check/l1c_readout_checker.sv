@@ -17,7 +17,7 @@ module l1c_readout_checker
     input logic          l1a_i,
     input logic          counter_reset_i,
     input logic          kept_i,
-    input event_number_t event_count_i,
+    input event_number_t event_number_i,
 
     // Descriptor queue
     input logic                       push_i,
@@ -141,7 +141,7 @@ module l1c_readout_checker
     else if (l1a_i) expected_count_q <= expected_count_q + 1'b1;
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) event_count_i == expected_count_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l1a_i |-> event_number_i == expected_count_q)
   else $error("event number does not follow the accepts");
 
   // Send kept events in accept order
@@ -168,7 +168,7 @@ module l1c_readout_checker
       beats_left_q  <= '0;
     end else begin
       if (kept_i) begin
-        order_q[order_write_q] <= event_count_i;
+        order_q[order_write_q] <= event_number_i;
         order_write_q <= order_write_q + 1'b1;
       end
       if (header_handshake) order_read_q <= order_read_q + 1'b1;
@@ -303,7 +303,7 @@ bind l1c_readout l1c_readout_checker u_readout_checker (
     .l1a_i           (fc.l1a),
     .counter_reset_i (fc.counter_reset),
     .kept_i          (kept),
-    .event_count_i   (event_count),
+    .event_number_i  (fc.event_number),
     .push_i          (push),
     .pop_i           (pop),
     .queue_reserved_i(u_queue.reserved_q),

@@ -13,7 +13,7 @@ module l1c_readout_flow_checker
     input logic          l1a_i,
     input logic          kept_i,
     input logic          drop_i,
-    input event_number_t event_count_i,
+    input event_number_t event_number_i,
     input logic          busy_i,
 
     // Busy levels and pending count
@@ -89,7 +89,7 @@ module l1c_readout_flow_checker
   end
 
   always_ff @(posedge clk_i) begin
-    if (kept_i && kept_count_q == watch_q) watch_number_q <= event_count_i;
+    if (kept_i && kept_count_q == watch_q) watch_number_q <= event_number_i;
   end
 
   // Busy can only guard the queue while the high level is within its depth, as the register
@@ -189,7 +189,7 @@ bind l1c_readout l1c_readout_flow_checker u_readout_flow_checker (
     .l1a_i           (fc.l1a),
     .kept_i          (kept),
     .drop_i          (drop),
-    .event_count_i   (event_count),
+    .event_number_i  (fc.event_number),
     .busy_i          (fc.busy),
     .high_i          (high),
     .pending_i       (u_busy.pending_q),

@@ -185,7 +185,8 @@ module l1c_apb_slave
   logic        [    ApbStrbWidth-1:0] strb_q;
   logic                               bank_q;
   logic        [    ApbDataWidth-1:0] local_rdata_q;
-  logic        [    ApbDataWidth-1:0] local_value;
+  logic        [    ApbDataWidth-1:0] local_old;
+  logic        [    ApbDataWidth-1:0] read_value;
   logic                               late_read;
   logic                               pready_q;
   logic                               pslverr_q;
@@ -237,7 +238,10 @@ module l1c_apb_slave
       byte_mask[8*lane+:8] = {8{strb_q[lane]}};
     end
   end
-  assign old_value = decode_q.local_reg ? local_value : unit_rdata_i;
+  // Merge a partial BANK_SWITCH write with zeros, so that the pending bit read back is never
+  // written back as a request
+  assign local_old = (decode_q.select == LocalBankSwitch) ? '0 : local_rdata_q;
+  assign old_value = decode_q.local_reg ? local_old : unit_rdata_i;
   assign merged = (old_value & ~byte_mask) | (wdata_q & byte_mask);
 
   // Check the value-dependent errors
@@ -304,10 +308,14 @@ module l1c_apb_slave
     end
   end
 
-  // Take the counters at the end of the access instead. Their counts arrive two edges after the
-  // strobe, and the read must hold every strobe up to its setup edge.
-  assign late_read   = (decode_q.select == LocalCounter) || (decode_q.select == LocalEventCount);
-  assign local_value = late_read ? local_rdata_i : local_rdata_q;
+  // Take the counters, the timebase and the status at the end of the access instead. A strobe
+  // reaches them two edges after the ports, and the read must hold every strobe up to its setup
+  // edge. Partial writes merge with the early sample, because none of these registers keeps a
+  // written value.
+  assign late_read = (decode_q.select == LocalCounter) || (decode_q.select == LocalEventCount) ||
+      (decode_q.select == LocalStatus) || (decode_q.select == LocalOrbitCount) ||
+      (decode_q.select == LocalCrossing) || (decode_q.select == LocalBankSwitch);
+  assign read_value = (decode_q.local_reg && late_read) ? local_rdata_i : old_value;
 
   // Answer in the third cycle of the access phase
   always_ff @(posedge clk_i) begin
@@ -318,7 +326,7 @@ module l1c_apb_slave
     end else if (state_q == ApbAccess2) begin
       pready_q  <= 1'b1;
       pslverr_q <= error;
-      prdata_q  <= (write_q || error) ? '0 : old_value;
+      prdata_q  <= (write_q || error) ? '0 : read_value;
     end else begin
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;

@@ -29,50 +29,52 @@ module l1c_ctrl
     input  logic                                                        spy_busy_i
 );
 
-  logic                             cfg_valid;
-  logic                             cfg_write;
-  logic          [CfgAddrWidth-1:0] cfg_addr;
-  logic          [CfgDataWidth-1:0] cfg_wdata;
-  logic                             cfg_bank;
-  logic          [CfgDataWidth-1:0] unit_rdata;
-  local_reg_e                       local_select;
-  ctrl_counter_e                    local_counter;
-  logic          [ApbDataWidth-1:0] local_rdata;
-  logic          [ApbDataWidth-1:0] regs_rdata;
-  logic          [ApbDataWidth-1:0] rate_rdata;
-  logic                             local_write;
-  logic          [ApbDataWidth-1:0] local_wdata;
+  logic                                 cfg_valid;
+  logic                                 cfg_write;
+  logic          [    CfgAddrWidth-1:0] cfg_addr;
+  logic          [    CfgDataWidth-1:0] cfg_wdata;
+  logic                                 cfg_bank;
+  logic          [    CfgDataWidth-1:0] unit_rdata;
+  local_reg_e                           local_select;
+  ctrl_counter_e                        local_counter;
+  logic          [    ApbDataWidth-1:0] local_rdata;
+  logic          [    ApbDataWidth-1:0] regs_rdata;
+  logic          [    ApbDataWidth-1:0] rate_rdata;
+  logic                                 local_write;
+  logic          [    ApbDataWidth-1:0] local_wdata;
 
-  logic                             readout_enable;
-  logic          [             1:0] quadrant;
-  logic                             eta_side;
-  crossing_t                        orbit_length;
-  logic          [RelearnWidth-1:0] relearn;
-  logic                             resync_request;
-  logic                             counter_reset_request;
-  logic                             switch_request;
-  logic                             switch_pending;
-  logic                             active_bank;
+  logic                                 readout_enable;
+  logic          [                 1:0] quadrant;
+  logic                                 eta_side;
+  crossing_t                            orbit_length;
+  logic          [    RelearnWidth-1:0] relearn;
+  logic                                 resync_request;
+  logic                                 counter_reset_request;
+  logic                                 switch_request;
+  logic                                 switch_pending;
+  logic                                 active_bank_next;
 
-  fc_event_t                        fc_event;
-  logic                             phase_error;
-  crossing_t                        crossing;
-  logic          [CounterWidth-1:0] orbit_count;
-  logic                             bc0_seen;
-  logic                             resync_active;
-  logic                             realign;
-  logic                             resync;
-  logic                             counter_reset;
-  logic                             l1a;
-  crossing_t                        l1a_crossing;
-  logic          [CounterWidth-1:0] l1a_orbit;
-  logic                             accepted;
-  logic                             counter_clear;
-  logic                             refused;
-  logic                             bc0_wrong;
-  logic          [CtrlCounters-1:0] count;
-  logic                             bank_flip;
-  logic                             busy_q;
+  fc_event_t                            fc_event;
+  logic                                 phase_error;
+  crossing_t                            crossing_next;
+  logic          [    CounterWidth-1:0] orbit_next;
+  logic                                 bc0_seen;
+  logic                                 bc0_seen_next;
+  logic                                 resync_active;
+  logic                                 realign;
+  logic                                 resync;
+  logic                                 counter_reset;
+  logic                                 l1a;
+  crossing_t                            l1a_crossing;
+  logic          [    CounterWidth-1:0] l1a_orbit;
+  logic                                 accepted;
+  logic                                 counter_clear;
+  logic                                 refused;
+  logic                                 bc0_wrong;
+  logic          [    CtrlCounters-1:0] count;
+  logic                                 bank_flip;
+  logic          [EventNumberWidth-1:0] event_number;
+  logic                                 busy_q;
 
   // Collect the read data of every unit
   always_comb begin
@@ -106,7 +108,7 @@ module l1c_ctrl
       .local_wdata_o   (local_wdata),
       .readout_enable_i(readout_enable),
       .switch_pending_i(switch_pending),
-      .active_bank_i   (active_bank),
+      .active_bank_i   (active_bank_next),
       .spy_busy_i      (spy_busy_i)
   );
 
@@ -135,14 +137,15 @@ module l1c_ctrl
       .realign_needed_i       (link.realign_needed),
       .phase_error_i          (phase_error),
       .busy_i                 (busy_q),
-      .bc0_seen_i             (bc0_seen),
+      .bc0_seen_next_i        (bc0_seen_next),
       .resync_active_i        (resync_active),
-      .crossing_i             (crossing),
-      .orbit_count_i          (orbit_count),
+      .crossing_next_i        (crossing_next),
+      .orbit_next_i           (orbit_next),
       .count_i                (count),
       .event_step_i           (accepted),
       .event_clear_i          (counter_clear),
       .bank_flip_i            (bank_flip),
+      .event_number_o         (event_number),
       .readout_enable_o       (readout_enable),
       .quadrant_o             (quadrant),
       .eta_side_o             (eta_side),
@@ -152,7 +155,7 @@ module l1c_ctrl
       .counter_reset_request_o(counter_reset_request),
       .switch_request_o       (switch_request),
       .switch_pending_o       (switch_pending),
-      .active_bank_o          (active_bank)
+      .active_bank_next_o     (active_bank_next)
   );
 
   l1c_fc_decoder u_fc_decoder (
@@ -175,9 +178,10 @@ module l1c_ctrl
       .orbit_length_i         (orbit_length),
       .aligned_i              (link.aligned),
       .drained_i              (fc.drained),
-      .crossing_o             (crossing),
-      .orbit_count_o          (orbit_count),
+      .crossing_next_o        (crossing_next),
+      .orbit_next_o           (orbit_next),
       .bc0_seen_o             (bc0_seen),
+      .bc0_seen_next_o        (bc0_seen_next),
       .resync_active_o        (resync_active),
       .realign_o              (realign),
       .resync_o               (resync),
@@ -242,6 +246,7 @@ module l1c_ctrl
   // Drive the fast-command outputs
   assign fc.l1a = l1a;
   assign fc.l1a_crossing = l1a_crossing;
+  assign fc.event_number = event_number;
   assign fc.orbit_count = l1a_orbit;
   assign fc.resync = resync;
   assign fc.counter_reset = counter_reset;

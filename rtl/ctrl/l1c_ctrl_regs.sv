@@ -4,38 +4,42 @@ module l1c_ctrl_regs
   import l1c_pkg::*;
   import l1c_ctrl_pkg::*;
 (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  local_reg_e                       select_i,
-    input  ctrl_counter_e                    counter_i,
-    input  logic                             write_i,
-    input  logic          [ApbDataWidth-1:0] wdata_i,
-    output logic          [ApbDataWidth-1:0] rdata_o,
-    input  logic                             aligned_i,
-    input  logic                             realign_needed_i,
-    input  logic                             phase_error_i,
-    input  logic                             busy_i,
-    input  logic                             bc0_seen_i,
-    input  logic                             resync_active_i,
-    input  crossing_t                        crossing_i,
-    input  logic          [CounterWidth-1:0] orbit_count_i,
-    input  logic          [CtrlCounters-1:0] count_i,
-    input  logic                             event_step_i,
-    input  logic                             event_clear_i,
-    input  logic                             bank_flip_i,
-    output logic                             readout_enable_o,
-    output logic          [             1:0] quadrant_o,
-    output logic                             eta_side_o,
-    output crossing_t                        orbit_length_o,
-    output logic          [RelearnWidth-1:0] relearn_o,
-    output logic                             resync_request_o,
-    output logic                             counter_reset_request_o,
-    output logic                             switch_request_o,
-    output logic                             switch_pending_o,
-    output logic                             active_bank_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  local_reg_e                           select_i,
+    input  ctrl_counter_e                        counter_i,
+    input  logic                                 write_i,
+    input  logic          [    ApbDataWidth-1:0] wdata_i,
+    output logic          [    ApbDataWidth-1:0] rdata_o,
+    input  logic                                 aligned_i,
+    input  logic                                 realign_needed_i,
+    input  logic                                 phase_error_i,
+    input  logic                                 busy_i,
+    input  logic                                 bc0_seen_next_i,
+    input  logic                                 resync_active_i,
+    input  crossing_t                            crossing_next_i,
+    input  logic          [    CounterWidth-1:0] orbit_next_i,
+    input  logic          [    CtrlCounters-1:0] count_i,
+    input  logic                                 event_step_i,
+    input  logic                                 event_clear_i,
+    input  logic                                 bank_flip_i,
+    output logic          [EventNumberWidth-1:0] event_number_o,
+    output logic                                 readout_enable_o,
+    output logic          [                 1:0] quadrant_o,
+    output logic                                 eta_side_o,
+    output crossing_t                            orbit_length_o,
+    output logic          [    RelearnWidth-1:0] relearn_o,
+    output logic                                 resync_request_o,
+    output logic                                 counter_reset_request_o,
+    output logic                                 switch_request_o,
+    output logic                                 switch_pending_o,
+    output logic                                 active_bank_next_o
 );
 
   localparam int unsigned DrainWidth = $clog2(BankDrainCycles);
+  // A late read samples its value two edges after the setup edge, so values that the
+  // specification places at the edge they change need this delay
+  localparam int unsigned StatusDelay = 2;
 
   logic                                                    readout_enable_q;
   logic      [     RegionWidth-1:0]                        region_q;
@@ -53,6 +57,15 @@ module l1c_ctrl_regs
   logic      [    CountLatency-1:0][     CtrlCounters-1:0] clear_q;
   logic      [EventNumberWidth-1:0]                        event_count_q;
   logic      [EventNumberWidth-1:0]                        event_count_next;
+  logic      [EventNumberWidth-1:0]                        event_number_q;
+  logic                                                    counter_reset_late_q;
+  logic                                                    pending_clear;
+  logic                                                    switch_taken;
+  logic                                                    pending_read_q;
+  logic                                                    active_read_q;
+  logic      [     StatusDelay-1:0]                        busy_delay_q;
+  logic      [     StatusDelay-1:0]                        aligned_delay_q;
+  logic      [     StatusDelay-1:0]                        realign_delay_q;
 
   logic                                                    write_control;
   logic      [    ApbDataWidth-1:0]                        status;
@@ -68,9 +81,13 @@ module l1c_ctrl_regs
       relearn_q               <= FcRelearnDefault;
       resync_request_q        <= 1'b0;
       counter_reset_request_q <= 1'b0;
+      counter_reset_late_q    <= 1'b0;
     end else begin
       resync_request_q        <= write_control && wdata_i[ControlResync];
       counter_reset_request_q <= write_control && wdata_i[ControlCounterReset];
+      // Pass a counter reset on one edge late, so that it meets the accept and BC0 of the
+      // strobe sampled at the write's own edge and clears them too
+      counter_reset_late_q    <= counter_reset_request_q;
       if (write_control) begin
         readout_enable_q <= wdata_i[ControlReadoutEnable];
       end
@@ -86,7 +103,12 @@ module l1c_ctrl_regs
     end
   end
 
-  // Switch banks at the receiver's flip and drain the old bank
+  // Switch banks at the receiver's flip and drain the old bank. A request that lands on the
+  // edge at which pending clears is taken.
+  assign pending_clear = draining_q && drain_q == '0;
+  assign switch_taken = write_i && select_i == LocalBankSwitch && wdata_i[BankSwitchRequest] &&
+      (!pending_q || pending_clear);
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       switch_request_q <= 1'b0;
@@ -95,9 +117,11 @@ module l1c_ctrl_regs
       drain_q          <= '0;
       active_bank_q    <= 1'b0;
     end else begin
-      if (write_i && select_i == LocalBankSwitch && wdata_i[BankSwitchRequest] && !pending_q) begin
+      if (switch_taken) begin
         pending_q        <= 1'b1;
         switch_request_q <= 1'b1;
+      end else if (pending_clear) begin
+        pending_q <= 1'b0;
       end
       if (bank_flip_i && switch_request_q) begin
         switch_request_q <= 1'b0;
@@ -107,11 +131,27 @@ module l1c_ctrl_regs
       end else if (draining_q) begin
         if (drain_q == '0) begin
           draining_q <= 1'b0;
-          pending_q  <= 1'b0;
         end else begin
           drain_q <= drain_q - 1'b1;
         end
       end
+    end
+  end
+
+  // Delay the status sources to the edge of a late read
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pending_read_q  <= 1'b0;
+      active_read_q   <= 1'b0;
+      busy_delay_q    <= '1;
+      aligned_delay_q <= '0;
+      realign_delay_q <= '0;
+    end else begin
+      pending_read_q  <= pending_q;
+      active_read_q   <= active_bank_q;
+      busy_delay_q    <= {busy_delay_q[StatusDelay-2:0], busy_i};
+      aligned_delay_q <= {aligned_delay_q[StatusDelay-2:0], aligned_i};
+      realign_delay_q <= {realign_delay_q[StatusDelay-2:0], realign_needed_i};
     end
   end
 
@@ -163,21 +203,31 @@ module l1c_ctrl_regs
     end
   end
 
-  // Assemble the status word
+  // Hand each accept its number with the accept pulse, the count before its own step
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      event_number_q <= '0;
+    end else if (event_step_i) begin
+      event_number_q <= event_count_q;
+    end
+  end
+
+  // Assemble the status word for a late read
   always_comb begin
     status = '0;
-    status[StatusAligned] = aligned_i;
-    status[StatusRealignNeeded] = realign_needed_i;
+    status[StatusAligned] = aligned_delay_q[StatusDelay-1];
+    status[StatusRealignNeeded] = realign_delay_q[StatusDelay-1];
     status[StatusFcPhaseError] = phase_error_i;
-    status[StatusBusy] = busy_i;
-    status[StatusBc0Seen] = bc0_seen_i;
-    status[StatusSwitchPending] = pending_q;
-    status[StatusActiveBank] = active_bank_q;
+    status[StatusBusy] = busy_delay_q[StatusDelay-1];
+    status[StatusBc0Seen] = bc0_seen_next_i;
+    status[StatusSwitchPending] = pending_read_q;
+    status[StatusActiveBank] = active_read_q;
     status[StatusResyncActive] = resync_active_i;
   end
 
-  // Select the read value. A counter gives its next value, which the APB slave takes at the end
-  // of the access, when the counts of strobes up to the setup edge have arrived.
+  // Select the read value. The counters and the timebase give their next values, which the APB
+  // slave takes at the end of the access, when the effects of strobes up to the setup edge have
+  // arrived.
   always_comb begin
     rdata_o = '0;
     case (select_i)
@@ -189,12 +239,12 @@ module l1c_ctrl_regs
       LocalRegion: rdata_o[RegionWidth-1:0] = region_q;
       LocalOrbitLength: rdata_o[CrossingWidth-1:0] = orbit_length_q;
       LocalBankSwitch: begin
-        rdata_o[BankSwitchRequest] = pending_q;
-        rdata_o[BankSwitchActive]  = active_bank_q;
+        rdata_o[BankSwitchRequest] = pending_read_q;
+        rdata_o[BankSwitchActive]  = active_read_q;
       end
       LocalFcConfig: rdata_o[RelearnWidth-1:0] = relearn_q;
-      LocalOrbitCount: rdata_o = orbit_count_i;
-      LocalCrossing: rdata_o[CrossingWidth-1:0] = crossing_i;
+      LocalOrbitCount: rdata_o = orbit_next_i;
+      LocalCrossing: rdata_o[CrossingWidth-1:0] = crossing_next_i;
       LocalCounter: rdata_o = ApbDataWidth'(counter_next[counter_i]);
       LocalEventCount: rdata_o = ApbDataWidth'(event_count_next);
       default: rdata_o = '0;
@@ -207,9 +257,10 @@ module l1c_ctrl_regs
   assign orbit_length_o = orbit_length_q;
   assign relearn_o = relearn_q;
   assign resync_request_o = resync_request_q;
-  assign counter_reset_request_o = counter_reset_request_q;
+  assign counter_reset_request_o = counter_reset_late_q;
   assign switch_request_o = switch_request_q;
-  assign switch_pending_o = pending_q;
-  assign active_bank_o = active_bank_q;
+  assign switch_pending_o = pending_read_q;
+  assign active_bank_next_o = active_bank_q ^ (bank_flip_i && switch_request_q);
+  assign event_number_o = event_number_q;
 
 endmodule

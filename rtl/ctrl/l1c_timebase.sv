@@ -16,9 +16,10 @@ module l1c_timebase
     input  crossing_t                    orbit_length_i,
     input  logic                         aligned_i,
     input  logic                         drained_i,
-    output crossing_t                    crossing_o,
-    output logic      [CounterWidth-1:0] orbit_count_o,
+    output crossing_t                    crossing_next_o,
+    output logic      [CounterWidth-1:0] orbit_next_o,
     output logic                         bc0_seen_o,
+    output logic                         bc0_seen_next_o,
     output logic                         resync_active_o,
     output logic                         realign_o,
     output logic                         resync_o,
@@ -34,6 +35,7 @@ module l1c_timebase
 
   crossing_t                    length_last_q;
   logic                         aligned_q;
+  logic                         aligned_late_q;
   crossing_t                    crossing_q;
   logic      [CounterWidth-1:0] orbit_q;
   logic                         bc0_seen_q;
@@ -51,20 +53,24 @@ module l1c_timebase
   logic                         bc0_seen_next;
   crossing_t                    crossing_next;
   logic      [CounterWidth-1:0] orbit_stepped;
+  logic      [CounterWidth-1:0] orbit_next;
   logic                         accept_allowed;
   logic                         accepted;
   logic                         resync_start;
   logic                         counter_reset;
   logic                         resync_done;
 
-  // Load the orbit length at reset and when an alignment completes
+  // Load the orbit length at reset and when an alignment completes. The aligned flag is taken
+  // one edge late, so that the length and the end of a resync follow STATUS.aligned as read.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      aligned_q     <= 1'b0;
-      length_last_q <= crossing_t'(OrbitLengthDefault - 1);
+      aligned_q      <= 1'b0;
+      aligned_late_q <= 1'b0;
+      length_last_q  <= crossing_t'(OrbitLengthDefault - 1);
     end else begin
-      aligned_q <= aligned_i;
-      if (aligned_i && !aligned_q) begin
+      aligned_q      <= aligned_i;
+      aligned_late_q <= aligned_q;
+      if (aligned_q && !aligned_late_q) begin
         length_last_q <= orbit_length_i - 1'b1;
       end
     end
@@ -85,6 +91,7 @@ module l1c_timebase
   end
 
   assign orbit_stepped = orbit_q + CounterWidth'(bc0);
+  assign orbit_next = counter_reset ? '0 : orbit_stepped;
 
   // Refuse accepts that the timebase or the readout cannot serve
   assign accept_allowed = bc0_seen_next && !event_i.phase_error && !resync_active_q &&
@@ -105,7 +112,7 @@ module l1c_timebase
       counter_reset_q <= 1'b0;
     end else begin
       crossing_q <= crossing_next;
-      orbit_q <= counter_reset ? '0 : orbit_stepped;
+      orbit_q <= orbit_next;
       bc0_seen_q <= bc0_seen_next;
       l1a_q <= accepted;
       if (event_i.strobe && event_i.cmd.l1a) begin
@@ -118,7 +125,7 @@ module l1c_timebase
 
   // Run a resync until the receiver has realigned and the readout has drained
   assign resync_start = (event_i.strobe && event_i.cmd.resync) || resync_request_i;
-  assign resync_done  = resync_active_q && aligned_low_q && aligned_i && drained_i;
+  assign resync_done  = resync_active_q && aligned_low_q && aligned_q && drained_i;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -133,7 +140,7 @@ module l1c_timebase
         resync_active_q <= 1'b1;
         aligned_low_q   <= 1'b0;
       end else begin
-        aligned_low_q <= aligned_low_q || !aligned_i;
+        aligned_low_q <= aligned_low_q || !aligned_q;
         if (resync_done) begin
           resync_active_q <= 1'b0;
         end
@@ -141,9 +148,10 @@ module l1c_timebase
     end
   end
 
-  assign crossing_o = crossing_q;
-  assign orbit_count_o = orbit_q;
+  assign crossing_next_o = crossing_next;
+  assign orbit_next_o = orbit_next;
   assign bc0_seen_o = bc0_seen_q;
+  assign bc0_seen_next_o = bc0_seen_next;
   assign resync_active_o = resync_active_q;
   assign realign_o = realign_q;
   assign resync_o = resync_q;

@@ -5,6 +5,7 @@ interface l1c_fc_if;
 
   logic      l1a;
   crossing_t l1a_crossing;
+  logic [EventNumberWidth-1:0] event_number;
   logic [31:0] orbit_count;
   logic      resync;
   logic      counter_reset;
@@ -17,6 +18,7 @@ interface l1c_fc_if;
   modport ctrl(
       output l1a,
       output l1a_crossing,
+      output event_number,
       output orbit_count,
       output resync,
       output counter_reset,
@@ -29,6 +31,7 @@ interface l1c_fc_if;
   modport readout(
       input l1a,
       input l1a_crossing,
+      input event_number,
       input orbit_count,
       input resync,
       input counter_reset,

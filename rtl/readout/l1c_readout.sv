@@ -18,7 +18,7 @@ module l1c_readout
 
   // Inputs the readout does not use
   logic unused_inputs;
-  assign unused_inputs = ^{cfg.bank, cfg.realign, cfg.switch_request, fc.resync};
+  assign unused_inputs = ^{cfg.bank, cfg.realign, cfg.switch_request, fc.resync, fc.counter_reset};
 
   // Settings and counters
   logic [LatencyWidth-1:0] latency;
@@ -26,7 +26,6 @@ module l1c_readout
   window_field_t pre;
   logic [LevelWidth-1:0] high;
   logic [LevelWidth-1:0] low;
-  event_number_t event_count;
   logic drop;
   logic kept;
   logic no_data_sent;
@@ -97,8 +96,8 @@ module l1c_readout
       .rst_ni           (rst_ni),
       .l1a_i            (fc.l1a),
       .l1a_crossing_i   (fc.l1a_crossing),
+      .event_number_i   (fc.event_number),
       .orbit_count_i    (fc.orbit_count),
-      .counter_reset_i  (fc.counter_reset),
       .latency_i        (latency),
       .length_i         (length),
       .pre_i            (pre),
@@ -109,8 +108,7 @@ module l1c_readout
       .reserve_o        (push_reserve),
       .push_o           (push),
       .push_descriptor_o(push_descriptor),
-      .drop_o           (drop),
-      .event_count_o    (event_count)
+      .drop_o           (drop)
   );
 
   l1c_readout_queue u_queue (

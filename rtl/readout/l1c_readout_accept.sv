@@ -8,10 +8,10 @@ module l1c_readout_accept
     input logic rst_ni,
 
     // Accepts from control
-    input logic                            l1a_i,
-    input crossing_t                       l1a_crossing_i,
-    input logic      [OrbitCountWidth-1:0] orbit_count_i,
-    input logic                            counter_reset_i,
+    input logic                                l1a_i,
+    input crossing_t                           l1a_crossing_i,
+    input event_number_t                       event_number_i,
+    input logic          [OrbitCountWidth-1:0] orbit_count_i,
 
     // Settings
     input logic          [LatencyWidth-1:0] latency_i,
@@ -30,8 +30,7 @@ module l1c_readout_accept
     output descriptor_t push_descriptor_o,
 
     // Counted events
-    output logic          drop_o,
-    output event_number_t event_count_o
+    output logic drop_o
 );
 
   localparam int unsigned OffsetWidth = CrossingWidth + 1;
@@ -54,7 +53,6 @@ module l1c_readout_accept
 
   stage_t stage_q[Stages];
   stage_t stage_d[Stages];
-  event_number_t event_count_q;
 
   // Subtract the shifted orbit length when it fits
   function automatic offset_t reduce_step(offset_t value, crossing_t orbit, int unsigned shift);
@@ -73,20 +71,12 @@ module l1c_readout_accept
 
   assign drop_o = l1a_i && queue_full_i;
   assign reserve_o = l1a_i && !queue_full_i;
-  assign event_count_o = event_count_q;
-
-  // Number events, dropped ones included
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) event_count_q <= '0;
-    else if (counter_reset_i) event_count_q <= '0;
-    else if (l1a_i) event_count_q <= event_count_q + 1'b1;
-  end
 
   // Capture the accept with the distance back to the last crossing
   always_comb begin
     stage_d[0] = '0;
     stage_d[0].valid = reserve_o;
-    stage_d[0].info.event_number = event_count_q;
+    stage_d[0].info.event_number = event_number_i;
     stage_d[0].info.accept_crossing = l1a_crossing_i;
     stage_d[0].info.orbit_count = orbit_count_i;
     stage_d[0].info.length = length_i;

@@ -193,7 +193,7 @@ module tb_l1c_ctrl;
   int m_relearn;
   int m_crossing, m_length, m_length_reg;
   int unsigned m_orbit;
-  bit m_bc0_seen, m_enable, m_resync, m_pending, m_active;
+  bit m_bc0_seen, m_enable, m_resync, m_resync_next, m_pending, m_active;
   int unsigned m_count[6];
   int m_event;
   logic [2:0] m_region;
@@ -203,6 +203,7 @@ module tb_l1c_ctrl;
     int          t;
     int          crossing;
     int unsigned orbit;
+    int          number;
   } pulse_t;
   pulse_t l1a_expected[$];
   int resync_expected[$];
@@ -342,6 +343,7 @@ module tb_l1c_ctrl;
     m_bc0_seen = 0;
     m_enable = 0;
     m_resync = 0;
+    m_resync_next = 0;
     m_pending = 0;
     m_active = 0;
     m_region = '0;
@@ -423,8 +425,8 @@ module tb_l1c_ctrl;
       allowed = m_bc0_seen && !m_error && !m_resync && m_enable;
       if (allowed) begin
         m_count[ML1a]++;
+        l1a_expected.push_back('{t, m_crossing, m_orbit, m_event});
         m_event = (m_event + 1) & EventNumberMask;
-        l1a_expected.push_back('{t, m_crossing, m_orbit});
         rm_l1a.push_back(t);
         rm_accepts.push_back(t);
       end else begin
@@ -432,7 +434,7 @@ module tb_l1c_ctrl;
       end
     end
     if (command[2]) begin
-      m_resync = 1;
+      m_resync_next = 1;
       resync_expected.push_back(t);
     end
     if (command[3]) begin
@@ -453,6 +455,12 @@ module tb_l1c_ctrl;
   always @(negedge clk) begin
     logic [7:0] word;
     fc_valid = 1'b0;
+
+    // A resync starts at the edge after its strobe
+    if (m_resync_next) begin
+      m_resync = 1;
+      m_resync_next = 0;
+    end
     if (rst_n && fc_run && (cycle % StrobeSpacing == fc_phase || cycle == fc_extra_at)) begin
       if (fc_skip > 0 && cycle != fc_extra_at) begin
         fc_skip--;
@@ -523,11 +531,11 @@ module tb_l1c_ctrl;
   logic pending_seen = 1'b0;
   always @(negedge clk) begin
     if (rst_n && rst_sampled) begin
-      if (pending_seen && !dut.switch_pending && flip_cycle >= 0 &&
+      if (pending_seen && !dut.u_regs.pending_q && flip_cycle >= 0 &&
           cycle != flip_cycle + BankDrainCycles + 1) begin
         fail($sformatf("pending cleared %0d cycles after the flip", cycle - flip_cycle - 1));
       end
-      pending_seen = dut.switch_pending;
+      pending_seen = dut.u_regs.pending_q;
     end else begin
       pending_seen = 1'b0;
     end
@@ -543,13 +551,16 @@ module tb_l1c_ctrl;
           pulse_t expected;
           expected = l1a_expected.pop_front();
           if (fc.l1a_crossing != crossing_t'(expected.crossing) ||
-              fc.orbit_count != expected.orbit) begin
+              fc.orbit_count != expected.orbit ||
+              fc.event_number != EventNumberWidth'(expected.number)) begin
             fail($sformatf(
-                 "accept crossing %0d orbit %0d, expected %0d %0d",
+                 "accept crossing %0d orbit %0d number %0d, expected %0d %0d %0d",
                  fc.l1a_crossing,
                  fc.orbit_count,
+                 fc.event_number,
                  expected.crossing,
-                 expected.orbit
+                 expected.orbit,
+                 expected.number
                  ));
           end
         end
@@ -657,9 +668,16 @@ module tb_l1c_ctrl;
     end
   end
 
-  // APB driver
+  // APB driver. A read's expected value is taken from the model at its setup edge, after the
+  // strobe of that edge, and a counter reset clears the model at the edge of pready.
   bit apb_abort = 0;
   int apb_ready_cycle = 0;
+  bit snap_request = 0;
+  addr_info_t snap_info;
+  bit snap_bank;
+  bit snap_busy;
+  logic [31:0] snap_value;
+  bit clear_at_ready = 0;
 
   task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
                      input logic [3:0] strb, output logic [31:0] rdata, output bit error,
@@ -673,6 +691,12 @@ module tb_l1c_ctrl;
     pwdata = data;
     pstrb = write ? strb : 4'h0;
     requests.delete();
+    snap_busy = busy;
+    @(posedge clk);
+    if (snap_request) begin
+      snap_bank  = snap_info.cls == ClsMirror ? m_active : !m_active;
+      snap_value = expected_value(snap_info, snap_bank);
+    end
     @(negedge clk);
     penable = 1'b1;
     waits   = 0;
@@ -688,6 +712,12 @@ module tb_l1c_ctrl;
     apb_ready_cycle = cycle;
     rdata = prdata;
     error = pslverr;
+    @(posedge clk);
+    if (clear_at_ready) begin
+      m_orbit = 0;
+      m_event = 0;
+      clear_at_ready = 0;
+    end
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
@@ -712,15 +742,7 @@ module tb_l1c_ctrl;
         16'h0008: value = {31'b0, m_enable};
         16'h000C:
         value = {
-          24'b0,
-          m_resync,
-          m_active,
-          m_pending,
-          m_bc0_seen,
-          model_busy(),
-          m_error,
-          1'b0,
-          link_aligned
+          24'b0, m_resync, m_active, m_pending, m_bc0_seen, snap_busy, m_error, 1'b0, link_aligned
         };
         16'h0010: value = {29'b0, m_region};
         16'h0014: value = 32'(m_length_reg);
@@ -800,8 +822,7 @@ module tb_l1c_ctrl;
         resync_expected.push_back(cycle + 5);
       end
       if (merged[2]) begin
-        m_orbit = 0;
-        m_event = 0;
+        clear_at_ready = 1;
         counter_reset_expected.push_back(cycle + 5);
       end
     end
@@ -872,10 +893,13 @@ module tb_l1c_ctrl;
     logic       [31:0] rdata;
     bit                error;
     info = classify(addr);
-    bank = info.cls == ClsMirror ? m_active : !m_active;
     error_expected = expected_error(info, 0, '0);
-    value = error_expected ? '0 : expected_value(info, bank);
+    snap_info = info;
+    snap_request = 1;
     apb(0, addr, '0, '0, rdata, error);
+    snap_request = 0;
+    bank = snap_bank;
+    value = error_expected ? '0 : snap_value;
     if (error != error_expected) fail($sformatf("read %h: pslverr %0d", addr, error));
     if (compare && rdata !== value) fail($sformatf("read %h: %h, expected %h", addr, rdata, value));
     if (error_expected && requests.size() != 0) fail($sformatf("read %h used the bus", addr));
@@ -1360,6 +1384,91 @@ module tb_l1c_ctrl;
     check_state("counter edges");
   endtask
 
+  // Timebase, status and event reads set up at every offset from a strobe, each compared with
+  // the model as it stands after the setup edge
+  task automatic test_register_edges();
+    logic [15:0] registers[] = '{16'h0048, 16'h0040, 16'h000C, 16'h0044, 16'h0060};
+    $display("[%0d] timebase and status reads next to strobes", cycle);
+    for (int word = 0; word < 160; word++) begin
+      fc_send(fc_encode(word % 7 == 6 ? (CmdBc0 | CmdL1a) : word % 2 == 0 ? CmdL1a : CmdIdle));
+    end
+    foreach (registers[index]) begin
+      for (int offset = 0; offset < StrobeSpacing; offset++) begin
+        while ((cycle - fc_phase) % StrobeSpacing != offset) @(negedge clk);
+        reg_read(registers[index]);
+      end
+    end
+    check_state("timebase reads");
+
+    // Stray strobes one edge before, at and after the setup edge raise the phase error
+    for (int delta = -1; delta <= 1; delta++) begin
+      fc_wait();
+      while (cycle % StrobeSpacing != (fc_phase + 3) % StrobeSpacing) @(negedge clk);
+      fc_extra_at = cycle + 2 + delta;
+      @(negedge clk);
+      reg_read(16'h000C);
+      fc_extra_at = -1;
+      fc_idle(m_relearn + 2);
+      check_state($sformatf("stray strobe %0d edges from a status read", delta));
+    end
+
+    // Resync strobes one edge before, at and after the setup edge
+    for (int delta = -1; delta <= 1; delta++) begin
+      fc_wait();
+      while (cycle % StrobeSpacing != (fc_phase + StrobeSpacing - 3) % StrobeSpacing) begin
+        @(negedge clk);
+      end
+      fc_send(fc_encode(CmdResync));
+      while (cycle % StrobeSpacing != (fc_phase + StrobeSpacing - 1 - delta) % StrobeSpacing) begin
+        @(negedge clk);
+      end
+      reg_read(16'h000C);
+      fc_idle(6);
+      check_state($sformatf("resync strobe %0d edges from a status read", delta));
+    end
+
+    // Counter reset whose pready is sampled one edge before, at and after an accept strobe
+    for (int delta = -1; delta <= 1; delta++) begin
+      fc_wait();
+      while (cycle % StrobeSpacing != (fc_phase + StrobeSpacing - 4 + delta) % StrobeSpacing) begin
+        @(negedge clk);
+      end
+      fc_send(fc_encode(CmdL1a));
+      reg_write(16'h0008, 32'h5);
+      if ((apb_ready_cycle - delta - fc_phase + StrobeSpacing) % StrobeSpacing != 0) begin
+        fail($sformatf("counter reset ready at %0d, strobe phase %0d", apb_ready_cycle, fc_phase));
+      end
+      reg_read(16'h0044);
+      reg_read(16'h0040);
+      fc_send(fc_encode(CmdL1a));
+      check_state($sformatf("counter reset %0d edges from an accept", delta));
+    end
+  endtask
+
+  // Status, bank switch and mirror reads set up one edge before, at and after a bank flip
+  task automatic test_flip_edges();
+    $display("[%0d] reads next to a bank flip", cycle);
+    for (int delta = -1; delta <= 1; delta++) begin
+      int target;
+      flip_cycle = -1;
+      flip_delay = 12;
+      reg_write(16'h0018, 32'h1);
+      target = delta < 0 ? 1 : 0;
+      if (delta <= 0) begin
+        @(posedge clk);
+        while (flip_countdown != target) @(posedge clk);
+      end else begin
+        while (flip_cycle < 0) @(posedge clk);
+      end
+      reg_read(16'h000C);
+      reg_read(16'h0018);
+      reg_read(16'h3000);
+      repeat (BankDrainCycles + 4) @(negedge clk);
+      m_pending = 0;
+      reg_read(16'h0018);
+    end
+  endtask
+
   task automatic fc_mid_slot();
     @(negedge clk);
     while ((cycle - fc_phase) % StrobeSpacing != 5) @(negedge clk);
@@ -1453,7 +1562,9 @@ module tb_l1c_ctrl;
   endtask
 
   task automatic test_phase();
+    int phase_before;
     $display("[%0d] phase change", cycle);
+    phase_before = m_count[MPhase];
     reg_write(16'h0024, 32'h4);
 
     // Move the source to another phase under traffic
@@ -1462,7 +1573,7 @@ module tb_l1c_ctrl;
     fc_phase = 7;
     for (int i = 0; i < 6; i++) fc_send(fc_encode(CmdL1a));
     check_state("after relearn");
-    if (m_count[MPhase] != 3) fail("relearn took the wrong number of strobes");
+    if (m_count[MPhase] - phase_before != 3) fail("relearn took the wrong number of strobes");
     fc_send(fc_encode(CmdBc0));
     fc_send(fc_encode(CmdL1a));
     check_state("after BC0");
@@ -1567,10 +1678,12 @@ module tb_l1c_ctrl;
     test_reset_values();
     test_access_errors();
     test_bank_switch();
+    test_flip_edges();
     test_timebase();
     test_resync();
     test_hamming();
     test_counter_edges();
+    test_register_edges();
     test_phase();
     test_spy_decode();
     test_rates();

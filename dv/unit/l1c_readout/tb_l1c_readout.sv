@@ -154,6 +154,7 @@ module tb_l1c_readout;
   int shadow_high = LevelHigh;
   int shadow_low = LevelLow;
   int event_number = 0;
+  int control_number = 0;
 
   // Scoreboard
   expected_event_t expected_q[$];
@@ -531,12 +532,6 @@ module tb_l1c_readout;
       fail($sformatf("%s reads %h, expected %h", name, cfg_rdata, expected));
   endtask
 
-  // The control unit answers EVENT_COUNT, so check the readout's own numbering inside it
-  task automatic event_number_check(int expected, string name);
-    if (u_dut.event_count !== EventNumberWidth'(expected))
-      fail($sformatf("%s: next event number %0d, expected %0d", name, u_dut.event_count, expected));
-  endtask
-
   task automatic cfg_write(logic [15:0] addr, logic [31:0] data);
     cfg_access(1'b1, addr, data);
     tick();
@@ -569,6 +564,8 @@ module tb_l1c_readout;
     ));
     fc.orbit_count <= $urandom();
     fc.counter_reset <= with_counter_reset;
+    fc.event_number <= EventNumberWidth'(control_number);
+    control_number = with_counter_reset ? 0 : control_number + 1;
     tick();
     fc.l1a <= 1'b0;
     fc.counter_reset <= 1'b0;
@@ -634,7 +631,6 @@ module tb_l1c_readout;
     if (dropped_pulses != expected_dropped)
       fail($sformatf("%0d drop pulses, expected %0d", dropped_pulses, expected_dropped));
     cfg_read_check(RegCntNoData, unsigned'(expected_empty), "CNT_NODATA");
-    event_number_check(event_number, "counters");
   endtask
 
   task automatic clear_counters();
@@ -659,6 +655,7 @@ module tb_l1c_readout;
     source_orbit = 3564;
     cfg.orbit_length <= 12'(3564);
     accepts = 0;
+    control_number = 0;
     dropped_seen = 0;
     dropped_pulses = 0;
     no_data_sent = 0;
@@ -667,7 +664,6 @@ module tb_l1c_readout;
     cfg_read_check(RegL1aLatency, 32'd128, "L1A_LATENCY after reset");
     cfg_read_check(RegWindow, 32'h25, "WINDOW after reset");
     cfg_read_check(RegBusyLevels, LevelsReset, "BUSY_LEVELS after reset");
-    event_number_check(0, "after reset");
     cfg_read_check(RegId, '0, "an address of another unit");
     cfg_read_check(RegEventCount, '0, "EVENT_COUNT, a register of the control unit");
     cfg_read_check(RegCntL1a, '0, "CNT_L1A, a register of the control unit");
@@ -727,6 +723,7 @@ module tb_l1c_readout;
     fc.l1a = 1'b0;
     fc.l1a_crossing = '0;
     fc.orbit_count = '0;
+    fc.event_number = '0;
     fc.resync = 1'b0;
     fc.counter_reset = 1'b0;
     fc.readout_enable = 1'b0;
@@ -891,17 +888,16 @@ module tb_l1c_readout;
     accept_age(3);
     tick(15);
     fc.counter_reset <= 1'b1;
+    control_number = 0;
     tick();
     fc.counter_reset <= 1'b0;
     tick();
-    event_number_check(0, "after counter reset");
     accept_age(2);
     tick(15);
     accept_age(1, 1'b1);
     tick(15);
     accept_age(0);
     drain();
-    event_number_check(1, "after a shared counter reset");
 
     // Accept model at one accept per 40 crossings
     start_phase("accept model");
