@@ -265,7 +265,6 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | The lane alignment proof's skew properties have no simulation form | They rest on the proof's lane model (offsets, lock and mask held, orbits at least 160 cycles apart). In simulation the checker tests the window membership, the 16 quiet cycles before the window and the start of the first aligned crossing instead. |
 | Some cover points are weak | The two plateau-edge cover points of the calibration checker count equal towers of at least 5 GeV across the core and halo boundary, which pileup scenes also hit. The testbench's cover points `jet_tie_won_across_phi_edge` to `jet_tie_inside_core` confirm plateaus with equal 9 × 9 sums at the ports in the `ties` tests. |
 | Some specified behaviour has no check against the C model | Busy raised by an uncopied window 384 serials behind the latest record (the model cannot predict when a window is copied) and windows older than the ring depth. |
-| Some control registers are sampled before the read's setup edge | `CROSSING`, `ORBIT_COUNT` and `STATUS` show the timebase up to two edges before the setup edge of the read. The specification gives the edge of a counter read but not of these registers, so no test checks it. |
 | CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. CI was not measured on a 2-core machine. |
 | A fourth serial-indexed store remains | The framer's `l1c_out_store` (with a same-cycle bypass, read on every cycle) is the same mechanism as `l1c_serial_store`. It was not merged into it, because the store's serial-match assertion expects a read only where the consumer uses the data. |
 | Sum overflow is not clamped | No sum can overflow at this geometry, which an elaboration check enforces, so the clamp of the Energy sums section is not built and no test reaches it. |
