@@ -344,7 +344,9 @@ and they are tested in the same way: alone, in mid-traffic, followed by an acces
      - ``commands``, ``spy_resync``, ``resync_queued``, ``orbit_change``, ``l1c_readout``,
        ``l1c_ctrl``. The frames read in the first 20 edges after a resync are compared with the
        model like every other frame, and ``spy_resync`` checks every spy word of the crossings
-       read there exactly
+       read there exactly. ``resync_status_edges`` reads ``STATUS`` set up one edge before, at and
+       after the edge at which the link status of the first crossing of each new schedule leaves
+       the receiver, where ``STATUS.aligned`` sets and a resync with no event pending ends
      - ``fc_resync``, ``resync_with_accepts_in_flight``, ``resync_with_events_queued``,
        ``resync_inside_event``, ``resync_with_accept_in_word``, ``resync_frame_compared``
    * - Resync while aligning, which restarts the alignment

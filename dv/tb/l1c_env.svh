@@ -23,6 +23,7 @@ class l1c_env extends l1c_env_base;
       cancels_wanted = cancel_idle ? 1 : 2;
       void'($value$plusargs("CANCELS=%d", cancels_wanted));
     end
+    status_edges = $test$plusargs("STATUS_EDGES=1");
 
     // Place crossing zero after the configuration and the lock wait
     guard = 10 + 4 * (list_addr.size() + 6) + 400;
@@ -505,6 +506,34 @@ class l1c_env extends l1c_env_base;
         cancel_target, window_close, last_old, first_new);
   endfunction
 
+  // Read STATUS set up one edge before, at or after the edge at which the status of the first
+  // crossing of each new schedule leaves the receiver, where STATUS.aligned sets and a resync
+  // with nothing pending ends
+  function void status_edge_step();
+    longint window_close;
+    longint last_old;
+    longint first_new;
+    longint setup;
+    if (status_push >= 0 && e == status_push) begin
+      if (!apb.idle()) begin
+        run_errors++;
+        $display("[tb] ERROR edge %0d: APB busy, the STATUS read at an alignment cannot be placed", e);
+      end
+      apb.push(status_txn);
+      status_push = -1;
+    end
+    if (l1c_model_switch_waiting(window_close, last_old, first_new) == 0 ||
+        window_close == status_window)
+      return;
+    status_window = window_close;
+    setup = first_new + 9 + status_edge_reads % 3;
+    status_push = setup - 1;
+    status_txn = new(0, 'h000C, 0, $sformatf("alignment %0d", setup - first_new - 10));
+    status_edge_reads++;
+    $display("[tb] STATUS read planned for setup edge %0d, first new read beat %0d", setup,
+             first_new);
+  endfunction
+
   // Resync the alignment that is under way at the planned edges
   function void restart_step();
     l1c_apb_txn txn;
@@ -830,6 +859,7 @@ class l1c_env extends l1c_env_base;
         busy_last = busy;
         scene_step();
         if (cancels_wanted > 0) cancel_step();
+        if (status_edges) status_edge_step();
         restart_step();
         spy.step(e, LaneStart + 10 * (g_l1a_on + 20));
         rates.sequence_step(e);
@@ -935,6 +965,14 @@ class l1c_env extends l1c_env_base;
       if (zero_after_wait_alignments == 0) begin
         total++;
         $display("[tb] ERROR: no crossing zero came just after the end of a lock wait");
+      end
+    end
+    if (status_edges) begin
+      $display("[tb] %0d STATUS reads planned next to the edge at which an alignment sets it",
+               status_edge_reads);
+      if (status_edge_reads < 3) begin
+        total++;
+        $display("[tb] ERROR: fewer than three STATUS reads were placed at an alignment");
       end
     end
     if (cancel_idle && idle_cancels_seen == 0) begin

@@ -61,6 +61,13 @@ class l1c_env_base;
   int resync_drains = 0;
   int resync_over_reads = 0;
 
+  // STATUS read set up next to the edge at which an alignment sets STATUS.aligned
+  bit status_edges = 0;
+  longint status_window = -1;
+  longint status_push = -1;
+  int status_edge_reads = 0;
+  l1c_apb_txn status_txn;
+
   // Orbit scene: the system's new orbit length and its schedule
   int new_orbit = 0;
 

@@ -272,3 +272,4 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | The testbench's own HT evaluation uses the frame's twelve jets | The C model computes HT over all 24 candidates and every sums word is compared with it. The testbench's cross-check of the model is exact only when a crossing has fewer than twelve jets, so it is skipped on the others. |
 | Events of an overloaded readout may be sent with data or as no-data | The specification leaves the copy time of a record open. The testbench accepts either outcome only when every record sent equals the frame that was sent. |
 | A rate setting written next to an interval's close is not tested | The specification gives the interval that a `RATE_INTERVAL` or threshold write applies to when its `pready_o` falls at or just after the closing edge, but no test writes one within a few edges of it. |
+| A realignment that starts as a window closes has two specified outcomes | The Alignment section drops a window that has not closed before the realignment's start `A`, and also cancels the switch of a window when `A` is `w0 + 16` or later, so `A = w0 + 16` is covered by both. The C model closes the window and cancels its switch there. No test starts a realignment within two edges of a window's close. |
