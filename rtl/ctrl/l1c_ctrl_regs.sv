@@ -37,8 +37,8 @@ module l1c_ctrl_regs
 );
 
   localparam int unsigned DrainWidth = $clog2(BankDrainCycles);
-  // A late read samples its value two edges after the setup edge, so values that the
-  // specification places at the edge they change need this delay
+  // Delay busy and the link status by two edges, so that a late read returns busy_o as sampled
+  // at the setup edge and the link status that has left the receiver by then
   localparam int unsigned StatusDelay = 2;
 
   logic                                                    readout_enable_q;

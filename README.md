@@ -37,7 +37,7 @@ master. Configuration is through APB4. The specification is `doc/interface.rst`.
 | `l1c_out_framer` | three output lanes at the fixed slot, CRC-32, link quality word, crossing record |
 | `l1c_readout` | 512-crossing ring in SRAM macros, windows of 1 to 5, 32 descriptors, 16-event derandomizer, AXI4-Stream master, busy |
 | `l1c_spy` | 64 crossings of all 24 input lanes in SRAM macros, armed at once or at a crossing, read back over APB |
-| `l1c_ctrl` | APB4 slave, configuration bus, bank switch, fast-command decoder, local timebase, the fast-command counters with `CNT_L1A` and `EVENT_COUNT`, rate counters over a programmable number of orbits |
+| `l1c_ctrl` | APB4 slave, configuration bus, bank switch, fast-command decoder, local timebase, the fast-command counters with `CNT_L1A` and the event number of `EVENT_COUNT`, which reaches the readout with each accept, rate counters over a programmable number of orbits |
 
 Memories sit behind two wrappers in `rtl/mem`: `l1c_ram_sp` (one port, ASAP7 fakeram macros)
 and `l1c_ram_dp` (one write and one read port, flops up to 4,096 bits and fakeregfile macros
