@@ -58,6 +58,17 @@ ifeq ($(DESIGN_NAME),l1c_out_framer)
   export PLACE_DENSITY = 0.50
 endif
 
+# The readout's ring and derandomizer macros are placed by hand in column stacks, each with a
+# channel on the side of its pins for the read registers and the bank select, because global
+# routing could not clear the ring's read data around the macros the macro placer had set. The
+# flatter core gives the channels more width.
+ifeq ($(DESIGN_NAME),l1c_readout)
+  export MACRO_PLACEMENT_TCL = $(L1C_SYN_DIR)/readout_macros.tcl
+  export CORE_UTILIZATION = 35
+  export CORE_ASPECT_RATIO = 0.7
+  export PLACE_DENSITY = 0.50
+endif
+
 # Hold margin
 #
 # Detailed routing moved the hold slack of the spy's buffer macro data pins

@@ -103,7 +103,8 @@ module l1c_readout_formal
   count_t queue_index;
   logic order_data_ok;
 
-  assign last_response = u_readout.u_copy.response_valid_q && u_readout.u_copy.response_last_q;
+  assign last_response = (u_readout.u_copy.pending_valid_q && u_readout.u_copy.pending_last_q) ||
+      (u_readout.u_copy.response_valid_q && u_readout.u_copy.response_last_q);
   assign copy_busy = u_readout.u_copy.state_q != CopyIdle || last_response;
   assign allocated = u_readout.u_copy.alloc_pointer_q - u_readout.u_stream.sent_pointer_q;
   assign done = u_readout.u_copy.done_pointer_q - u_readout.u_stream.sent_pointer_q;
@@ -198,6 +199,9 @@ module l1c_readout_formal
       (!last_response || u_readout.u_copy.state_q == CopyIdle) &&
       (!copy_busy || u_readout.u_copy.slot_q ==
        SlotWidth'(u_readout.u_copy.alloc_pointer_q - 1'b1)) &&
+      (!u_readout.u_copy.pending_valid_q ||
+       u_readout.u_copy.pending_row_q[DerandAddrWidth-1:RecordIndexWidth] ==
+       u_readout.u_copy.slot_q) &&
       (!u_readout.u_copy.response_valid_q ||
        u_readout.u_copy.response_row_q[DerandAddrWidth-1:RecordIndexWidth] ==
        u_readout.u_copy.slot_q));

@@ -60,7 +60,15 @@ module l1c_readout_copy
   serial_t age;
   crossing_t next_crossing;
 
-  // Check the record read in the previous cycle
+  // Follow each read through the ring's two cycles
+  logic pending_valid_q;
+  logic pending_last_q;
+  logic pending_in_range_q;
+  serial_t pending_serial_q;
+  crossing_t pending_crossing_q;
+  logic [DerandAddrWidth-1:0] pending_row_q;
+
+  // Check the record read two cycles ago
   logic response_valid_q;
   logic response_last_q;
   logic response_in_range_q;
@@ -93,7 +101,9 @@ module l1c_readout_copy
   assign next_crossing = (expected_crossing_q + 1'b1 >= orbit_length_i) ? '0
                                                                        : expected_crossing_q + 1'b1;
 
-  assign pop_o = (state_q == CopyIdle) && !queue_empty_i && slot_free;
+  // Hold the next event until the last read of this one reaches the response stage, because
+  // its slot header still needs the working event.
+  assign pop_o = (state_q == CopyIdle) && !queue_empty_i && slot_free && !pending_valid_q;
   assign ring_read_o = state_q == CopyRead;
   assign ring_addr_o = expected_serial_q[RingAddrWidth-1:0];
 
@@ -141,17 +151,32 @@ module l1c_readout_copy
 
   // Remember what the read must return
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) response_valid_q <= 1'b0;
-    else response_valid_q <= ring_grant_i;
+    if (!rst_ni) begin
+      pending_valid_q  <= 1'b0;
+      response_valid_q <= 1'b0;
+    end else begin
+      pending_valid_q  <= ring_grant_i;
+      response_valid_q <= pending_valid_q;
+    end
   end
 
   always_ff @(posedge clk_i) begin
     if (ring_grant_i) begin
-      response_last_q     <= last_record;
-      response_in_range_q <= in_range;
-      response_serial_q   <= expected_serial_q;
-      response_crossing_q <= expected_crossing_q;
-      response_row_q      <= {slot_q, record_q};
+      pending_last_q     <= last_record;
+      pending_in_range_q <= in_range;
+      pending_serial_q   <= expected_serial_q;
+      pending_crossing_q <= expected_crossing_q;
+      pending_row_q      <= {slot_q, record_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pending_valid_q) begin
+      response_last_q     <= pending_last_q;
+      response_in_range_q <= pending_in_range_q;
+      response_serial_q   <= pending_serial_q;
+      response_crossing_q <= pending_crossing_q;
+      response_row_q      <= pending_row_q;
     end
   end
 

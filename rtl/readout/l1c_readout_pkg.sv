@@ -15,6 +15,13 @@ package l1c_readout_pkg;
   localparam int unsigned QueueCountWidth = QueueIndexWidth + 1;
   localparam int unsigned WrittenCountWidth = RingAddrWidth + 1;
 
+  // Ring banks, one per row of 256-word macros, each with its own read register
+  localparam int unsigned MacroRingDepth = 256;
+  localparam int unsigned RingBankDepth = (RingDepth < MacroRingDepth) ? RingDepth : MacroRingDepth;
+  localparam int unsigned RingBanks = RingDepth / RingBankDepth;
+  localparam int unsigned RingBankAddrWidth = $clog2(RingBankDepth);
+  localparam int unsigned RingBankWidth = (RingBanks > 1) ? $clog2(RingBanks) : 1;
+
   // Register fields
   localparam int unsigned LatencyWidth = 9;
   localparam int unsigned WindowFieldWidth = 3;
@@ -40,6 +47,7 @@ package l1c_readout_pkg;
   localparam int unsigned IntegrityWord = 21;
   localparam int unsigned IntegritySerialLsb = 16;
   localparam logic [LaneWordWidth-1:0] CrcErrorMask = 64'h0000_AAAA_AAAA_AAAA;
+  localparam int unsigned StoredWidth = (IntegrityWord + 1) * LaneWordWidth;
 
   // Event header beat
   localparam int unsigned HeaderCrossingLsb = 32;

@@ -26,13 +26,20 @@ module l1c_readout_ring
     output logic      [WrittenCountWidth-1:0] written_count_o
 );
 
+  typedef logic [StoredWidth-1:0] stored_t;
+
   logic ram_request;
   logic [RingAddrWidth-1:0] ram_addr;
-  record_t write_data;
+  logic [RingBankWidth-1:0] ram_bank;
+  stored_t write_data;
   logic record_valid_q;
   serial_t record_serial_q;
   crossing_t record_crossing_q;
   logic [IntegrityWord-1:0][LaneWordWidth-1:0] record_word_q;
+  stored_t bank_data[RingBanks];
+  stored_t bank_data_q[RingBanks];
+  logic [RingBankWidth-1:0] read_bank_q;
+  logic [RingBankWidth-1:0] read_bank_qq;
   logic written_q;
   serial_t latest_serial_q;
   crossing_t latest_crossing_q;
@@ -73,17 +80,48 @@ module l1c_readout_ring
   assign ram_request = record_valid_q || read_i;
   assign ram_addr = record_valid_q ? record_serial_q[RingAddrWidth-1:0] : read_addr_i;
 
-  l1c_ram_sp #(
-      .Depth(RingDepth),
-      .Width(RecordWidth)
-  ) u_ram (
-      .clk_i  (clk_i),
-      .req_i  (ram_request),
-      .we_i   (record_valid_q),
-      .addr_i (ram_addr),
-      .wdata_i(write_data),
-      .rdata_o(read_data_o)
-  );
+  if (RingBanks > 1) begin : g_bank_select
+    assign ram_bank = ram_addr[RingAddrWidth-1:RingBankAddrWidth];
+  end else begin : g_single_bank
+    assign ram_bank = '0;
+  end
+
+  // Register each bank's read data at its macros, ahead of the bank select. The select and the
+  // copy engine's checks then start from flops beside the macro pins, and the read takes two
+  // cycles. The registers take the macro outputs on every cycle without an enable to save area,
+  // because the copy engine uses a word only in the cycle after it is registered.
+  for (genvar b = 0; b < RingBanks; b++) begin : g_banks
+    logic select;
+
+    assign select = ram_request && (ram_bank == RingBankWidth'(b));
+
+    l1c_ram_sp #(
+        .Depth(RingBankDepth),
+        .Width(StoredWidth)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (select),
+        .we_i   (record_valid_q),
+        .addr_i (ram_addr[RingBankAddrWidth-1:0]),
+        .wdata_i(write_data),
+        .rdata_o(bank_data[b])
+    );
+
+    always_ff @(posedge clk_i) begin
+      bank_data_q[b] <= bank_data[b];
+    end
+  end
+
+  // Select the bank read two cycles ago
+  always_ff @(posedge clk_i) begin
+    read_bank_q  <= ram_bank;
+    read_bank_qq <= read_bank_q;
+  end
+
+  always_comb begin
+    read_data_o = '0;
+    read_data_o[StoredWidth-1:0] = bank_data_q[read_bank_qq];
+  end
 
   // Follow the latest record and count records since reset
   always_ff @(posedge clk_i) begin
