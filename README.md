@@ -258,7 +258,7 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 
 | Issue | Reason |
 |---|---|
-| Four units are not laid out | `make pnr` is met by the units in the layout table only. The readout's second attempt, with every input timed from its first register, met hold in clock tree synthesis after 6,187 hold buffers (worst setup slack +459 ps there) and then spent 48 minutes in global routing removing overflow around the ring's macro read data (3,716 congested spots after 5 extra iterations, 251 after 10, 32 after 15). It was stopped after 18 of 30 extra iterations, so that the layouts of the table could finish within the work's time. Its first attempt failed hold in clock tree synthesis (−131 ps after 9,046 buffers). The ring now registers the read data of each macro bank beside its macros, before the bank select, and `syn/config.mk` places the 18 macros by hand (`syn/readout_macros.tcl`) in six column stacks, each with a channel of about 36 µm on its pin side, at 35% utilization and a density of 0.50. No layout past placement has used this yet. The framer's first attempt failed hold under the former constraints, and its second was stopped in detailed routing after 45 minutes at 12.5 GB with 5,686 violations, most of them M2 end-of-line and spacing. `syn/config.mk` now places the framer at 30% utilization and a density of 0.50, which no layout has used yet. The calibration (45,931 cells) and the window (63,330 cells) stay above 40,000 cells at the reduced geometry after two rounds of reduction. In the calibration, the 48 slope multipliers of a beat (8 × 8 bits, with their slope select) take 42%, the offset select, add and clamp 16%, the segment select 14%, the 3,840 flop bits of the two-bank tables 19% and the register read 6%. Every table bit is read every cycle, so the tables cannot move into a register-file macro. In the window, the sums and maxima of its 12 sites take about 55% and the row stages about 27%, and its 12,239 registers are mostly the registered site bus (3,132) and the line buffer. Both need a layout in parts or a layout slot of about 18 GB. |
+| Four units are not laid out | `make pnr` is met by the units in the layout table only. The readout's second attempt, with every input timed from its first register, met hold in clock tree synthesis after 6,187 hold buffers (worst setup slack +459 ps there) and then spent 48 minutes in global routing removing overflow around the ring's macro read data (3,716 congested spots after 5 extra iterations, 251 after 10, 32 after 15). It was stopped after 18 of 30 extra iterations, so that the layouts of the table could finish within the work's time. Its first attempt failed hold in clock tree synthesis (−131 ps after 9,046 buffers). The ring now registers the read data of each macro bank beside its macros, before the bank select, and `syn/config.mk` places the 18 macros by hand (`syn/readout_macros.tcl`) in six column stacks, each with a channel of 41 µm on its pin side, at 35% utilization and a density of 0.50. No layout past placement has used this yet. The framer's first attempt failed hold under the former constraints, and its second was stopped in detailed routing after 45 minutes at 12.5 GB with 5,686 violations, most of them M2 end-of-line and spacing. `syn/config.mk` now places the framer at 30% utilization and a density of 0.50, which no layout has used yet. The calibration (45,931 cells) and the window (63,330 cells) stay above 40,000 cells at the reduced geometry after two rounds of reduction. In the calibration, the 48 slope multipliers of a beat (8 × 8 bits, with their slope select) take 42%, the offset select, add and clamp 16%, the segment select 14%, the 3,840 flop bits of the two-bank tables 19% and the register read 6%. Every table bit is read every cycle, so the tables cannot move into a register-file macro. In the window, the sums and maxima of its 12 sites take about 55% and the row stages about 27%, and its 12,239 registers are mostly the registered site bus (3,132) and the line buffer. Both need a layout in parts or a layout slot of about 18 GB. |
 | The synthesis table does not come from one commit | The link receiver, the calibration, the readout, the spy and the control unit were synthesized from this release's RTL, the other units from commits 1f2e453 and 261c324 (the same full-size logic, see Synthesis), and the window's full-size figures predate its latest sharing change. Re-synthesizing every unit at one commit takes about two hours of machine time, which did not fit beside the layouts. The linked top is that of commit 1f2e453, before the elastic buffers moved into macros and the spy and the readout registered their macro writes. |
 | Full-size gate-level runs not made | The linked top has 2,007,762 cells. A probe of `l1c_link_rx` alone (360,703 cells, before its elastic buffers moved into macros) grew past 3.5 GB in Verilator after 13 minutes and past 3 GB in Icarus within 21 s, so the whole netlist does not fit in this machine's memory beside other work. `make gls GLS_RTL_UNITS="l1c_link_rx l1c_tower_cal l1c_pileup l1c_window l1c_jet_finder l1c_jet_sort l1c_cluster l1c_merge_sort l1c_energy_sums"` passes: `jet_single` in Verilator (613 crossings, latency 32, every frame and event checked) and the Icarus reset from X with every control output known, with `l1c_ctrl`, `l1c_spy`, `l1c_out_framer` and `l1c_readout` at gate level. These four units drive every checked control output. |
 | The reduced build differs in its registers | The lane and crossing fields of `SPY_ADDR` take the widths of the reduced build (3 and 4 bits), and the reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8), so that build does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
