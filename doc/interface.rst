@@ -703,7 +703,9 @@ Latency ring
 ~~~~~~~~~~~~
 
 Every crossing that the read timebase reads is written into a ring of 512 crossing records,
-addressed by the crossing serial (the count of read crossings since reset) modulo 512.
+addressed by the crossing serial (the count of read crossings since reset) modulo 512. A
+crossing's record is written at the edge at which word 9 of its output frames is sampled on
+``tx_data_o``, and from that edge it is the latest record.
 
 .. list-table:: Crossing record, 24 words of 64 bits
    :header-rows: 1
@@ -781,6 +783,29 @@ Event numbers start at 0 after reset and after counter reset and advance on ever
 is not refused, dropped ones included. ``m_axis_tvalid_o`` and ``m_axis_tdata_o`` hold until
 ``m_axis_tready_i`` is seen. ``m_axis_tvalid_o`` may drop between beats.
 
+Copy timing
+~~~~~~~~~~~
+
+A window is copied from the ring into the derandomizer once a derandomizer slot is free and the
+last crossing of the window is in the ring. The edge at which a record is read from the ring is
+not specified, because it depends on the sink and on the events ahead in the derandomizer. When
+the readout is overloaded, a window can wait so long for a slot that the ring overwrites part
+of it. Every event is sent in exactly one of two forms:
+
+* With data, one record per crossing of the window, each equal to the record written for that
+  crossing (words 0 to 20 are the frame sent for that crossing, word 21 its crossing number and
+  serial). The CRC flag is set when one of these records has a lane CRC error.
+* Without data, the header beat alone with the no-data flag set and the CRC flag clear.
+  ``CNT_NODATA`` increments when this beat is sent.
+
+The other header fields are the same in both forms. A crossing is overwritten when the record
+512 serials after it is written. An event is sent without data when a crossing of its window
+was not written since reset, was overwritten before the accept (the latest record at the accept
+is 512 or more serials past it) or holds another crossing number or serial. It is sent with data
+when every crossing of its window is written with the expected crossing number and serial and
+none of them is overwritten before its header beat first appears on ``m_axis_tdata_o``. In every
+other case either form can be sent.
+
 Busy and drops
 ~~~~~~~~~~~~~~
 
@@ -789,6 +814,19 @@ reach ``BUSY_LEVELS.high`` and falls when they drop to ``BUSY_LEVELS.low``. It i
 the oldest event not yet copied has its first crossing 384 or more serials behind the latest
 record, in reset, during a resync, while readout is disabled, during a fast-command phase error
 and until the first BC0 after reset or a phase relearn.
+
+Because the copy edge is not specified, busy from the ring lifetime is fixed only at its two
+ends, and between them it can be set or clear:
+
+* Take the oldest pending event whose header beat has not yet appeared on ``m_axis_tdata_o``.
+  While 16 older events are pending, the derandomizer is full and this event is not yet
+  copied. Busy must then be set while its first crossing is 384 or more serials behind the
+  latest record, from the second edge after the record that puts it 384 serials behind is
+  written, or from the eleventh edge after the edge at which its accept is sampled, whichever
+  is later.
+* Busy is not set by the ring lifetime from the second edge after every pending event whose
+  header beat has not yet appeared on ``m_axis_tdata_o`` has its first crossing fewer than 384
+  serials behind the latest record.
 
 An accept that finds the descriptor queue full is dropped, counted in ``CNT_DROPPED``, and its
 event number is used up, so the loss shows in the event stream. Every accept that arrives while
