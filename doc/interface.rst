@@ -222,6 +222,9 @@ Alignment
 ~~~~~~~~~
 
 After reset, after a resync and after a write of ``CONTROL.resync``, the receiver realigns.
+A realignment by a resync starts at its start edge ``s``, the edge after the one at which the
+resync strobe is sampled, or the edge at which ``pready_o`` of the ``CONTROL.resync`` write is
+sampled.
 
 1. It waits until every lane that is not masked by ``LANE_MASK`` is locked, or until
    ``LOCK_CONFIG.timeout`` crossings have passed.
@@ -249,11 +252,12 @@ the reset value of the orbit length. A realignment clears ``aligned`` from its s
 window closes, and the lanes keep their lock meanwhile. While ``aligned`` is clear every lane
 reads as missing, and the output frames carry zero objects and zero sums.
 
-A realignment that starts after the window has closed and before crossing ``k`` of step 4 is
-read cancels that switch, and alignment starts again at step 1. The read timebase keeps its old
-crossing count. If it is still reading, it goes on at its old slots. If it is already idle, it
-reads the next crossing of the old count at once and keeps ten edges between header beats from
-there. Either way it idles for less than one frame time.
+A realignment whose start edge ``s`` comes after the window has closed and no later than
+``P + 10k`` (the arrival of crossing ``k`` of step 4) cancels that switch, and alignment starts
+again at step 1. The read timebase keeps its old crossing count. If it is still reading, it goes
+on at its old slots. If it is already idle, it reads the next crossing of the old count at once,
+with its header beat leaving the receiver at ``s + 4``, and keeps ten edges between header beats
+from there. Either way it idles for less than one frame time.
 
 Read schedule
 ~~~~~~~~~~~~~
@@ -275,9 +279,10 @@ The schedule is fixed to the edge ``R0``, the first edge at which ``rst_ni`` is 
    * - after an alignment
      - every ten edges, crossing numbers counting up and wrapping at the orbit length
    * - at a cancelled switch
-     - the next header is sent ten edges after the previous one, or later when the read timebase
-       was already idle, but never more than 19 edges after it. It carries the next crossing
-       number of the old count and the next serial. Headers then follow every ten edges
+     - the next header is sent at edge ``max(H + 10, s + 41)``, where ``H`` is the previous
+       header and ``s`` the start edge of the realignment. This is never more than 19 edges
+       after ``H``. It carries the next crossing number of the old count and the next serial.
+       Headers then follow every ten edges
 
 Consecutive output headers are ten edges apart, except at an alignment or a cancelled switch,
 where they are 10 to 19 edges apart.
@@ -325,10 +330,13 @@ soon as its frames are on time. When an unmasked lane is missing for 16 consecut
 after alignment, ``STATUS.realign_needed`` is set until the next alignment, because only a
 resync can move the read timebase without breaking the fixed latency.
 
+``STATUS.aligned`` and ``STATUS.realign_needed`` belong to the link status of a crossing. A
+crossing read while the block is not aligned has ``aligned`` clear. Both bits change at the edge
+at which the link status of a crossing leaves the receiver, with the header beat of the next
+crossing, 37 edges before that next crossing's output header.
+
 Every counter of the register map, per lane or global, is 16 bits wide, saturates at 0xFFFF and
-is cleared by any write. A write in the cycle of a count clears the counter. A read returns the
-counter as it stands after the edge at which the read's setup phase is sampled, so it includes a
-count taken at that edge.
+is cleared by any write. A write in the cycle of a count clears the counter.
 
 A fast-command count is taken at the edge at which its strobe is sampled at the ports. This
 holds for ``CNT_L1A``, ``CNT_REFUSED``, ``CNT_FC_SINGLE``, ``CNT_FC_DOUBLE``, ``CNT_FC_PHASE``,
@@ -384,12 +392,17 @@ BC0 after reset or after a phase relearn. Until that first BC0 the counter is no
 stays raised and L1 accepts are refused. The local crossing of a strobe is the counter value
 after that strobe's update. The counter wraps at the orbit length that the read timebase took at
 its latest alignment, so a write of ``ORBIT_LENGTH`` reaches the fast-command side when the next
-alignment completes.
+alignment completes. The new length applies from the strobe sampled at the edge at which
+``STATUS.aligned`` is set.
+
+The local crossing counter, the orbit counter, ``STATUS.fc_phase_error`` and
+``STATUS.bc0_seen`` change at the edge at which the strobe that changes them is sampled at the
+ports.
 
 An L1 accept is refused, and counted in ``CNT_REFUSED``, before the first BC0, during a phase
 error, during a resync and while readout is disabled. A refused accept does not advance the
 event number. Counter reset clears the orbit counter and the event number. A counter reset by
-``CONTROL.counter_reset`` clears the event number like a counter write, after the accepts of
+``CONTROL.counter_reset`` clears them like a counter write, after the accepts and BC0 strobes of
 every strobe up to the edge at which its ``pready_o`` is sampled.
 
 .. list-table:: Fast-command corner cases
@@ -850,6 +863,13 @@ Every transfer has two wait states: ``pready_o`` is set in the third cycle of th
 returns zero. Bytes not selected by ``pstrb_i`` keep their value. Any write to a counter clears
 it, whatever its data.
 
+The setup edge of a transfer is the edge at which ``psel_i`` is sampled high with ``penable_i``
+low, three edges before ``pready_o`` is sampled. A read returns every register as it stands after
+its setup edge, so it includes every change placed at that edge or earlier and none placed later.
+The access errors that depend on the block's state (``BANK_SWITCH.pending`` and
+``CONTROL.readout_enable``) are judged at the same edge. A write takes effect at the edge at
+which its ``pready_o`` is sampled.
+
 .. list-table:: Access errors
    :header-rows: 1
 
@@ -881,6 +901,14 @@ addresses reach the shadow bank. The same offsets plus 0x2000 read the active ba
 A write of 1 to ``BANK_SWITCH.request`` sets ``BANK_SWITCH.pending``. At the next crossing 0
 of the read timebase the active bank flips, and 64 cycles later, when the last crossing of the
 old bank has left the pipeline, pending clears. Both banks reset to the same values.
+
+The next crossing 0 is the first crossing 0 whose header beat leaves the receiver at least three
+edges after the edge at which ``pready_o`` of the request is sampled, including one read at once
+after a cancelled switch. For its output header at edge ``H``, the active bank
+(``BANK_SWITCH.active`` and ``STATUS.active_bank``) flips at edge ``H − 37``, the edge at which
+that header beat leaves the receiver, and pending clears at edge ``H + 27``. A read of the
+active-bank mirror reaches the bank that is active after its setup edge. A request whose
+``pready_o`` is sampled at or after the edge at which pending clears starts a new switch.
 
 Register map
 ~~~~~~~~~~~~
@@ -914,8 +942,8 @@ Register map
      - ``STATUS``
      - RO
      - 0x08
-     - 0 aligned, 1 realign_needed, 2 fc_phase_error, 3 busy, 4 bc0_seen, 5 switch_pending,
-       6 active_bank, 7 resync_active
+     - 0 aligned, 1 realign_needed, 2 fc_phase_error, 3 busy (``busy_o`` as sampled at the
+       setup edge of the read), 4 bc0_seen, 5 switch_pending, 6 active_bank, 7 resync_active
    * - 0x0010
      - ``REGION``
      - RW
@@ -1328,9 +1356,11 @@ Before the first interval ends the results read as zero.
      - 0
      - 31:0 result of the last whole interval, saturating at 0xFFFFFFFF
 
-A write of ``RATE_INTERVAL`` or of a threshold takes effect when the open interval ends, so every
-interval is counted with one length and one set of thresholds. Writes to the result registers
-answer with PSLVERR. Counter reset does not affect the rate counters.
+A write of ``RATE_INTERVAL`` or of a threshold whose ``pready_o`` is sampled at or before the
+closing edge of the open interval applies from the next interval, so every interval is counted
+with one length and one set of thresholds. A write whose ``pready_o`` is sampled at the edge
+after the closing edge waits for the end of the interval that has just opened. Writes to the
+result registers answer with PSLVERR. Counter reset does not affect the rate counters.
 
 
 Reset and resync
@@ -1345,6 +1375,14 @@ A resync (fast command, or ``CONTROL.resync``) raises busy and refuses further a
 event already accepted is still sent, and its ring records stay valid because the ring keeps
 being written. The receiver realigns meanwhile. The resync ends, and busy falls, when the block
 is aligned and no event is pending.
+
+The resync starts at the start edge ``s`` of its realignment (see Alignment), where
+``STATUS.resync_active`` is set. It ends at the first edge at which ``STATUS.aligned`` is set,
+after having been clear at some edge after ``s``, and no event is pending, the last beat of every
+pending event having been taken at that edge or earlier. ``STATUS.resync_active`` clears at that
+edge. An accept whose strobe is sampled at ``s`` or later and before the end is refused. The
+resync holds ``busy_o`` high from the value sampled at ``s + 3`` through the value sampled at the
+second edge after its end.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -1375,3 +1413,20 @@ Requests that meet
      - accepted
    * - ``LANE_MASK`` change
      - applies from the next crossing read
+   * - register read set up at the edge of a fast-command strobe
+     - the read includes that strobe's effect on ``CROSSING``, ``ORBIT_COUNT``, ``STATUS``,
+       ``EVENT_COUNT`` and the counters, except a resync, which starts at the next edge
+   * - ``CONTROL.counter_reset`` and an L1 accept strobe at the edge of its ``pready_o``
+     - the accept takes the old event number, then the event number and the orbit counter clear
+   * - L1 accept strobe at the edge at which a resync ends
+     - the accept is taken
+   * - ``RATE_INTERVAL`` or threshold write and the closing BC0 of an interval
+     - a write whose ``pready_o`` is sampled at or before the closing edge applies to the next
+       interval, one sampled later to the interval after it
+   * - resync while the read timebase is idle at an alignment switch
+     - the switch is cancelled and the next crossing of the old count is read at once, its
+       output header at ``s + 41`` (see Read schedule)
+   * - bank switch request and the edge at which pending clears
+     - a request whose ``pready_o`` is sampled at that edge or later starts a new switch
+   * - register read set up at the edge at which the active bank flips
+     - ``STATUS``, ``BANK_SWITCH`` and the mirror show the new active bank
