@@ -327,6 +327,33 @@ no edge for busy, it answers only where the pending count has been steady for 16
 hysteresis state is known. It leaves out the other causes of busy, so the testbench compares it
 with ``busy_o`` only in traffic without them.
 
+A crossing record is the latest in the ring from the edge at which word 9 of its frame is sent,
+as the Latency ring section gives, and an accept at that edge sees it. The testbench reports the
+edge at which each event's header beat first appears on ``m_axis_tdata_o``, and the model judges
+the event's form from it as the Copy timing section does:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Window
+     - Form
+   * - A crossing never written, overwritten before the accept, or holding another crossing
+     - without data, counted in ``CNT_NODATA`` at the fetch
+   * - Every record still in the ring when the header beat first appears
+     - with data
+   * - A record overwritten after the accept and before the header beat
+     - either. The model gives both forms, and the testbench tells it which one was sent, so the
+       event words and ``CNT_NODATA`` follow the block's choice
+
+The model also gives the part of busy that the ring lifetime sets. It answers 1 (busy must be
+set) while the event with 16 older events pending, which waits for a derandomizer slot, has its
+first crossing 384 or more serials behind the latest record, from the third edge after the record
+that puts it there and from the fourteenth edge after the strobe of its accept. It answers 0 (busy
+must be clear unless another cause sets it) from the third edge after every pending event whose
+header beat has not appeared is fewer than 384 serials behind, and -1 otherwise. An accept taken while busy
+that may have been dropped makes the answer -1 until a later header shows whether it was.
+
 On request the model fills word 9 of lanes 16 to 23, which would carry row 26, with a non-zero
 pattern. The header CRC covers it and the towers of row 26 still read as zero.
 
@@ -359,8 +386,6 @@ stay a few edges clear of each of these points.
    * - End of the lock wait
      - Header edge that locks the last unmasked lane, or ``LOCK_CONFIG.timeout`` × 10 edges
        after the start of the alignment
-   * - Record in the ring
-     - From output header edge + 16, and an accept sees the records written before its edge
    * - Orbit before the first alignment
      - Read crossing numbers wrap at 3564
    * - Realignment

@@ -119,14 +119,16 @@ Features and targets
      - none, the testbench counts the residuals
    * - Accept windows of one to five crossings
      - ``l1c_readout``, ``readout_window1`` to ``readout_window4``, ``readout``, ``readout_pre0``,
-       ``readout_pre3``, ``readout_straddle``, ``readout_ahead``, ``readout_far``
+       ``readout_pre3``, ``readout_straddle``, ``readout_ahead``, ``readout_far``, ``readout_old``
      - ``l1a_window_1``, ``l1a_window_2``, ``l1a_window_3``, ``l1a_window_4``,
        ``l1a_window_5``, ``l1a_windows_overlap``
    * - Descriptor queue, derandomizer and busy
-     - ``l1c_readout``, ``readout_harsh``, ``readout``, ``readout_busy_levels``
+     - ``l1c_readout``, ``readout_harsh``, ``readout``, ``readout_busy_levels``,
+       ``readout_lifetime``
      - ``descriptor_queue_full``, ``derandomizer_full``, ``busy_level_raised``,
        ``busy_level_released``, ``busy_port_raised``, ``busy_port_released``,
-       ``accept_dropped``, ``tready_low_inside_event``
+       ``accept_dropped``, ``tready_low_inside_event``, ``busy_held_by_old_window``,
+       ``busy_released_after_old_window``
    * - Readout loses nothing and never raises busy under the accept model
      - ``readout`` (4,000 crossings in CI) and ``make run SCENE=readout L1A_MEAN=40 BURST=8
        WINDOW=5 SINK_READY=50``
@@ -150,8 +152,9 @@ Features and targets
        ``spy_read_refused_while_settling``, ``spy_refill_before_write``, ``spy_refill_forwarded``
    * - Rate and error counters
      - ``l1c_ctrl``, ``rates``, ``rates_interval``, ``rates_edge``, ``rates_saturate``,
-       ``counters_saturate``, ``rates_clear``
-     - ``rate_interval_closed``, ``ctrl_counter_saturated``,
+       ``counters_saturate``, ``rates_clear``, ``rates_write_edge``
+     - ``rate_interval_closed``, ``rate_setting_written_before_close``,
+       ``rate_setting_written_at_close``, ``rate_setting_written_after_close``, ``ctrl_counter_saturated``,
        ``ctrl_counter_cleared_at_saturation``, ``lane_counter_saturated``,
        ``lane_counter_cleared_at_saturation``
 
@@ -219,6 +222,31 @@ Corner cases
      - ``readout_ahead``, ``readout_straddle``, ``readout_far``, ``readout_pre0``,
        ``readout_pre3``
      - ``l1a_window_4``, ``l1a_window_5``, ``l1a_windows_overlap``
+   * - Accept windows older than the ring at the accept: BC0 comes 600 crossings after the lanes'
+       crossing zero, so the local crossing counter lags them and every window starts about 720
+       serials behind the latest record. Every such event must go without data, with
+       ``CNT_NODATA`` as the model counts it, and busy must fall by the third edge after the last
+       of these windows has its header beat shown
+     - ``readout_old``
+     - ``accept_window_older_than_ring``, ``event_sent_without_data``,
+       ``busy_released_after_old_window``
+   * - An overloaded readout: four bursts of 20 accepts (``L1A_LATENCY`` of 370) into a sink
+       stalled for 250, 120, 400 and 100 crossings, so that 16 events fill the derandomizer, the
+       others wait in the descriptor queue past 384 and 512 serials, and events already copied
+       see their records overwritten before their header beat. Each event is sent in a form the
+       Copy timing section allows, busy is compared with the ring lifetime on every edge at which
+       the specification fixes it, and nothing else raises busy
+     - ``readout_lifetime``, and the form check in every test with accepts (``readout_harsh``)
+     - ``overwritten_window_sent_with_data``, ``overwritten_window_sent_without_data``,
+       ``busy_held_by_old_window``, ``busy_released_after_old_window``
+   * - ``RATE_INTERVAL`` and threshold writes whose ``pready_o`` is sampled three, two and one
+       edges before a closing edge, at it, and one, two and three edges after it, each placement
+       with both kinds of write. Lengths alternate between one and two orbits and thresholds
+       between 0 and 4095, so a write applied to the wrong interval moves a close or changes a
+       result. ``RATE_STATUS`` is read after every orbit end and the results after every close
+     - ``rates_write_edge``
+     - ``rate_setting_written_before_close``, ``rate_setting_written_at_close``,
+       ``rate_setting_written_after_close``
    * - The shortest orbit of 16 crossings, on which every accept window lies ahead of the ring and
        an accept often shares its word with BC0
      - ``readout_orbit16``
@@ -271,8 +299,9 @@ Error cases
      - ``readout_harsh``, ``l1c_readout``
      - ``descriptor_queue_full``, ``accept_dropped``
    * - Accept window no longer in the ring
-     - ``readout_harsh``, ``l1c_readout``
-     - ``event_sent_without_data``
+     - ``readout_harsh``, ``readout_old``, ``readout_lifetime``, ``l1c_readout``
+     - ``event_sent_without_data``, ``accept_window_older_than_ring``,
+       ``overwritten_window_sent_without_data``
    * - APB access to an unmapped address, a read-only register, a banked register while the
        switch is pending, a locked setting, or with a value out of range
      - ``l1c_ctrl``, ``reconfig``, every top-level test at start-up, ``registers`` (every range
@@ -587,9 +616,30 @@ then showed, so they confirm a case at the ports rather than a condition inside 
    * - ``resync_with_accept_in_word``
      - ``tb_l1c_top``
      - a fast-command word carries both an accept that is taken and the resync
+   * - ``accept_window_older_than_ring``
+     - ``tb_l1c_top``
+     - an event whose first crossing was 512 or more serials behind the latest record at its
+       accept is taken without data
+   * - ``overwritten_window_sent_with_data``, ``overwritten_window_sent_without_data``
+     - ``tb_l1c_top``
+     - an event whose window was overwritten after its accept and before its header beat first
+       appeared is taken with data, or without
+   * - ``busy_held_by_old_window``
+     - ``tb_l1c_top``
+     - ``busy_o`` is set on an edge at which the model requires it because the event waiting
+       behind a full derandomizer is 384 or more serials behind
+   * - ``busy_released_after_old_window``
+     - ``tb_l1c_top``
+     - ``busy_o`` is clear on the first edge at which the model requires it after a window not
+       yet sent was 384 or more serials behind
    * - ``rate_interval_closed``
      - ``l1c_ctrl_checker``
      - a rate interval ends
+   * - ``rate_setting_written_before_close``, ``rate_setting_written_at_close``,
+       ``rate_setting_written_after_close``
+     - ``tb_l1c_top``
+     - a ``RATE_INTERVAL`` or threshold write has its ``pready_o`` sampled one to three edges
+       before a closing edge, at it, or one to three edges after it
    * - ``apb_error_response``
      - ``l1c_ctrl_checker``
      - a transfer ends with PSLVERR

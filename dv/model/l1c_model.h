@@ -45,8 +45,9 @@ extern "C" {
  *  - The lock wait of an alignment ends at the header edge that locks the
  *    last unmasked lane, or LOCK_CONFIG.timeout x 10 edges after the start.
  *    The start is the reset release, the resync strobe or the CONTROL write.
- *  - The crossing record is in the ring from output header edge + 16. An
- *    accept at edge e sees the records that were in the ring before e.
+ *  - The crossing record is in the ring, and is the latest record, from the
+ *    edge at which word 9 of its frame is sent (output header edge + 9), as
+ *    the specification gives. An accept at that edge sees it.
  *  - Before the first alignment the read crossing numbers wrap at 3564.
  *  - A crossing is read with aligned clear (every lane missing, no objects,
  *    zero sums) when its read beat lies between the start of a realignment
@@ -57,8 +58,10 @@ extern "C" {
  *  - A frame is read when its header was recorded (lane locked at arrival)
  *    and on time, even if the lane lost lock before the read. This matters
  *    only with LOCK_CONFIG.loss below 3.
- *  - The records of an event are checked against the ring at the edge the
- *    event is fetched, so keep windows well under 384 crossings old.
+ *  - The records of an event are checked against the ring at the edge at
+ *    which its header beat first appeared (l1c_model_event_header), or at
+ *    the fetch when that edge was not reported. A window overwritten in
+ *    between may be sent in either form (l1c_model_event_forms).
  */
 
 /* Setup */
@@ -203,6 +206,45 @@ int l1c_model_next_event(int seen_event_number, int *beats,
 
 /* Word 0 to 3 of beat 0 to beats - 1 of the event just fetched. */
 long long l1c_model_event_word(int beat, int word);
+
+/* Serials from the first record of the window of the event just fetched
+ * back to the latest record in the ring at its accept, negative when the
+ * window lies ahead, or L1C_MODEL_NO_RECORD when the ring held no record
+ * then. A window 512 or more behind was overwritten before its accept, so
+ * its event is sent without data whenever it is copied. */
+#define L1C_MODEL_NO_RECORD (-1000000000)
+int l1c_model_event_behind(void);
+
+/* Reports the edge at which the header beat of event_number first appears
+ * on m_axis_tdata_o, before l1c_model_next_event of that event. Older
+ * events without a header that were accepted while busy count as dropped. */
+void l1c_model_event_header(long long edge, int event_number);
+
+/* Forms the event just fetched may take: bit 0 with data, bit 1 without
+ * data. Without data is certain when a crossing of the window was never
+ * written, was overwritten before the accept or holds another crossing.
+ * With data is certain when every record still held its crossing at the
+ * header edge. When both bits are set the event words are those of the
+ * form with data until l1c_model_event_sent_without_data is called. */
+#define L1C_MODEL_WITH_DATA 1
+#define L1C_MODEL_WITHOUT_DATA 2
+int l1c_model_event_forms(void);
+
+/* The block sent the event just fetched without data. Returns 1 when that
+ * form is allowed, and then the event words and CNT_NODATA follow it, or 0
+ * when it is not, which changes nothing. CNT_NODATA counts an event that
+ * can only go without data at its fetch. */
+int l1c_model_event_sent_without_data(void);
+
+/* Busy from the ring lifetime at edge: 1 when busy_o must be set because
+ * the event with 16 older events pending, which waits for a derandomizer
+ * slot, has its first crossing 384 or more serials behind the latest record
+ * (from the third edge after the record that puts it there, and from the
+ * fourteenth edge after the strobe of its accept), 0 from the third edge
+ * after every pending event whose header has not appeared is fewer than
+ * 384 behind, and -1 when either is allowed. Call it on every edge after the header and fetch
+ * calls of that edge. */
+int l1c_model_busy_ring(long long edge);
 
 /* Busy as the pending events set it with BUSY_LEVELS, at edge: 1 when busy_o
  * must be set, 0 when the pending events leave it clear, -1 when the port

@@ -15,6 +15,9 @@
 #define RING_DEPTH 512
 #define DEFAULT_ORBIT 3564
 #define BUSY_SETTLE 16
+#define RECORD_WORD9 9
+#define BUSY_BEHIND 384
+#define DERANDOMIZER 16
 
 enum { HUNT, VERIFY, LOCKED };
 enum { NEXT_UNKNOWN, NEXT_GOOD, NEXT_BAD };
@@ -65,9 +68,9 @@ typedef struct {
 } slot_entry;
 
 typedef struct {
-  long long edge, orbit_count, last_serial;
+  long long edge, orbit_count, last_serial, latest_serial, header_edge;
   int local_crossing, event_number, droppable, first_crossing, length, orbit, quadrant, side;
-  int no_record;
+  int no_record, behind, dropped;
 } accept_entry;
 
 static struct {
@@ -125,7 +128,11 @@ static struct {
   int accept_head, accept_count;
   int event_counter;
   uint64_t event_words[1 + 6 * 5][4];
-  int event_beats;
+  int event_beats, event_behind, event_forms;
+  accept_entry event_copy;
+
+  /* busy from the ring lifetime */
+  long long ring_clear_since, ring_last_query;
 
   /* busy from the pending events */
   int pending, busy_level;
@@ -663,6 +670,7 @@ void l1c_model_reset(long long edge_r0) {
   memset(m.out_crc, 0, sizeof(m.out_crc));
   m.accept_head = m.accept_count = 0;
   m.event_counter = 0;
+  m.ring_clear_since = m.ring_last_query = -1;
   m.pending = 0;
   m.busy_level = 0;
   m.pending_since = edge_r0;
@@ -913,12 +921,27 @@ int l1c_model_busy_level(long long edge) {
 
 int l1c_model_pending(void) { return m.pending; }
 
+/* A record is written, and is the latest, from the edge at which word 9 of its frame is sent */
+static long long record_edge(const slot_entry *slot) { return slot->edge + RECORD_WORD9; }
+
 static const slot_entry *latest_record(long long edge) {
   for (long long s = m.slots_evaluated - 1; s >= 0 && s >= m.slots_evaluated - SLOT_HISTORY; s--) {
     const slot_entry *slot = &m.slots[s % SLOT_HISTORY];
-    if (slot->edge + 16 < edge) return slot;
+    if (record_edge(slot) <= edge) return slot;
   }
   return NULL;
+}
+
+static const slot_entry *slot_of(long long serial) {
+  if (serial < 0 || serial >= m.slots_evaluated || serial < m.slots_evaluated - SLOT_HISTORY) return NULL;
+  const slot_entry *slot = &m.slots[serial % SLOT_HISTORY];
+  return slot->serial == serial ? slot : NULL;
+}
+
+/* Edge at which the record of serial is overwritten, or -1 while that is not yet known */
+static long long overwrite_edge(long long serial) {
+  const slot_entry *slot = slot_of(serial + RING_DEPTH);
+  return slot ? record_edge(slot) : -1;
 }
 
 void l1c_model_l1a(long long edge, int local_crossing, long long orbit_count, int refused,
@@ -946,6 +969,7 @@ void l1c_model_l1a(long long edge, int local_crossing, long long orbit_count, in
   a->event_number = m.event_counter;
   m.event_counter = (m.event_counter + 1) & 0xFFFFFF;
   a->droppable = busy;
+  a->header_edge = -1;
   a->first_crossing = ((accepted - pre) % orbit + orbit) % orbit;
   a->length = length;
   a->orbit = orbit;
@@ -954,34 +978,42 @@ void l1c_model_l1a(long long edge, int local_crossing, long long orbit_count, in
   const slot_entry *latest = latest_record(edge);
   if (!latest) {
     a->no_record = 1;
+    a->behind = L1C_MODEL_NO_RECORD;
     return;
   }
   int last_crossing = (a->first_crossing + length - 1) % orbit;
   int d = ((latest->crossing - last_crossing) % orbit + orbit) % orbit;
   a->last_serial = d >= orbit - 16 ? latest->serial + (orbit - d) : latest->serial - d;
+  a->latest_serial = latest->serial;
+  a->behind = (int)(latest->serial - (a->last_serial - (length - 1)));
 }
 
-static void build_event(const accept_entry *a, long long edge) {
-  const slot_entry *latest = latest_record(edge);
-  int no_data = a->no_record || !latest;
+/* Forms an event may take. It goes without data when a crossing of its window was never written,
+ * was overwritten before the accept or holds another crossing, and with data when every record
+ * still holds its crossing when the header beat first appears (edge). Otherwise either is sent. */
+static int event_forms(const accept_entry *a, long long edge) {
+  if (a->no_record) return L1C_MODEL_WITHOUT_DATA;
+  int overwritten = 0;
+  for (int i = 0; i < a->length; i++) {
+    long long serial = a->last_serial - (a->length - 1 - i);
+    const slot_entry *slot = slot_of(serial);
+    if (!slot || slot->crossing != (a->first_crossing + i) % a->orbit ||
+        serial <= a->latest_serial - RING_DEPTH)
+      return L1C_MODEL_WITHOUT_DATA;
+    long long over = overwrite_edge(serial);
+    if (over >= 0 && over < edge) overwritten = 1;
+  }
+  return overwritten ? L1C_MODEL_WITH_DATA | L1C_MODEL_WITHOUT_DATA : L1C_MODEL_WITH_DATA;
+}
+
+static void build_event(const accept_entry *a, int no_data) {
   int crc_flag = 0;
   const slot_entry *records[5];
   for (int i = 0; i < a->length && !no_data; i++) {
-    long long serial = a->last_serial - (a->length - 1 - i);
-    int crossing = (a->first_crossing + i) % a->orbit;
-    const slot_entry *slot = serial >= 0 && serial < m.slots_evaluated ? &m.slots[serial % SLOT_HISTORY] : NULL;
-    if (!slot || slot->serial != serial || serial <= latest->serial - RING_DEPTH ||
-        serial > latest->serial || slot->crossing != crossing) {
-      no_data = 1;
-      break;
-    }
-    records[i] = slot;
-    if (slot->record[20] & 0xAAAAAAAAAAAAull) crc_flag = 1;
+    records[i] = slot_of(a->last_serial - (a->length - 1 - i));
+    if (records[i]->record[20] & 0xAAAAAAAAAAAAull) crc_flag = 1;
   }
-  if (no_data) {
-    crc_flag = 0;
-    m.count_nodata = saturating_increment(m.count_nodata);
-  }
+  if (no_data) m.count_nodata = saturating_increment(m.count_nodata);
   memset(m.event_words, 0, sizeof(m.event_words));
   m.event_words[0][0] = (uint64_t)(a->event_number & 0xFFFFFF) | (uint64_t)a->local_crossing << 32 |
                         (uint64_t)a->first_crossing << 44 | (uint64_t)a->length << 56 |
@@ -1023,12 +1055,75 @@ int l1c_model_next_event(int seen_event_number, int *beats, int *event_number) {
   m.accept_count -= found;
   pending_change(m.done, -(found + 1));
   const accept_entry *a = &m.accepts[m.accept_head];
-  build_event(a, m.done + 1);
+
+  /* Without a reported header edge the fetch stands for it */
+  m.event_forms = event_forms(a, a->header_edge >= 0 ? a->header_edge : m.done + 1);
+  build_event(a, !(m.event_forms & L1C_MODEL_WITH_DATA));
+  m.event_copy = *a;
+  m.event_behind = a->behind;
   *beats = m.event_beats;
   *event_number = a->event_number;
   m.accept_head = (m.accept_head + 1) % ACCEPT_QUEUE;
   m.accept_count--;
   return result;
+}
+
+int l1c_model_event_behind(void) { return m.event_behind; }
+
+int l1c_model_event_forms(void) { return m.event_forms; }
+
+int l1c_model_event_sent_without_data(void) {
+  if (!(m.event_forms & L1C_MODEL_WITHOUT_DATA)) return 0;
+  if (m.event_forms & L1C_MODEL_WITH_DATA) build_event(&m.event_copy, 1);
+  m.event_forms = L1C_MODEL_WITHOUT_DATA;
+  return 1;
+}
+
+void l1c_model_event_header(long long edge, int event_number) {
+  for (int i = 0; i < m.accept_count; i++) {
+    accept_entry *a = &m.accepts[(m.accept_head + i) % ACCEPT_QUEUE];
+    if (a->event_number == (event_number & 0xFFFFFF)) {
+      if (a->header_edge < 0) a->header_edge = edge;
+      return;
+    }
+    /* Events come out in order, so an older one without a header was dropped */
+    if (a->header_edge < 0 && a->droppable) a->dropped = 1;
+  }
+}
+
+/* Busy from the ring lifetime. An event with 16 older events pending waits for a derandomizer slot,
+ * so it is not copied yet. */
+int l1c_model_busy_ring(long long edge) {
+  const slot_entry *latest = latest_record(edge);
+  const accept_entry *waiting = NULL;
+  int position = 0, clear = latest != NULL, known = 1;
+  for (int i = 0; i < m.accept_count; i++) {
+    const accept_entry *a = &m.accepts[(m.accept_head + i) % ACCEPT_QUEUE];
+    if (a->dropped) continue;
+    int shown = a->header_edge >= 0 && a->header_edge <= edge;
+
+    /* An accept taken while busy may have been dropped, which leaves the count unknown */
+    if (position <= DERANDOMIZER && a->droppable && !shown) known = 0;
+    if (position == DERANDOMIZER) waiting = a;
+    position++;
+    if (shown) continue;
+    if (a->no_record || (latest && latest->serial - (a->last_serial - (a->length - 1)) >= BUSY_BEHIND))
+      clear = 0;
+  }
+
+  /* Clear from the third edge after the condition holds */
+  if (!clear) m.ring_clear_since = -1;
+  else if (m.ring_clear_since < 0 || m.ring_last_query < edge - 1) m.ring_clear_since = edge;
+  m.ring_last_query = edge;
+  if (waiting && known && latest && !waiting->no_record) {
+    long long first = waiting->last_serial - (waiting->length - 1);
+    const slot_entry *behind = slot_of(first + BUSY_BEHIND);
+    if (latest->serial - first >= BUSY_BEHIND && behind && edge >= record_edge(behind) + 3 &&
+        edge >= waiting->edge + 14)
+      return 1;
+  }
+  if (clear && edge - m.ring_clear_since >= 3) return 0;
+  return -1;
 }
 
 long long l1c_model_event_word(int beat, int word) {

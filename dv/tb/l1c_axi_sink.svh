@@ -17,8 +17,10 @@ class l1c_axi_sink;
   bit [255:0] beats_q[$];
   bit [255:0] event_q[$];
   bit event_done;
-  longint event_start;
-  longint first_beat_edge;
+
+  // Header beat of the next event, from the first edge it is on m_axis_tdata_o
+  bit header_shown;
+  bit header_new;
 
   int beats = 0;
   int protocol_errors = 0;
@@ -31,6 +33,8 @@ class l1c_axi_sink;
   function void reset();
     beats_q.delete();
     event_done = 0;
+    header_shown = 0;
+    header_new = 0;
     last_valid = 0;
     last_ready = 0;
     ready = 0;
@@ -50,14 +54,18 @@ class l1c_axi_sink;
       end
     end
     event_done = 0;
+    header_new = 0;
+    if (tvalid && beats_q.size() == 0 && !header_shown) begin
+      header_shown = 1;
+      header_new   = 1;
+    end
     if (tvalid && ready) begin
       beats++;
-      if (beats_q.size() == 0) first_beat_edge = e;
       beats_q.push_back(tdata);
       if (tlast) begin
         event_q = beats_q;
-        event_start = first_beat_edge;
         event_done = 1;
+        header_shown = 0;
         beats_q.delete();
       end
     end

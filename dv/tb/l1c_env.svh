@@ -77,6 +77,8 @@ class l1c_env extends l1c_env_base;
     rates.active = cfg.scene == "rates" || $test$plusargs("RATE_CASE=");
     rates.mid_reset = $test$plusargs("MIDRESET=1");
     rates.plan(fc, sink, lanes, store, g_l1a_on);
+    readout = new(cfg);
+    g_l1a_on = readout.plan(fc, sink, g_l1a_on);
     strobes = new(apb);
     strobes.active = cfg.scene == "strobes";
     strobes.plan(fc, store, g_l1a_on + 100);
@@ -518,7 +520,8 @@ class l1c_env extends l1c_env_base;
   function bit unit_tests_done();
     if (g_resync_done >= 0 && (tx_index(e) < g_resync_done || resync_state != 0)) return 0;
     return (!spy.active || spy.finished) && (!rates.active || rates.finished) &&
-        (!strobes.active || strobes.finished) && (!regs.active || regs.finished);
+        (!strobes.active || strobes.finished) && (!regs.active || regs.finished) &&
+        readout.finished;
   endfunction
 
   function void resync_step(bit busy);
@@ -657,6 +660,10 @@ class l1c_env extends l1c_env_base;
     vif.m_axis_tready_i <= sink.ready;
     vif.tb_cover <= cover_bits;
     cover_bits = '0;
+    vif.tb_cover_readout <= readout.cover_bits;
+    readout.cover_bits = '0;
+    vif.tb_cover_rates <= rates.cover_bits;
+    rates.cover_bits = '0;
   endfunction
 
   task run();
@@ -719,11 +726,11 @@ class l1c_env extends l1c_env_base;
         if (e == r0) begin
           l1c_model_reset(r0);
           rates.reset(r0);
+          readout.reset();
           sb.reset();
           epoch_accepted = fc_ref.accepted;
           epoch_events   = sb.events + sb.events_dropped;
           epoch_dropped  = sb.events_dropped;
-          epoch_nodata   = sb.events_nodata;
           $display("[tb] reset released, R0 = edge %0d", r0);
           if (resets > 0) begin
             longint g;
@@ -744,13 +751,16 @@ class l1c_env extends l1c_env_base;
         end
         dropped_before = sb.events_dropped;
         sink.step(e, tvalid, tdata, tlast);
+        if (sink.header_new) l1c_model_event_header(e, int'(tdata[23:0]));
         if (sink.event_done) begin
-          sb.check_event(e, sink.event_q, sink.event_start);
+          sb.check_event(e, sink.event_q);
+          readout.event_done(e, sink.event_q[0], sb.last_forms);
           last_event_edge = e;
         end
         rates.step(e, busy, fc_ref.got_bc0, fc_ref.got_l1a, sink.event_done,
                    sb.events_dropped - dropped_before);
         if (cfg.busy_check) check_busy_level(busy);
+        readout.step(e, busy, busy_quiet(), busy_levels);
 
         // Take APB transfers after the counts of the same edge, because a write in the cycle of
         // a count clears the counter and a read takes its value at its setup edge
@@ -821,6 +831,7 @@ class l1c_env extends l1c_env_base;
     sums_ref.summary();
     spy.summary();
     rates.summary();
+    readout.summary();
     strobes.summary();
     regs.summary();
     $display(
@@ -837,7 +848,7 @@ class l1c_env extends l1c_env_base;
     if (!sb.residual_ok()) total++;
 
     // The readout target: nothing lost and busy never raised at the reset busy levels
-    if (cfg.scene == "readout" && !cfg.harsh && busy_levels == 'h1820 &&
+    if (cfg.scene == "readout" && !cfg.harsh && busy_levels == 'h1820 && !readout.raises_busy() &&
         (busy_rises > 0 || sb.events_dropped > 0)) begin
       total++;
       $display("[tb] ERROR: readout target missed, busy rose %0d times, %0d events dropped",
@@ -851,6 +862,7 @@ class l1c_env extends l1c_env_base;
     total += orbit_scene_errors();
     total += counter_scene_errors();
     total += busy_level_errors_at_end();
+    total += readout.require_errors();
     if (cfg.scene == "restart") begin
       $display("[tb] restart scene: first aligned frame at edge %0d, resyncs at %0d and %0d",
                first_aligned_edge, restart_at[0], restart_at[1]);

@@ -14,6 +14,7 @@ class l1c_env_base;
   l1c_sums_ref sums_ref;
   l1c_spy_test spy;
   l1c_rate_test rates;
+  l1c_readout_test readout;
   l1c_strobe_test strobes;
   l1c_reg_test regs;
 
@@ -94,7 +95,6 @@ class l1c_env_base;
   int epoch_accepted = 0;
   int epoch_events = 0;
   int epoch_dropped = 0;
-  int epoch_nodata = 0;
 
   // Errors found by the environment
   int reset_errors = 0;
@@ -310,10 +310,6 @@ class l1c_env_base;
 
     // Drops at the end of the stream are checked with the accounting
     if (txn.addr == 'h0064) return;
-
-    // No-data decisions that depend on the copy time follow the events that were sent
-    if (txn.addr == 'h0068 && sb.events_late_copy + sb.events_early_nodata > 0)
-      expected = sb.events_nodata - epoch_nodata;
     if (txn.rdata > expected + slack || txn.rdata + slack < expected) begin
       counter_errors++;
       $display("[apb] ERROR edge %0d: counter 0x%04x reads %0d, model %0d", txn.done_edge,
@@ -402,6 +398,11 @@ class l1c_env_base;
             level
         );
     end
+  endfunction
+
+  // Only the pending events can raise busy_o at this edge
+  function bit busy_quiet();
+    return resync_state == 0 && fc_ref.bc0_seen && !fc_ref.phase_error && fc_ref.readout_enable;
   endfunction
 
   // Every busy case of the level test was reached, with nothing dropped
@@ -576,7 +577,8 @@ class l1c_env_base;
   function int errors();
     return sb.failures() + reset_errors + apb_errors + apb.protocol_errors + sink.protocol_errors +
         counter_errors + status_errors + run_errors + int'(watchdog_fired) + sums_ref.errors +
-        spy.errors + rates.errors + strobes.errors + regs.errors + busy_level_errors;
+        spy.errors + rates.errors + strobes.errors + regs.errors + busy_level_errors +
+        readout.errors;
   endfunction
 
 endclass

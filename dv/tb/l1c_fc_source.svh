@@ -6,6 +6,7 @@ class l1c_fc_source;
 
   longint start_edge = 0;
   int offset = 0;
+  int bc0_crossing = 0;
   int phase_shift = 0;
   longint phase_change_at = -1;
   int phase_change_by = 0;
@@ -86,7 +87,7 @@ class l1c_fc_source;
     if (t < 0 || t % 10 != 0) return;
     g = t / 10;
     valid = 1;
-    cmd[0] = store.crossing_of(g) == 0;
+    cmd[0] = store.crossing_of(g) == bc0_crossing;
     cmd[1] = draw_l1a(g);
     if (extra.exists(g)) cmd |= extra[g];
     sent_bc0 += int'(cmd[0]);

@@ -136,10 +136,9 @@ class l1c_frame_checker;
   int events_unexpected = 0;
   int events_nodata = 0;
   int events_crc_flag = 0;
-  int events_late_copy = 0;
-  int events_early_nodata = 0;
-  longint ring_written[int];
-  bit [63:0] sent_frames[int][3][10];
+  int events_overwritten_data = 0;
+  int events_overwritten_nodata = 0;
+  int last_forms = 0;
 
   // Printing limits
   int printed = 0;
@@ -684,12 +683,6 @@ class l1c_frame_checker;
     previous_words = actual_words;
     have_previous  = 1;
     if (!have_expected) return;
-    sent_frames[expected_serial]  = actual_words;
-    ring_written[expected_serial] = capture_edge + 16;
-    if (ring_written.exists(expected_serial - 2048)) ring_written.delete(expected_serial - 2048);
-    // Keep frames for four ring depths, because an event copied early can wait in a stalled
-    // derandomizer for about one ring depth more before it is sent
-    if (sent_frames.exists(expected_serial - 2048)) sent_frames.delete(expected_serial - 2048);
 
     // Follow the crossing sequence
     aligned = expected_words[0][9][48];

@@ -181,6 +181,20 @@ class l1c_rate_test;
   bit quiet_closes = 0;
   longint flood_end = -1;
 
+  // Settings written a few edges before, at and after a closing edge
+  localparam int WriteOffsets = 7;
+  int edge_writes = 0;
+  longint edge_check_at = -1;
+  longint last_write_edge = -1;
+  int written_before = 0;
+  int written_at = 0;
+  int written_after = 0;
+  int planned_interval = 1;
+  int planned_threshold[3];
+
+  // Testbench cover events for the next edge
+  bit [2:0] cover_bits = '0;
+
   function new(l1c_tb_cfg cfg, l1c_apb_driver apb, l1c_frame_checker sb);
     this.cfg = cfg;
     this.apb = apb;
@@ -195,6 +209,7 @@ class l1c_rate_test;
         "RATE_BUSY"
     };
     threshold_register = '{0, 0, 0};
+    planned_threshold = '{0, 0, 0};
   endfunction
 
   function void fail(longint e, string text);
@@ -253,6 +268,12 @@ class l1c_rate_test;
     next = new(e + 1, interval_register > 0 ? interval_register : 1, threshold_register);
     intervals.push_back(next);
     orbits = 0;
+
+    // A setting written up to three edges before the close applies from the next interval
+    if (last_write_edge >= e - 3 && last_write_edge < e) begin
+      written_before++;
+      cover_bits[0] = 1;
+    end
     if ((cfg.verbose > 0 || active) && (!quiet_closes || (open_index() - 1) % 10000 == 0))
       $display(
           "[rate] edge %0d: interval %0d closed, jet %0d egamma %0d tau %0d l1a %0d events %0d busy %0d",
@@ -344,8 +365,6 @@ class l1c_rate_test;
   // Handle a finished transfer to a rate register
   function void done(l1c_apb_txn txn);
     int a;
-    bit close_by;
-    int closed;
     a = txn.addr & 'hFFFC;
     register_checks++;
     if (txn.write) begin
@@ -361,12 +380,23 @@ class l1c_rate_test;
              expect_error
              ));
       if (expect_error || txn.slverr) return;
-      closed = closed_before(txn.done_edge + 1, close_by);
-      if (close_by)
-        fail(txn.done_edge,
-             "rate register written at an interval boundary, the test must avoid it");
       if (a == 'h0900) interval_register = txn.data & 'hFFFF;
       else threshold_register[(a-'h0904)/4] = txn.data & 'hFFF;
+      last_write_edge = txn.done_edge;
+
+      // A write whose PREADY is sampled at the closing edge applies from the interval that edge
+      // opens, and one sampled later waits for the end of that interval. The counts of the
+      // closing edge are taken before the write, so the new interval has counted nothing yet.
+      if (intervals.size() > 1 && intervals[$-1].close_edge == txn.done_edge) begin
+        intervals[$].length = interval_register > 0 ? interval_register : 1;
+        intervals[$].threshold = threshold_register;
+        written_at++;
+        cover_bits[1] = 1;
+      end
+      if (last_close >= 0 && txn.done_edge > last_close && txn.done_edge <= last_close + 3) begin
+        written_after++;
+        cover_bits[2] = 1;
+      end
       return;
     end
     if (!(a inside {'h0900, 'h0904, 'h0908, 'h090C, 'h0910}) && !is_result(a)) begin
@@ -593,7 +623,7 @@ class l1c_rate_test;
       "edge": plan_edge();
       "clear": plan_clear();
       "saturate": plan_saturate();
-      "interval", "read": ;
+      "interval", "read", "write_edge": ;
       default: fail(0, $sformatf("unknown RATE_CASE %s", test_case));
     endcase
     if (test_case != "") $display("[rate] case %s", test_case);
@@ -755,6 +785,7 @@ class l1c_rate_test;
     evaluate_probes(e);
     case (test_case)
       "interval": interval_step(e);
+      "write_edge": write_edge_step(e);
       "edge": edge_step(e);
       "read": read_step(e);
       "clear": clear_step(e);
@@ -786,6 +817,12 @@ class l1c_rate_test;
     k = open_index();
     closed_now = last_close == b;
     case (test_case)
+      "write_edge": begin
+        if (step_index != 1) return;
+        void'(plan_read(b + 16, 'h0910, "orbit end"));
+        if (closed_now) plan_results(b + 60, $sformatf("interval %0d", k - 1));
+        edge_check_at = b + 100;
+      end
       "interval": begin
         if (step_index != 1) return;
         void'(plan_read(b + 16, 'h0910, "orbit end"));
@@ -860,6 +897,49 @@ class l1c_rate_test;
       step_index = 1;
     end
     if (step_index == 1 && intervals.size() - 1 >= 8) step_index = 3;
+    if (step_index == 3 && case_idle()) finished = 1;
+  endfunction
+
+  // One setting written per close, its PREADY three edges before to three edges after the closing
+  // edge. Interval lengths alternate between one and two orbits, and thresholds between 0 and 4095,
+  // so that a write applied to the wrong interval moves a close or changes a count.
+  function void write_edge_step(longint e);
+    if (step_index == 0) begin
+      $display("[rate] edge %0d: settings written from three edges before to three after a close", e);
+      push_results("reset value");
+      step_index = 1;
+    end
+    if (step_index == 1 && e == edge_check_at) begin
+      l1c_rate_interval open;
+      longint close_edge;
+      int offset;
+      int kind;
+      open = intervals[$];
+
+      // Plan only when the next BC0 closes the open interval, whose length no pending write changes
+      if (orbits + 1 >= open.length) begin
+        close_edge = bc0_after(e);
+        offset = edge_writes % WriteOffsets - 3;
+        kind = edge_writes % 2;
+        if (kind == 0) begin
+          planned_interval = planned_interval == 1 ? 2 : 1;
+          void'(plan_write(close_edge + offset - 4, 'h0900, planned_interval, "interval at close"));
+          $display("[rate] edge %0d: RATE_INTERVAL %0d written %0d edges from the close at %0d", e,
+                   planned_interval, offset, close_edge);
+        end else begin
+          int c;
+          c = (edge_writes / 2) % 3;
+          planned_threshold[c] = planned_threshold[c] == 0 ? 4095 : 0;
+          void'(plan_write(close_edge + offset - 4, 'h0904 + 4 * c, planned_threshold[c],
+                           "threshold at close"));
+          $display("[rate] edge %0d: threshold %0d of class %0d written %0d edges from the close at %0d",
+                   e, planned_threshold[c], c, offset, close_edge);
+        end
+        edge_writes++;
+      end
+    end
+    if (step_index == 1 && edge_writes >= 2 * WriteOffsets && intervals.size() - 1 >= 2 * WriteOffsets + 3)
+      step_index = 3;
     if (step_index == 3 && case_idle()) finished = 1;
   endfunction
 
@@ -1158,6 +1238,13 @@ class l1c_rate_test;
       end
       if (frames_at_close == 0 || l1a_at_close == 0 || events_at_close == 0)
         fail(-1, "no frame, accept or event at a closing edge");
+    end
+    if (test_case == "write_edge") begin
+      $display(
+          "[rate] settings written one to three edges before a close %0d, at the close %0d, one to three edges after %0d",
+          written_before, written_at, written_after);
+      if (written_before < 3 || written_at < 2 || written_after < 3)
+        fail(-1, "the writes did not reach every placement around a closing edge");
     end
     if (test_case == "saturate") begin
       $display("[rate] %0d intervals closed", intervals.size() - 1);

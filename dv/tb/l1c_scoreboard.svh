@@ -7,7 +7,7 @@ class l1c_scoreboard extends l1c_frame_checker;
   endfunction
 
   // Check a complete readout event
-  function void check_event(longint e, const ref bit [255:0] beats_q[$], input longint start_edge);
+  function void check_event(longint e, const ref bit [255:0] beats_q[$]);
     int seen_number;
     int beats;
     int number;
@@ -34,30 +34,39 @@ class l1c_scoreboard extends l1c_frame_checker;
     end
     if (beats_q[0][59]) events_nodata++;
     if (beats_q[0][60]) events_crc_flag++;
-    expected = 64'(l1c_model_event_word(0, 0));
-    if (expected[59] && !beats_q[0][59] && beats_q.size() == 1 + 6 * int'(beats_q[0][58:56])) begin
-      check_late_copy(e, beats_q, beats);
-    end else if (!expected[59] && beats_q[0][59] && beats_q.size() == 1) begin
-      check_early_nodata(e, beats_q, beats, start_edge);
-    end else begin
-      if (beats != beats_q.size()) begin
-        note(GroupEventHeader, 0, $sformatf(
-             "event %0d has %0d beats, expected %0d", seen_number, beats_q.size(), beats));
-      end
-      for (int b = 0; b < beats && b < beats_q.size(); b++)
-      for (int w = 0; w < 4; w++) begin
-        expected = 64'(l1c_model_event_word(b, w));
-        seen = beats_q[b][64*w+:64];
-        group = (b == 0) ? GroupEventHeader : record_group(((b - 1) % 6) * 4 + w);
-        note(group, expected == seen, $sformatf(
-             "event %0d beat %0d word %0d expected %016x seen %016x",
-             seen_number,
-             b,
-             w,
-             expected,
-             seen
-             ));
-      end
+
+    // A window overwritten between its accept and its header beat may go in either form
+    last_forms = l1c_model_event_forms();
+    if (last_forms == 3 && beats_q[0][59]) begin
+      void'(l1c_model_event_sent_without_data());
+      beats = 1;
+      events_overwritten_nodata++;
+    end else if (last_forms == 3) begin
+      events_overwritten_data++;
+    end else if (last_forms == 1 && beats_q[0][59]) begin
+      $display("[sb] ERROR edge %0d: event %0d sent without data, its records were still in the ring",
+               e, seen_number);
+    end else if (last_forms == 2 && !beats_q[0][59]) begin
+      $display("[sb] ERROR edge %0d: event %0d sent with data, its window was not in the ring", e,
+               seen_number);
+    end
+    if (beats != beats_q.size()) begin
+      note(GroupEventHeader, 0, $sformatf(
+           "event %0d has %0d beats, expected %0d", seen_number, beats_q.size(), beats));
+    end
+    for (int b = 0; b < beats && b < beats_q.size(); b++)
+    for (int w = 0; w < 4; w++) begin
+      expected = 64'(l1c_model_event_word(b, w));
+      seen = beats_q[b][64*w+:64];
+      group = (b == 0) ? GroupEventHeader : record_group(((b - 1) % 6) * 4 + w);
+      note(group, expected == seen, $sformatf(
+           "event %0d beat %0d word %0d expected %016x seen %016x",
+           seen_number,
+           b,
+           w,
+           expected,
+           seen
+           ));
     end
     if (cfg.verbose > 0)
       $display(
@@ -72,137 +81,6 @@ class l1c_scoreboard extends l1c_frame_checker;
           pick(
               beats_q[0][60], " crc", ""
           ),
-          e
-      );
-  endfunction
-
-  // Record of a serial as the output lanes sent it
-  function bit [63:0] record_word(int serial, int word);
-    if (word < 18) return sent_frames[serial][word/6][1+word%6];
-    if (word < 21) return sent_frames[serial][0][word-11];
-    if (word == 21) return {32'h0, 16'(serial), 4'h0, sent_frames[serial][0][0][27:16]};
-    return '0;
-  endfunction
-
-  // The model copied this window after its records were overwritten, the block earlier. The copy time
-  // is the design's own, so the block's data is accepted when every record is the frame that was sent.
-  function void check_late_copy(longint e, const ref bit [255:0] beats_q[$], int beats);
-    bit [63:0] expected;
-    bit [63:0] header;
-    bit crc_flag;
-    bit ok;
-    int length;
-    int first;
-    int serial;
-    string detail;
-    events_late_copy++;
-    detail = "";
-    header = beats_q[0][63:0];
-    expected = 64'(l1c_model_event_word(0, 0));
-    length = int'(header[58:56]);
-    first = int'(header[55:44]);
-    crc_flag = 0;
-    ok = 1;
-    for (int w = 0; w < 4; w++) begin
-      bit [63:0] want;
-      want = 64'(l1c_model_event_word(0, w));
-      if (w == 0) want[60:59] = header[60:59];
-      if (beats_q[0][64*w+:64] != want) begin
-        if (ok)
-          detail = $sformatf(
-              "header word %0d %016x, expected %016x", w, beats_q[0][64*w+:64], want
-          );
-        ok = 0;
-      end
-    end
-    for (int r = 0; r < length; r++) begin
-      bit [63:0] tag;
-      tag = beats_q[1+6*r+5][64*1+:64];
-      serial = int'(tag[31:16]);
-      if (tag[11:0] != 12'((first + r) % store.orbit) || !sent_frames.exists(serial)) begin
-        if (ok)
-          detail = $sformatf(
-              "record %0d tag %016x, crossing %0d expected", r, tag, (first + r) % store.orbit
-          );
-        ok = 0;
-        continue;
-      end
-      for (int w = 0; w < 24; w++) begin
-        bit [63:0] seen;
-        seen = beats_q[1+6*r+w/4][64*(w%4)+:64];
-        if (seen != record_word(serial, w)) begin
-          if (ok)
-            detail = $sformatf(
-                "record %0d (serial %0d) word %0d %016x, sent %016x",
-                r,
-                serial,
-                w,
-                seen,
-                record_word(
-                    serial, w
-                )
-            );
-          ok = 0;
-        end
-      end
-      for (int l = 0; l < 24; l++) crc_flag |= sent_frames[serial][0][9][2*l+1];
-    end
-    if (ok && crc_flag != header[60]) begin
-      detail = "CRC error flag does not match the records";
-      ok = 0;
-    end
-    note(GroupEventHeader, ok, $sformatf(
-         "event %0d sent with data where the model expects no data: %s", header[23:0], detail));
-    if (ok)
-      $display(
-          "[sb] event %0d at edge %0d: data copied before the model's no-data point, records match the frames sent",
-          header[23:0],
-          e
-      );
-  endfunction
-
-  // The model copied this window before its records were overwritten, the block later. The block's
-  // no-data flag is accepted when a record of the window was overwritten before its header beat.
-  function void check_early_nodata(longint e, const ref bit [255:0] beats_q[$], input int beats,
-                                   input longint start_edge);
-    bit [63:0] want;
-    bit [63:0] tag;
-    bit ok;
-    bit overwritten;
-    int serial;
-    string detail;
-    events_early_nodata++;
-    ok = 1;
-    detail = "";
-    for (int w = 0; w < 4; w++) begin
-      want = 64'(l1c_model_event_word(0, w));
-      if (w == 0) want[60:59] = beats_q[0][60:59];
-      if (beats_q[0][64*w+:64] != want) begin
-        detail = $sformatf("header word %0d %016x, expected %016x", w, beats_q[0][64*w+:64], want);
-        ok = 0;
-      end
-    end
-    if (beats_q[0][60]) begin
-      detail = "CRC error flag set on an event without data";
-      ok = 0;
-    end
-    overwritten = 0;
-    for (int b = 1; b < beats; b += 6) begin
-      tag = 64'(l1c_model_event_word(b + 5, 1));
-      serial = int'(tag[31:16]);
-      if (ring_written.exists(serial + 512) && ring_written[serial+512] < start_edge)
-        overwritten = 1;
-    end
-    if (ok && !overwritten) begin
-      detail = "no record of the window was overwritten before the event started";
-      ok = 0;
-    end
-    note(GroupEventHeader, ok, $sformatf(
-         "event %0d sent without data where the model expects data: %s", beats_q[0][23:0], detail));
-    if (ok)
-      $display(
-          "[sb] event %0d at edge %0d: no data, a record was overwritten before the copy",
-          beats_q[0][23:0],
           e
       );
   endfunction
@@ -278,10 +156,8 @@ class l1c_scoreboard extends l1c_frame_checker;
              events, events_dropped, events_lost, events_unexpected, events_nodata,
              events_crc_flag);
     $display(
-        "[sb] events sent with data where the model expects no data: %0d, records checked against the frames sent",
-        events_late_copy);
-    $display("[sb] events sent without data where the model expects data: %0d, overwrite checked",
-             events_early_nodata);
+        "[sb] events whose window was overwritten before their header beat: %0d sent with data, %0d without",
+        events_overwritten_data, events_overwritten_nodata);
   endfunction
 
   // Stimulus the test asked for with +REQUIRE=

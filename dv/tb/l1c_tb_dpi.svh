@@ -103,6 +103,14 @@ import "DPI-C" function longint l1c_model_event_word(
   input int beat,
   input int word
 );
+import "DPI-C" function int l1c_model_event_behind();
+import "DPI-C" function void l1c_model_event_header(
+  input longint at_edge,
+  input int event_number
+);
+import "DPI-C" function int l1c_model_event_forms();
+import "DPI-C" function int l1c_model_event_sent_without_data();
+import "DPI-C" function int l1c_model_busy_ring(input longint at_edge);
 import "DPI-C" function int l1c_model_busy_level(input longint at_edge);
 import "DPI-C" function int l1c_model_pending();
 

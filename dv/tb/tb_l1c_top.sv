@@ -31,6 +31,26 @@ module tb_l1c_top;
   resync_with_accept_in_word :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[8]);
 
+  // Cover points of the readout cases
+  accept_window_older_than_ring :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_readout[0]);
+  overwritten_window_sent_with_data :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_readout[1]);
+  overwritten_window_sent_without_data :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_readout[2]);
+  busy_held_by_old_window :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_readout[3]);
+  busy_released_after_old_window :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_readout[4]);
+
+  // Cover points of the rate settings written next to a closing edge
+  rate_setting_written_before_close :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_rates[0]);
+  rate_setting_written_at_close :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_rates[1]);
+  rate_setting_written_after_close :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_rates[2]);
+
   initial begin
     l1c_tb_cfg cfg;
     l1c_env env;

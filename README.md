@@ -265,7 +265,7 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | The lane alignment proof's skew properties have no simulation form | They rest on the proof's lane model (offsets, lock and mask held, orbits at least 160 cycles apart). In simulation the checker tests the window membership, the 16 quiet cycles before the window and the start of the first aligned crossing instead. |
 | The link receiver testbench's model differs in one case | A realignment on the edge at which an old crossing starts counts that crossing toward `LOCK_CONFIG.timeout` in the model, while the RTL restarts the count. No test checks the count there. |
 | Some cover points are weak | The two plateau-edge cover points of the calibration checker count equal towers of at least 5 GeV across the core and halo boundary, which pileup scenes also hit. The testbench's cover points `jet_tie_won_across_phi_edge` to `jet_tie_inside_core` confirm plateaus with equal 9 × 9 sums at the ports in the `ties` tests. |
-| Some specified behaviour has no check against the C model | Busy raised by an uncopied window 384 serials behind the latest record (the model cannot predict when a window is copied), a switch cancel that arrives once the read side is idle (the specification leaves the edge of "at once" open), windows older than the ring depth, and `ORBIT_COUNT` and `CROSSING`, which the model does not predict. |
+| Some specified behaviour has no check against the C model | A switch cancel that arrives once the read side is idle (the specification leaves the edge of "at once" open), and `ORBIT_COUNT` and `CROSSING`, which the model does not predict. Busy from the ring lifetime is checked only where the Busy and drops section fixes it (`readout_lifetime`, `readout_old`), not between its two ends. |
 | The end of the lock wait has no specified edge | On a 16-crossing orbit the block ended its lock wait at least two edges after the C model, so a crossing zero just after the wait aligned one orbit later than the model expected. The testbench keeps the first crossing zero at least 12 crossings into a short orbit. |
 | Some control registers are sampled before the read's setup edge | `CROSSING`, `ORBIT_COUNT` and `STATUS` show the timebase up to two edges before the setup edge of the read. The specification gives the edge of a counter read but not of these registers, so no test checks it. |
 | CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. CI was not measured on a 2-core machine. |
@@ -274,6 +274,6 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | Rate results never saturate in a test | A 32-bit result cannot fill within one interval of at most 65,535 orbits, so only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
 | The testbench's own HT evaluation uses the frame's twelve jets | The C model computes HT over all 24 candidates and every sums word is compared with it. The testbench's cross-check of the model is exact only when a crossing has fewer than twelve jets, so it is skipped on the others. |
 | The testbench does not compare frames read within 20 cycles of a resync | The specification does not fix the edge at which a resync starts on the read side. The spy tests accept either the aligned words or zeros there. |
-| Events of an overloaded readout may be sent with data or as no-data | The specification leaves the copy time of a record open. The testbench accepts either outcome only when every record sent equals the frame that was sent. |
+| Events of an overloaded readout may be sent with data or as no-data | The Copy timing section allows either form when a record of the window is overwritten after the accept and before the header beat first appears. The model then takes the form the block sent, so `CNT_NODATA` follows it too. |
 | `STATUS` and the fast-command counters are predicted by the testbench's own decoder | The C model does not predict them. |
-| Unspecified edges | The specification does not say which interval a `RATE_INTERVAL` or threshold write applies to within a few cycles of an interval's close, or at which edge of an APB read a register other than the rate results is taken. The testbench takes every register read at its setup edge, as the Rate counters section gives for the results, and a write at the edge at which `pready_o` is sampled, after the counts of that edge. |
+| Unspecified edges | The specification does not say at which edge of an APB read a register other than the rate results is taken. The testbench takes every register read at its setup edge, as the Rate counters section gives for the results, and a write at the edge at which `pready_o` is sampled, after the counts of that edge. |
