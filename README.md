@@ -275,4 +275,5 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | The testbench's own HT evaluation uses the frame's twelve jets | The C model computes HT over all 24 candidates and every sums word is compared with it. The testbench's cross-check of the model is exact only when a crossing has fewer than twelve jets, so it is skipped on the others. |
 | The testbench does not compare frames read within 20 cycles of a resync | The spy tests accept either the aligned words or zeros there. The Alignment section now gives the first crossing read without alignment after a resync (its header beat leaves the receiver at `s + 5`), but neither the C model nor the spy tests have been checked against that edge. |
 | Events of an overloaded readout may be sent with data or as no-data | The Copy timing section allows either form when a record of the window is overwritten after the accept and before the header beat first appears. The model then takes the form the block sent, so `CNT_NODATA` follows it too. |
+| Busy from the ring lifetime rises one edge late (`readout_lifetime`) | With 16 events pending ahead of a waiting window, `busy_o` is set from the fourth edge after the record that puts that window 384 serials behind is written, while the Busy and drops section requires the third. The test stays in the list and fails. |
 | `STATUS` and the fast-command counters are predicted by the testbench's own decoder | The C model does not predict them. |
