@@ -449,6 +449,12 @@ Self-tests
      - A resync four edges after a window closes, while the free-running schedule still reads its
        last crossing, keeps the free-running crossing count and slots, and the next window aligns
        the block with the lanes' crossing numbers
+   * - copy forms
+     - On a 1,000-crossing orbit, an event whose header beat shows before any overwrite goes with
+       data, one whose header shows just after its first record is overwritten may go without
+       data, and one whose window is 600 serials behind at its accept goes without data, with
+       ``CNT_NODATA`` following the forms sent. Busy from the ring lifetime is open while that
+       window waits and clear from the third edge after its header beat
    * - counters
      - ``CNT_REFUSED`` and ``LANE_HEADER`` hold at 0xFFFF past 65,535 events, and a write of any
        data clears only the counter written

@@ -839,6 +839,104 @@ static void test_cancel(const char *cfg) {
         "alignment at the next window with the lanes' crossing numbers");
 }
 
+/* Copy forms and busy from the ring lifetime through the DPI functions */
+static void test_copy_forms(const char *cfg) {
+  printf("copy forms\n");
+  if (l1c_model_init(cfg, "readout", 9, -1, -1, -1, 0, 0)) {
+    check(0, "init");
+    return;
+  }
+  const long long r0 = 500, base = 700;
+  const int orbit = 1000, start = orbit - 100, crossings = 1300, latency = 128;
+  l1c_model_reset(r0);
+  int apb_errors = l1c_model_apb_write(r0 + 2, 0x0014, orbit, 0xF);
+  apb_errors += l1c_model_apb_write(r0 + 5, 0x0008, 1, 0xF);
+
+  int count = 0, aligned = 0, latest_index = -1;
+  long long made = -1, accept_edge = base + 10 * 700 + 5, overwrite = -1, late_header = -1;
+  long long first_serial = -1;
+  int forms[3] = {0, 0, 0}, beats[3] = {0, 0, 0}, behind_old = 0, allowed = 0;
+  int ring_before = 2, ring_after[4] = {2, 2, 2, 2};
+  long long end = base + 10LL * (crossings - 10);
+  for (long long edge = r0; edge < end; edge++) {
+    long long seq = (edge - base) / 10;
+    if (seq >= 0 && seq < crossings && edge == base + 10 * seq) {
+      if (seq > made) {
+        made = seq;
+        l1c_model_make_crossing(seq, (int)((seq + start) % orbit));
+      }
+      for (int l = 0; l < L1C_LANES; l++)
+        l1c_model_lane_frame(seq, l, edge, 0x3FF, 1, (int)((seq + start) % orbit), -1, -1);
+    }
+
+    /* Two accepts of a window five crossings behind the latest record, one of a window 600 behind */
+    if (edge == accept_edge || edge == accept_edge + 10 || edge == accept_edge + 20) {
+      for (int i = count - 1; i >= 0 && latest_index < 0; i--)
+        if (kept[i].edge + 9 <= accept_edge) latest_index = i;
+      const kept_frame *latest = &kept[latest_index];
+      aligned = (int)((latest->words[0][9] >> 48) & 1);
+      int last = edge == accept_edge + 20 ? latest->crossing - 600 : latest->crossing - 5;
+      first_serial = latest->serial - 9;
+      l1c_model_l1a(edge, ((last - 2 + latency) % orbit + orbit) % orbit, 1, 0, 0);
+    }
+    l1c_model_advance(edge);
+    long long frame_edge;
+    int crossing, serial;
+    while (l1c_model_frames_due(edge + 40) > 0 && l1c_model_next_frame(&frame_edge, &crossing, &serial) &&
+           count < 4096) {
+      kept_frame *f = &kept[count++];
+      f->edge = frame_edge;
+      f->crossing = crossing;
+      f->serial = serial;
+      f->words[0][9] = (uint64_t)l1c_model_frame_word(0, 9);
+      if (first_serial >= 0 && serial == first_serial + 512) overwrite = frame_edge + 9;
+    }
+
+    /* Event 0 shown at once, event 1 just after its first record is overwritten */
+    if (edge == accept_edge + 50) {
+      int number;
+      l1c_model_event_header(edge, 0);
+      l1c_model_next_event(0, &beats[0], &number);
+      forms[0] = l1c_model_event_forms();
+    }
+    if (overwrite >= 0 && edge == overwrite + 1) {
+      int number;
+      l1c_model_event_header(edge, 1);
+      l1c_model_next_event(1, &beats[1], &number);
+      forms[1] = l1c_model_event_forms();
+      allowed = l1c_model_event_sent_without_data();
+      beats[1] = (int)(((uint64_t)l1c_model_event_word(0, 0) >> 59) & 1) ? 1 : beats[1];
+      late_header = edge + 20;
+    }
+
+    /* Event 2, its window overwritten before the accept, holds busy until its header shows */
+    if (late_header >= 0 && edge == late_header) l1c_model_event_header(edge, 2);
+    int ring = l1c_model_busy_ring(edge);
+    if (late_header >= 0 && edge == late_header - 1) ring_before = ring;
+    if (late_header >= 0 && edge >= late_header && edge <= late_header + 3)
+      ring_after[edge - late_header] = ring;
+    if (late_header >= 0 && edge == late_header + 4) {
+      int number;
+      l1c_model_next_event(2, &beats[2], &number);
+      forms[2] = l1c_model_event_forms();
+      behind_old = l1c_model_event_behind();
+    }
+  }
+  printf("    busy from the ring lifetime %d before the header, %d %d %d %d from it\n", ring_before,
+         ring_after[0], ring_after[1], ring_after[2], ring_after[3]);
+  printf("    forms %d %d %d, beats %d %d %d, window 600 behind starts %d serials behind\n", forms[0],
+         forms[1], forms[2], beats[0], beats[1], beats[2], behind_old);
+  check(apb_errors == 0 && aligned, "aligned before the accepts");
+  check(forms[0] == 1 && beats[0] == 31, "event shown before any overwrite goes with data");
+  check(forms[1] == 3 && allowed == 1 && beats[1] == 1,
+        "event shown after an overwrite may go without data");
+  check(forms[2] == 2 && beats[2] == 1 && behind_old >= 512,
+        "window overwritten before the accept goes without data");
+  check(l1c_model_counter(0x0068) == 2, "CNT_NODATA follows the forms sent");
+  check(ring_before == -1 && ring_after[0] == -1 && ring_after[2] == -1 && ring_after[3] == 0,
+        "busy from the ring lifetime clear from the third edge after the last old header");
+}
+
 /* Counter width and clearing */
 static void test_counters(const char *cfg) {
   printf("counters\n");
@@ -930,6 +1028,7 @@ int main(int argc, char **argv) {
     test_pipeline(cfg);
     test_alignment(cfg);
     test_cancel(cfg);
+    test_copy_forms(cfg);
     test_counters(cfg);
     printf("%s: %d failure%s\n", failures ? "FAIL" : "PASS", failures, failures == 1 ? "" : "s");
     return failures ? 1 : 0;
