@@ -336,6 +336,36 @@ no edge for busy, it answers only where the pending count has been steady for 16
 hysteresis state is known. It leaves out the other causes of busy, so the testbench compares it
 with ``busy_o`` only in traffic without them.
 
+A crossing record is the latest in the ring from the edge at which word 9 of its frame is sent,
+as the Latency ring section gives, and an accept at that edge sees it. The testbench reports the
+edge at which each event's header beat first appears on ``m_axis_tdata_o``, and the model judges
+the event's form from it as the Copy timing section does:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Window
+     - Form
+   * - A crossing never written, overwritten before the accept, or holding another crossing
+     - without data, counted in ``CNT_NODATA`` at the fetch
+   * - Every record still in the ring when the header beat first appears
+     - with data
+   * - A record overwritten after the accept and before the header beat
+     - either. The model gives both forms, and the testbench tells it which one was sent, so the
+       event words and ``CNT_NODATA`` follow the block's choice
+
+The model also gives the part of busy that the ring lifetime sets. The Busy and drops section names
+the oldest pending event whose header beat has not appeared, but headers appear one event at a
+time, so that event never has 16 older events pending. The model therefore takes the event that the
+section describes, the one with 16 older events pending, which waits for a derandomizer slot. It
+answers 1 (busy must be set) while that event has its first crossing 384 or more serials behind the
+latest record, from the third edge after the record that puts it there and from the fourteenth edge
+after the strobe of its accept. It answers 0 (busy must be clear unless another cause sets it) from
+the third edge after every pending event whose header beat has not appeared is fewer than 384
+serials behind, and -1 otherwise. An accept taken while busy that may have been dropped makes the
+answer -1 until a later header shows whether it was.
+
 On request the model fills word 9 of lanes 16 to 23, which would carry row 26, with a non-zero
 pattern. The header CRC covers it and the towers of row 26 still read as zero.
 
@@ -374,7 +404,8 @@ stay a few edges clear of each of these points.
        ``ORBIT_LENGTH`` as written before the strobes of that edge. A write whose ``pready_o`` is
        sampled at that edge reaches the read timebase but not a strobe of the same edge
    * - Record in the ring
-     - From output header edge + 16, and an accept sees the records written before its edge
+     - From the edge at which word 9 of its frame is sent (output header edge + 9), and an
+       accept at that edge sees it
    * - Realignment that starts at the close of a window (``A = w0 + 16``)
      - The window closes with the lane words of that edge and the realignment then cancels its
        switch. The specification also says that such a window is dropped, so stimulus should
@@ -429,6 +460,12 @@ Self-tests
        starts in the idle gap before the new schedule keeps the count, and the next crossing is
        read three edges after the start. In both cases the next window aligns the block with the
        lanes' crossing numbers
+   * - copy forms
+     - On a 1,000-crossing orbit, an event whose header beat shows before any overwrite goes with
+       data, one whose header shows just after its first record is overwritten may go without
+       data, and one whose window is 600 serials behind at its accept goes without data, with
+       ``CNT_NODATA`` following the forms sent. Busy from the ring lifetime is open while that
+       window waits and clear from the third edge after its header beat
    * - counters
      - ``CNT_REFUSED`` and ``LANE_HEADER`` hold at 0xFFFF past 65,535 events, and a write of any
        data clears only the counter written
