@@ -4,7 +4,8 @@ Design review
 The plan of the block was reviewed before design work by reviewers who had no part in it. They
 worked concrete cases through it and reported only faults they could show. A second reading of
 the plan against the requirements added cases 11 to 14. Case 15 records edges of the
-specification that were moved after the design was built. The table keeps each failing case, its
+specification that were moved after the design was built, and case 16 a readout fault found
+after it was built. The table keeps each failing case, its
 severity, the fix, and the test or run that covers it. Test names are ``make`` targets or test
 names in ``make test``.
 
@@ -165,3 +166,18 @@ names in ``make test``.
        header on a 16-crossing orbit, by lock, by timeout and with a timeout of 0, an orbit
        length written on the edge at which both timebases take it and one edge later, and
        realignments from the window's last edge to the first aligned crossing).
+   * - 16
+     - A window that waits in the descriptor queue for 65,536 crossings or more, because the
+       sink stalls, finds in the ring a record written 128 × 512 serials later with the same
+       16-bit serial. When the orbit length divides 65,536 (16, 256 or 4,096 crossings) the
+       crossing number matches too, and the event is sent with the frames of other crossings.
+       Busy from the ring lifetime also fell after 32,768 crossings of waiting, because the
+       distance to the latest record wraps.
+     - data corruption
+     - Every queued descriptor and the copy engine's working event keep a sticky flag. It is set
+       when the ring writes the serial 512 after the window's first serial, or at the push when
+       the first record is already overwritten. A window with the flag set is sent without data,
+       and the flag of the oldest uncopied window also holds busy.
+     - The readout unit test (the sink stalled for 65,636 crossings on a 256-crossing orbit, the
+       windows left in the queue sent without data by the testbench's own rule, and busy held
+       for the whole stall), at both geometries.

@@ -882,11 +882,12 @@ of it. Every event is sent in exactly one of two forms:
 
 The other header fields are the same in both forms. A crossing is overwritten when the record
 512 serials after it is written. An event is sent without data when a crossing of its window
-was not written since reset, was overwritten before the accept (the latest record at the accept
-is 512 or more serials past it) or holds another crossing number or serial. It is sent with data
-when every crossing of its window is written with the expected crossing number and serial and
-none of them is overwritten before its header beat first appears on ``m_axis_tdata_o``. In every
-other case either form can be sent.
+was not written since reset, holds another crossing number or serial, or is overwritten before
+the window is copied, however long the window waits. A crossing overwritten before the accept
+(the latest record at the accept is 512 or more serials past it) is one such case. The event is
+sent with data when every crossing of its window is written with the expected crossing number
+and serial and none of them is overwritten before its header beat first appears on
+``m_axis_tdata_o``. In every other case either form can be sent.
 
 Busy and drops
 ~~~~~~~~~~~~~~

@@ -289,6 +289,10 @@ Error cases
    * - Accept window no longer in the ring
      - ``readout_harsh``, ``l1c_readout``
      - ``event_sent_without_data``
+   * - Window overwritten while it waits in the descriptor queue past the 16-bit serial, on an
+       orbit that divides it
+     - ``l1c_readout`` (sink stalled for 65,636 crossings on a 256-crossing orbit)
+     - none, the testbench counts the windows lost in the queue
    * - APB access to an unmapped address, a read-only register, a banked register while the
        switch is pending, a locked setting, or with a value out of range
      - ``l1c_ctrl``, ``reconfig``, every top-level test at start-up, ``registers`` (every range
@@ -457,6 +461,10 @@ case and the cover points that show the case was reached.
      - A lane that drops valid leaves an older crossing's words in the buffer
      - ``l1c_link_rx``
      - ``lane_lost_and_relocked``
+   * - 16
+     - A window held in the queue past the 16-bit serial is sent with another crossing's frames
+     - ``l1c_readout``
+     - ``event_sent_without_data``, and the testbench counts the windows lost in the queue
 
 
 Cover points

@@ -139,7 +139,7 @@ module l1c_readout_formal
 
   always_comb begin
     count_t index;
-    descriptor_t entry;
+    event_info_t entry;
     order_data_ok = 1'b1;
 
     // Output register
@@ -175,7 +175,7 @@ module l1c_readout_formal
       if (QueueCountWidth'(offset) < u_readout.u_queue.count_q) begin
         entry = u_readout.u_queue.u_ram.g_flops.memory[QueueIndexWidth'(
             u_readout.u_queue.read_index_q + QueueIndexWidth'(offset))];
-        if (!holds_watch(queue_index + count_t'(offset), entry.info.event_number)) begin
+        if (!holds_watch(queue_index + count_t'(offset), entry.event_number)) begin
           order_data_ok = 1'b0;
         end
       end

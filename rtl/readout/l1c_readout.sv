@@ -38,11 +38,13 @@ module l1c_readout
   descriptor_t push_descriptor;
   logic pop;
   descriptor_t queue_head;
+  logic queue_head_overwritten;
 
   // Ring
   logic ring_written;
   serial_t latest_serial;
   crossing_t latest_crossing;
+  serial_t overwritten_serial;
   logic [WrittenCountWidth-1:0] written_count;
   logic ring_read;
   logic [RingAddrWidth-1:0] ring_addr;
@@ -70,6 +72,7 @@ module l1c_readout
   // Busy
   logic oldest_valid;
   serial_t oldest_first_serial;
+  logic oldest_overwritten;
   logic event_sent;
 
   assign kept = push_reserve;
@@ -112,58 +115,66 @@ module l1c_readout
   );
 
   l1c_readout_queue u_queue (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .reserve_i        (push_reserve),
-      .push_i           (push),
-      .push_descriptor_i(push_descriptor),
-      .pop_i            (pop),
-      .full_o           (queue_full),
-      .empty_o          (queue_empty),
-      .head_o           (queue_head)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .reserve_i           (push_reserve),
+      .push_i              (push),
+      .push_descriptor_i   (push_descriptor),
+      .pop_i               (pop),
+      .full_o              (queue_full),
+      .empty_o             (queue_empty),
+      .head_o              (queue_head),
+      .head_overwritten_o  (queue_head_overwritten),
+      .written_i           (ring_written),
+      .latest_serial_i     (latest_serial),
+      .overwritten_serial_i(overwritten_serial)
   );
 
   l1c_readout_ring u_ring (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .record_valid_i   (record.valid),
-      .record_serial_i  (record.serial),
-      .record_crossing_i(record.crossing),
-      .record_word_i    (record.word),
-      .read_i           (ring_read),
-      .read_addr_i      (ring_addr),
-      .read_grant_o     (ring_grant),
-      .read_data_o      (ring_data),
-      .written_o        (ring_written),
-      .latest_serial_o  (latest_serial),
-      .latest_crossing_o(latest_crossing),
-      .written_count_o  (written_count)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .record_valid_i      (record.valid),
+      .record_serial_i     (record.serial),
+      .record_crossing_i   (record.crossing),
+      .record_word_i       (record.word),
+      .read_i              (ring_read),
+      .read_addr_i         (ring_addr),
+      .read_grant_o        (ring_grant),
+      .read_data_o         (ring_data),
+      .written_o           (ring_written),
+      .latest_serial_o     (latest_serial),
+      .latest_crossing_o   (latest_crossing),
+      .overwritten_serial_o(overwritten_serial),
+      .written_count_o     (written_count)
   );
 
   l1c_readout_copy u_copy (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .orbit_length_i       (cfg.orbit_length),
-      .queue_empty_i        (queue_empty),
-      .queue_head_i         (queue_head),
-      .pop_o                (pop),
-      .ring_written_i       (ring_written),
-      .latest_serial_i      (latest_serial),
-      .written_count_i      (written_count),
-      .ring_read_o          (ring_read),
-      .ring_addr_o          (ring_addr),
-      .ring_grant_i         (ring_grant),
-      .ring_data_i          (ring_data),
-      .sent_pointer_i       (sent_pointer),
-      .derand_write_o       (derand_write),
-      .derand_addr_o        (derand_write_addr),
-      .derand_data_o        (derand_write_data),
-      .header_write_o       (header_write),
-      .header_slot_o        (header_slot),
-      .header_o             (header),
-      .done_pointer_o       (done_pointer),
-      .oldest_valid_o       (oldest_valid),
-      .oldest_first_serial_o(oldest_first_serial)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .orbit_length_i          (cfg.orbit_length),
+      .queue_empty_i           (queue_empty),
+      .queue_head_i            (queue_head),
+      .queue_head_overwritten_i(queue_head_overwritten),
+      .pop_o                   (pop),
+      .ring_written_i          (ring_written),
+      .latest_serial_i         (latest_serial),
+      .overwritten_serial_i    (overwritten_serial),
+      .written_count_i         (written_count),
+      .ring_read_o             (ring_read),
+      .ring_addr_o             (ring_addr),
+      .ring_grant_i            (ring_grant),
+      .ring_data_i             (ring_data),
+      .sent_pointer_i          (sent_pointer),
+      .derand_write_o          (derand_write),
+      .derand_addr_o           (derand_write_addr),
+      .derand_data_o           (derand_write_data),
+      .header_write_o          (header_write),
+      .header_slot_o           (header_slot),
+      .header_o                (header),
+      .done_pointer_o          (done_pointer),
+      .oldest_valid_o          (oldest_valid),
+      .oldest_first_serial_o   (oldest_first_serial),
+      .oldest_overwritten_o    (oldest_overwritten)
   );
 
   l1c_readout_derand u_derand (
@@ -217,6 +228,7 @@ module l1c_readout
       .sent_i               (event_sent),
       .oldest_valid_i       (oldest_valid),
       .oldest_first_serial_i(oldest_first_serial),
+      .oldest_overwritten_i (oldest_overwritten),
       .latest_serial_i      (latest_serial),
       .busy_o               (fc.busy),
       .drained_o            (fc.drained)

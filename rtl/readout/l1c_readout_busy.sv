@@ -18,6 +18,7 @@ module l1c_readout_busy
     // Ring lifetime
     input logic    oldest_valid_i,
     input serial_t oldest_first_serial_i,
+    input logic    oldest_overwritten_i,
     input serial_t latest_serial_i,
 
     output logic busy_o,
@@ -42,7 +43,8 @@ module l1c_readout_busy
     else if (pending_d <= PendingWidth'(low_i)) level_busy_d = 1'b0;
   end
 
-  // Guard the oldest window against the ring overwriting it
+  // Guard the oldest window against the ring overwriting it. The distance wraps once the window
+  // waits past the 16-bit serial, so an overwritten window holds busy by its flag instead.
   assign behind = latest_serial_i - oldest_first_serial_i;
 
   always_ff @(posedge clk_i) begin
@@ -55,8 +57,8 @@ module l1c_readout_busy
     end else begin
       pending_q <= pending_d;
       level_busy_q <= level_busy_d;
-      lifetime_q   <= oldest_valid_i && !behind[SerialWidth-1] &&
-          (behind >= serial_t'(LifetimeLimit));
+      lifetime_q   <= oldest_valid_i && (oldest_overwritten_i ||
+          (!behind[SerialWidth-1] && behind >= serial_t'(LifetimeLimit)));
       busy_q <= level_busy_d || lifetime_q || !readout_enable_i;
       drained_q <= pending_d == '0;
     end

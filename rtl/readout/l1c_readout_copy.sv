@@ -12,11 +12,13 @@ module l1c_readout_copy
     // Descriptor queue
     input  logic        queue_empty_i,
     input  descriptor_t queue_head_i,
+    input  logic        queue_head_overwritten_i,
     output logic        pop_o,
 
     // Ring
     input  logic                            ring_written_i,
     input  serial_t                         latest_serial_i,
+    input  serial_t                         overwritten_serial_i,
     input  logic    [WrittenCountWidth-1:0] written_count_i,
     output logic                            ring_read_o,
     output logic    [    RingAddrWidth-1:0] ring_addr_o,
@@ -35,7 +37,8 @@ module l1c_readout_copy
 
     // Oldest event not yet copied
     output logic    oldest_valid_o,
-    output serial_t oldest_first_serial_o
+    output serial_t oldest_first_serial_o,
+    output logic    oldest_overwritten_o
 );
 
   typedef enum logic [1:0] {
@@ -46,6 +49,7 @@ module l1c_readout_copy
 
   copy_state_e state_q;
   descriptor_t work_q;
+  logic overwritten_q;
   serial_t last_serial_q;
   logic [SlotWidth-1:0] slot_q;
   logic [RecordIndexWidth-1:0] record_q;
@@ -185,8 +189,17 @@ module l1c_readout_copy
       ring_data_i[IntegrityWord*LaneWordWidth+:CrossingWidth] != response_crossing_q ||
       ring_data_i[IntegrityWord*LaneWordWidth+IntegritySerialLsb+:SerialWidth] != response_serial_q;
   assign record_crc_error = |(ring_data_i[QualityWord*LaneWordWidth+:LaneWordWidth] & CrcErrorMask);
-  assign no_data = no_data_q || mismatch;
+  assign no_data = no_data_q || mismatch || overwritten_q;
   assign crc_error = crc_error_q || record_crc_error;
+
+  // Keep watching the first record of the working event for its overwrite
+  always_ff @(posedge clk_i) begin
+    if (pop_o) begin
+      overwritten_q <= queue_head_overwritten_i;
+    end else if (ring_written_i && overwritten_serial_i == work_q.first_serial) begin
+      overwritten_q <= 1'b1;
+    end
+  end
 
   // Collect the flags of the window
   always_ff @(posedge clk_i) begin
@@ -225,5 +238,6 @@ module l1c_readout_copy
   assign oldest_valid_o = (state_q != CopyIdle) || !queue_empty_i;
   assign oldest_first_serial_o = (state_q != CopyIdle) ? work_q.first_serial
                                                         : queue_head_i.first_serial;
+  assign oldest_overwritten_o = (state_q != CopyIdle) ? overwritten_q : queue_head_overwritten_i;
 
 endmodule

@@ -14,13 +14,24 @@ module l1c_readout_queue
     input  logic        pop_i,
     output logic        full_o,
     output logic        empty_o,
-    output descriptor_t head_o
+    output descriptor_t head_o,
+    output logic        head_overwritten_o,
+
+    // Ring writes
+    input logic    written_i,
+    input serial_t latest_serial_i,
+    input serial_t overwritten_serial_i
 );
 
   logic [QueueIndexWidth-1:0] write_index_q;
   logic [QueueIndexWidth-1:0] read_index_q;
   logic [QueueCountWidth-1:0] reserved_q;
   logic [QueueCountWidth-1:0] count_q;
+  serial_t first_serial_q[DescriptorDepth];
+  logic [DescriptorDepth-1:0] overwritten_q;
+  logic [DescriptorDepth-1:0] hit;
+  serial_t push_behind;
+  logic push_overwritten;
 
   // Track reserved and filled entries
   always_ff @(posedge clk_i) begin
@@ -37,22 +48,46 @@ module l1c_readout_queue
     end
   end
 
-  // Store entries, the head is read in the same cycle
+  // Store the event fields, the head is read in the same cycle
   l1c_ram_dp #(
       .Depth      (DescriptorDepth),
-      .Width      ($bits(descriptor_t)),
+      .Width      ($bits(event_info_t)),
       .ReadLatency(0)
   ) u_ram (
       .clk_i       (clk_i),
       .write_i     (push_i),
       .write_addr_i(write_index_q),
-      .write_data_i(push_descriptor_i),
+      .write_data_i(push_descriptor_i.info),
       .read_i      (1'b1),
       .read_addr_i (read_index_q),
-      .read_data_o (head_o)
+      .read_data_o (head_o.info)
   );
 
-  assign full_o  = reserved_q == QueueCountWidth'(DescriptorDepth);
+  // Flag a window whose first record is already overwritten at the push
+  assign push_behind = latest_serial_i - push_descriptor_i.first_serial;
+  assign push_overwritten = written_i && !push_behind[SerialWidth-1] &&
+      (push_behind >= serial_t'(RingDepth));
+
+  // Keep first serials in flops and watch each one for its overwrite. A window can wait in the
+  // queue past the 16-bit serial, after which the ring again holds a record with its serial, so
+  // the overwrite is remembered rather than found at the copy.
+  for (genvar e = 0; e < DescriptorDepth; e++) begin : g_entries
+    assign hit[e] = written_i && (overwritten_serial_i == first_serial_q[e]);
+
+    always_ff @(posedge clk_i) begin
+      if (push_i && write_index_q == QueueIndexWidth'(e)) begin
+        first_serial_q[e] <= push_descriptor_i.first_serial;
+        overwritten_q[e]  <= push_overwritten;
+      end else if (hit[e]) begin
+        overwritten_q[e] <= 1'b1;
+      end
+    end
+  end
+
+  assign head_o.first_serial = first_serial_q[read_index_q];
+  assign head_overwritten_o = overwritten_q[read_index_q] || hit[read_index_q];
+
+  assign full_o = reserved_q == QueueCountWidth'(DescriptorDepth);
   assign empty_o = count_q == '0;
 
 endmodule

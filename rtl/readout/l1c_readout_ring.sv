@@ -23,6 +23,7 @@ module l1c_readout_ring
     output logic                              written_o,
     output serial_t                           latest_serial_o,
     output crossing_t                         latest_crossing_o,
+    output serial_t                           overwritten_serial_o,
     output logic      [WrittenCountWidth-1:0] written_count_o
 );
 
@@ -43,6 +44,7 @@ module l1c_readout_ring
   logic written_q;
   serial_t latest_serial_q;
   crossing_t latest_crossing_q;
+  serial_t overwritten_serial_q;
   logic [WrittenCountWidth-1:0] written_count_q;
 
   // Register the record so that no port reaches a macro pin. The latest serial below still
@@ -123,17 +125,19 @@ module l1c_readout_ring
     read_data_o[StoredWidth-1:0] = bank_data_q[read_bank_qq];
   end
 
-  // Follow the latest record and count records since reset
+  // Follow the latest record, the serial it replaces in the ring, and count records since reset
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      written_q         <= 1'b0;
-      latest_serial_q   <= '0;
-      latest_crossing_q <= '0;
-      written_count_q   <= '0;
+      written_q            <= 1'b0;
+      latest_serial_q      <= '0;
+      latest_crossing_q    <= '0;
+      overwritten_serial_q <= '0;
+      written_count_q      <= '0;
     end else if (record_valid_i) begin
-      written_q         <= 1'b1;
-      latest_serial_q   <= record_serial_i;
-      latest_crossing_q <= record_crossing_i;
+      written_q            <= 1'b1;
+      latest_serial_q      <= record_serial_i;
+      latest_crossing_q    <= record_crossing_i;
+      overwritten_serial_q <= record_serial_i - serial_t'(RingDepth);
       if (written_count_q != WrittenCountWidth'(RingDepth)) begin
         written_count_q <= written_count_q + 1'b1;
       end
@@ -143,6 +147,7 @@ module l1c_readout_ring
   assign written_o = written_q;
   assign latest_serial_o = latest_serial_q;
   assign latest_crossing_o = latest_crossing_q;
+  assign overwritten_serial_o = overwritten_serial_q;
   assign written_count_o = written_count_q;
 
 endmodule

@@ -10,6 +10,7 @@ module tb_l1c_readout;
   localparam longint WatchdogCycles = 3_000_000;
   localparam int unsigned RingRecords = 512;
   localparam int unsigned SerialSpan = 65536;
+  localparam int unsigned HistorySpan = 4 * SerialSpan;
   localparam int QualityWordIndex = 20;
   localparam int IntegrityWordIndex = 21;
 
@@ -44,6 +45,7 @@ module tb_l1c_readout;
     int          first_serial;
     int          accept_serial;
     bit          may_drop;
+    bit          lost_in_queue;
   } expected_event_t;
 
   logic clk_i = 1'b0;
@@ -135,16 +137,17 @@ module tb_l1c_readout;
     end
   endfunction
 
-  // Record history of the current epoch
-  int history_serial[SerialSpan];
-  int history_crossing[SerialSpan];
-  int history_epoch[SerialSpan];
+  // Record history of the current epoch, long enough to outlast a stall past the 16-bit serial
+  int history_serial[HistorySpan];
+  int history_crossing[HistorySpan];
+  int history_epoch[HistorySpan];
   int latest_serial = -1;
   int latest_crossing = 0;
 
   function automatic bit written(int serial);
     if (serial < 0) return 1'b0;
-    return history_serial[serial%SerialSpan] == serial && history_epoch[serial%SerialSpan] == epoch;
+    return history_serial[serial%HistorySpan] == serial &&
+        history_epoch[serial%HistorySpan] == epoch;
   endfunction
 
   // Shadow of the settings
@@ -179,6 +182,7 @@ module tb_l1c_readout;
   int cover_crc = 0;
   int cover_no_data = 0;
   int cover_drops = 0;
+  int cover_lost_in_queue = 0;
 
   function automatic void cover_event(expected_event_t ev, bit no_data, bit crc);
     int last_serial;
@@ -218,6 +222,22 @@ module tb_l1c_readout;
     return expected_q.size() + (in_flight ? 1 : 0);
   endfunction
 
+  // Mark events whose first crossing is overwritten while the derandomizer is full of older
+  // pending events, so that they cannot have been copied yet. Events that may have been dropped
+  // are not counted as older.
+  function automatic void mark_lost_in_queue();
+    int older;
+    older = in_flight ? 1 : 0;
+    foreach (expected_q[i]) begin
+      if (older >= DerandEvents && !expected_q[i].lost_in_queue &&
+          expected_q[i].first_serial + RingRecords <= latest_serial) begin
+        expected_q[i].lost_in_queue = 1'b1;
+        cover_lost_in_queue++;
+      end
+      if (!expected_q[i].may_drop) older++;
+    end
+  endfunction
+
   // Expected no-data outcome: 1 yes, 0 no, -1 either
   function automatic int expected_no_data(expected_event_t ev, output bit crc);
     bit bad;
@@ -231,8 +251,9 @@ module tb_l1c_readout;
       serial   = ev.first_serial + i;
       crossing = modulo(ev.first_crossing + i, ev.orbit);
       if (!written(serial)) bad = 1'b1;
-      else if (history_crossing[serial%SerialSpan] != crossing) bad = 1'b1;
+      else if (history_crossing[serial%HistorySpan] != crossing) bad = 1'b1;
       else if (serial + RingRecords <= ev.accept_serial) bad = 1'b1;
+      else if (ev.lost_in_queue) bad = 1'b1;
       else begin
         if (serial + RingRecords <= latest_serial) either = 1'b1;
         if (crc_flag(serial, epoch)) crc = 1'b1;
@@ -318,7 +339,7 @@ module tb_l1c_readout;
       record_bits_t expected_record;
       bit last;
       serial = current.first_serial + record_index;
-      expected_record = stored_record(serial, history_crossing[serial%SerialSpan], epoch);
+      expected_record = stored_record(serial, history_crossing[serial%HistorySpan], epoch);
       last = (record_index == current.length - 1) && (beat_index == BeatsPerRecord - 1);
       if (beat != expected_record[beat_index*AxisWidth+:AxisWidth])
         fail($sformatf(
@@ -369,6 +390,7 @@ module tb_l1c_readout;
     ev.first_serial = last_serial - shadow_length + 1;
     ev.accept_serial = latest_serial;
     ev.may_drop = fc.busy;
+    ev.lost_in_queue = 1'b0;
     expected_q.push_back(ev);
     accepts++;
     if (fc.busy) accepts_while_busy++;
@@ -457,9 +479,10 @@ module tb_l1c_readout;
           fail("testbench serials out of step");
         latest_serial = (latest_serial < 0) ? index : latest_serial + 1;
         latest_crossing = int'(record.crossing);
-        history_serial[latest_serial%SerialSpan] = latest_serial;
-        history_crossing[latest_serial%SerialSpan] = latest_crossing;
-        history_epoch[latest_serial%SerialSpan] = epoch;
+        history_serial[latest_serial%HistorySpan] = latest_serial;
+        history_crossing[latest_serial%HistorySpan] = latest_crossing;
+        history_epoch[latest_serial%HistorySpan] = epoch;
+        mark_lost_in_queue();
       end
       if (lifetime_armed && lifetime_cross < 0 && latest_serial - lifetime_serial >= 384)
         lifetime_cross = cycle;
@@ -731,7 +754,7 @@ module tb_l1c_readout;
     record.serial = '0;
     record.crossing = '0;
     record.word = '0;
-    for (int i = 0; i < SerialSpan; i++) history_serial[i] = -1;
+    for (int i = 0; i < HistorySpan; i++) history_serial[i] = -1;
 
     // Reset and first access
     start_phase("reset");
@@ -942,6 +965,39 @@ module tb_l1c_readout;
       fail("three bursts did not pile up past the old watermark");
     check_counters(ModelTarget ? 0 : dropped_seen, no_data_sent);
 
+    // Sink stalled past the 16-bit serial on an orbit that divides it, so that the records
+    // written over the queued windows carry their serials and crossing numbers again
+    start_phase("long stall");
+    configure(128, 5, 2, 63, 62);
+    clear_counters();
+    realign(0, 256, 13);
+    wait_serial(latest_serial + 30);
+    ready_percent = 0;
+    repeat (DerandEvents + 4) begin
+      accept_age(0);
+      tick(BeatsPerCrossing - 1);
+    end
+    first = expected_q[DerandEvents].first_serial;
+    wait_serial(first + RingRecords, RingRecords * BeatsPerCrossing);
+    begin
+      int busy_low;
+      busy_low = 0;
+      while (latest_serial < first + SerialSpan + 100) begin
+        tick();
+        if (!fc.busy) busy_low++;
+      end
+      if (busy_low > 0)
+        fail($sformatf("busy low for %0d cycles with a queued window past the ring", busy_low));
+    end
+    $display("[%0d] long stall: sink released %0d serials after the first queued window", cycle,
+             latest_serial - first);
+    ready_percent = 100;
+    drain();
+    if (no_data_sent < 4)
+      fail($sformatf(
+           "%0d no-data events, expected at least 4 windows lost in the queue", no_data_sent));
+    check_counters(0, no_data_sent);
+
     // Serials past sixteen bits
     start_phase("serial wrap");
     reset_block(3, 1000, 65000);
@@ -974,12 +1030,12 @@ module tb_l1c_readout;
 
     tick(10);
     $display(
-        "coverage: ring wrap %0d/%0d, orbit wrap %0d/%0d (windows of 1/5), ahead %0d, CRC %0d, no data %0d, drops %0d",
+        "coverage: ring wrap %0d/%0d, orbit wrap %0d/%0d (windows of 1/5), ahead %0d, CRC %0d, no data %0d, drops %0d, lost in queue %0d",
         cover_ring_wrap[1], cover_ring_wrap[5], cover_orbit_wrap[1], cover_orbit_wrap[5],
-        cover_ahead, cover_crc, cover_no_data, cover_drops);
+        cover_ahead, cover_crc, cover_no_data, cover_drops, cover_lost_in_queue);
     if (cover_ring_wrap[1] == 0 || cover_ring_wrap[5] == 0 || cover_orbit_wrap[1] == 0 ||
         cover_orbit_wrap[5] == 0 || cover_ahead == 0 || cover_crc == 0 || cover_no_data == 0 ||
-        cover_drops == 0)
+        cover_drops == 0 || cover_lost_in_queue < 4)
       fail("a required case was not reached");
     $display("[%0d] %0d events sent in all, %0d with no data, %0d drops", cycle, events_sent,
              cover_no_data, cover_drops);
