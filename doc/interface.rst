@@ -901,12 +901,11 @@ and until the first BC0 after reset or a phase relearn.
 Because the copy edge is not specified, busy from the ring lifetime is fixed only at its two
 ends, and between them it can be set or clear:
 
-* Take the oldest pending event whose header beat has not yet appeared on ``m_axis_tdata_o``.
-  While 16 older events are pending, the derandomizer is full and this event is not yet
-  copied. Busy must then be set on ``busy_o`` while its first crossing is 384 or more serials
-  behind the latest record, from the third edge after the record that puts it 384 serials
-  behind is written, or from the fourteenth edge after the edge at which the strobe of its
-  accept is sampled at the ports, whichever is later.
+* Take the pending event that has 16 older events pending. The derandomizer is then full and
+  this event is not yet copied. Busy must be set on ``busy_o`` while its first crossing is 384
+  or more serials behind the latest record, from the fourth edge after the record that puts it
+  384 serials behind is written, or from the fourteenth edge after the edge at which the strobe
+  of its accept is sampled at the ports, whichever is later.
 * Busy is not set by the ring lifetime from the third edge after every pending event whose
   header beat has not yet appeared on ``m_axis_tdata_o`` has its first crossing fewer than 384
   serials behind the latest record.

@@ -355,12 +355,10 @@ the event's form from it as the Copy timing section does:
      - either. The model gives both forms, and the testbench tells it which one was sent, so the
        event words and ``CNT_NODATA`` follow the block's choice
 
-The model also gives the part of busy that the ring lifetime sets. The Busy and drops section names
-the oldest pending event whose header beat has not appeared, but headers appear one event at a
-time, so that event never has 16 older events pending. The model therefore takes the event that the
-section describes, the one with 16 older events pending, which waits for a derandomizer slot. It
+The model also gives the part of busy that the ring lifetime sets. As the Busy and drops section
+does, it takes the event with 16 older events pending, which waits for a derandomizer slot. It
 answers 1 (busy must be set) while that event has its first crossing 384 or more serials behind the
-latest record, from the third edge after the record that puts it there and from the fourteenth edge
+latest record, from the fourth edge after the record that puts it there and from the fourteenth edge
 after the strobe of its accept. It answers 0 (busy must be clear unless another cause sets it) from
 the third edge after every pending event whose header beat has not appeared is fewer than 384
 serials behind, and -1 otherwise. An accept taken while busy that may have been dropped makes the

@@ -246,7 +246,7 @@ int l1c_model_event_sent_without_data(void);
 /* Busy from the ring lifetime at edge: 1 when busy_o must be set because
  * the event with 16 older events pending, which waits for a derandomizer
  * slot, has its first crossing 384 or more serials behind the latest record
- * (from the third edge after the record that puts it there, and from the
+ * (from the fourth edge after the record that puts it there, and from the
  * fourteenth edge after the strobe of its accept), 0 from the third edge
  * after every pending event whose header has not appeared is fewer than
  * 384 behind, and -1 when either is allowed. Call it on every edge after the header and fetch

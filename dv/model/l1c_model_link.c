@@ -1355,7 +1355,7 @@ int l1c_model_busy_ring(long long edge) {
   if (waiting && known && latest && !waiting->no_record) {
     long long first = waiting->last_serial - (waiting->length - 1);
     const slot_entry *behind = slot_of(first + BUSY_BEHIND);
-    if (latest->serial - first >= BUSY_BEHIND && behind && edge >= record_edge(behind) + 3 &&
+    if (latest->serial - first >= BUSY_BEHIND && behind && edge >= record_edge(behind) + 4 &&
         edge >= waiting->edge + 14)
       return 1;
   }

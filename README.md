@@ -330,5 +330,4 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | Rate results never saturate in a test | A 32-bit result cannot fill within one interval of at most 65,535 orbits, so only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
 | The testbench's own HT evaluation uses the frame's twelve jets | The C model computes HT over all 24 candidates and every sums word is compared with it. The testbench's cross-check of the model is exact only when a crossing has fewer than twelve jets, so it is skipped on the others. |
 | Events of an overloaded readout may be sent with data or as no-data | The Copy timing section allows either form when a record of the window is overwritten after the accept and before the header beat first appears. The model then takes the form the block sent, so `CNT_NODATA` follows it too. |
-| Busy from the ring lifetime rises one edge late (`readout_lifetime`) | With 16 events pending ahead of a waiting window, `busy_o` is set from the fourth edge after the record that puts that window 384 serials behind is written, while the Busy and drops section requires the third. The test stays in the list and fails. |
 | A realignment that starts as a window closes has two specified outcomes | The Alignment section drops a window that has not closed before the realignment's start `A`, and also cancels the switch of a window when `A` is `w0 + 16` or later, so `A = w0 + 16` is covered by both. The C model closes the window and cancels its switch there. No test starts a realignment within two edges of a window's close. |
