@@ -78,11 +78,12 @@ endif
 # The readout's ring and derandomizer macros are placed by hand in column stacks, each with a
 # channel on the side of its pins for the read registers and the bank select, because global
 # routing could not clear the ring's read data around the macros the macro placer had set. The
-# flatter core gives the channels more width. Global placement at 35% utilization still left the
-# top half percent of routing tiles at 1.08 times their capacity, so the core is larger.
+# flatter core gives the channels more width. A larger core made congestion worse: global
+# placement left the top half percent of routing tiles at 1.08 times their capacity at 35% and at
+# 1.60 or more at 28%.
 ifeq ($(DESIGN_NAME),l1c_readout)
   export MACRO_PLACEMENT_TCL = $(L1C_SYN_DIR)/readout_macros.tcl
-  export CORE_UTILIZATION = 28
+  export CORE_UTILIZATION = 35
   export CORE_ASPECT_RATIO = 0.7
   export PLACE_DENSITY = 0.50
 endif

@@ -137,9 +137,12 @@ full-size figures were not measured again. The window (†) was
 synthesized from its shared-partials change, before the sharing change described below, which was
 measured at the reduced geometry only.
 The link receiver, the calibration, the readout, the spy and the control unit (‡) were synthesized
-from this release's RTL, except that the readout's figures predate its bank read registers, which
-were measured at the reduced geometry only (2,816 more registers there).
-Their run times exclude the timing step.
+at commit 959d5e6. The link receiver (the lock wait counted in edges and the orbit length taken
+with the closed crossing's status), the control unit (every register read at its setup edge and
+the one event counter) and the readout (the bank read registers, the overwritten flag of each
+queued window and the event number from the control unit) changed after that. Their full-size
+figures were not measured again, and the readout was synthesized at the reduced geometry only
+(see below). Run times exclude the timing step.
 
 | Unit | Worst setup slack | Cells | Registers | Macros | Run time | Peak memory |
 |---|---|---|---|---|---|---|
@@ -264,7 +267,7 @@ Cells after synthesis at the reduced geometry:
 | `l1c_merge_sort` | 20,517 | +1094 ps | `make synth DESIGN=l1c_merge_sort GEOMETRY=reduced` |
 | `l1c_link_rx` | 23,107 and 12 register-file macros | +1409 ps | `make synth DESIGN=l1c_link_rx GEOMETRY=reduced` |
 | `l1c_pileup` | 30,560 | +830 ps | `make synth DESIGN=l1c_pileup GEOMETRY=reduced` |
-| `l1c_readout` | 35,489 and 18 SRAM macros | +944 ps | `make synth DESIGN=l1c_readout GEOMETRY=reduced` |
+| `l1c_readout` | 35,766 and 18 SRAM macros | not timed alone | `make pnr DESIGN=l1c_readout GEOMETRY=reduced`, its synthesis step |
 | `l1c_out_framer` | 36,187 | +1463 ps | `make synth DESIGN=l1c_out_framer GEOMETRY=reduced` |
 | `l1c_tower_cal` | 45,931 | +977 ps | `make synth DESIGN=l1c_tower_cal GEOMETRY=reduced` |
 | `l1c_window` | 63,159 | +558 ps | `make synth DESIGN=l1c_window GEOMETRY=reduced` |
