@@ -758,16 +758,16 @@ Results
      - Figure
      - Measured by
    * - Line coverage of the RTL
-     - 97.1% (697 of 718 points)
+     - 97.1% (695 of 716 points)
      - ``make coverage``
    * - Branch coverage of the RTL
-     - 97.9% (888 of 907 arms)
+     - 97.9% (912 of 932 arms)
      - ``make coverage``
    * - Cover points
-     - 105 of 105 hit, none waived
+     - 117 of 117 hit, none waived
      - ``make coverage``
    * - Runs
-     - 97 unit and top-level runs passed
+     - 105 unit and top-level runs passed
      - ``make coverage``
 
 

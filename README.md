@@ -96,9 +96,9 @@ CI runs `.ci/run`, which calls `make formal`, `make lint`, `make elab`, `make te
 ## Measured results
 
 Every figure below was measured on this repository with the command in its row. The `make run`
-figures come from this release's RTL and testbench. The `make test`, `make mutants`, `make formal`
-and `make coverage` figures come from one `.ci/run` of commit 959d5e6 on a clean clone with an
-empty HOME.
+figures come from commit 26ed4b0. The `make test`, `make mutants`, `make formal` and
+`make coverage` figures come from one `.ci/run` of commit 26ed4b0 on a clean clone with an empty
+HOME. The commits after it change the layout settings and the documents only.
 
 | Target | Requirement | Result | Measured by |
 |---|---|---|---|
@@ -108,12 +108,12 @@ empty HOME.
 | e/γ ET residual | same, with exact positions | 7,631 of 7,631 candidates (100%), 11,913 e/γ and 226,952 τ objects with no field mismatch | `make run SCENE=pileup N=20000 SEED=11` |
 | Readout | nothing lost, busy never raised at one accept per 40 crossings | 400 events, nothing lost, busy never rose in traffic | `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50` |
 | Readout, three bursts within 39 crossings | busy never raised | 14 events pending, busy low | `make unit` (`l1c_readout`) |
-| Tests | every test passes | 98 of 98 (model self-test, 14 unit testbenches, 83 top-level tests) | `make test` |
-| Mutants | every one killed or proved equivalent, at most two waived | 45 rows: 43 killed, 19 proved equivalent, 11 waived as equivalent, none surviving | `make mutants` |
-| Line and branch coverage | 90% each | 97.1% of 718 line points and 97.9% of 907 branch arms in the RTL | `make coverage` |
-| Cover points | every one hit or waived with a reason | 105 of 105 hit, none waived | `make coverage` |
+| Tests | every test passes | 106 of 106 (model self-test, 14 unit testbenches, 91 top-level tests) | `make test` |
+| Mutants | every one killed or proved equivalent, at most two waived | 45 rows: 44 killed, row 19 proved equivalent, none waived, none surviving | `make mutants` |
+| Line and branch coverage | 90% each | 97.1% of 716 line points and 97.9% of 932 branch arms in the RTL | `make coverage` |
+| Cover points | every one hit or waived with a reason | 117 of 117 hit, none waived | `make coverage` |
 | Formal | ordering, nothing lost, progress, at small sizes | nine proofs pass, eight unbounded: readout event order and drops only under busy, output frame order, the frame at its fixed slot and header spacing, lane alignment against skew, bank switch at crossing zero, merge sorter rank placement; sink service is bounded at 50 cycles | `make formal` |
-| CI time | half an hour on 8 cores, under 180 CPU-minutes | 37 minutes 46 seconds on this 8-core machine beside four layouts, 77.7 CPU-minutes (4,371 s user, 293 s system), peak 1.5 GB. A run of commit c06e7c7, whose tests and RTL are the same, took 23 minutes 7 seconds beside three layouts and 74.7 CPU-minutes. An earlier run of commit 504248d with nothing else running took 12 minutes 1 second and 59.6 CPU-minutes | `.ci/run` on a clean clone with an empty HOME |
+| CI time | half an hour on 8 cores, under 180 CPU-minutes | 35 minutes 52 seconds on this 8-core machine beside two or three layouts and, in its last twenty minutes, four syntheses, 118 CPU-minutes (6,762 s user, 316 s system), peak 1.4 GB. The readout's unit test grew from about 11 s to 38 s with its long-stall case, which every readout mutant runs again. An earlier run of commit 504248d with nothing else running took 12 minutes 1 second and 59.6 CPU-minutes | `.ci/run` on a clean clone with an empty HOME |
 
 Every proof runs at a reduced size, which its `dv/formal/*.sby` file states.
 
@@ -132,21 +132,19 @@ full-size logic as it was. The jet sorter's padded network and the link register
 lanes and the calibration's unmapped columns take effect only at the reduced geometry, the
 presort's wider rank comparison was proved equivalent at full size with Yosys. The framer's input
 stores later moved into `l1c_serial_store`, which took the framer's reduced-geometry synthesis
-from 36,386 cells (+1475 ps) to 36,187 cells (+1463 ps) with the same 7,643 registers. Its
-full-size figures were not measured again. The window (†) was
+from 36,386 cells (+1475 ps) to 36,187 cells (+1463 ps) with the same 7,643 registers. The window (†) was
 synthesized from its shared-partials change, before the sharing change described below, which was
 measured at the reduced geometry only.
-The link receiver, the calibration, the readout, the spy and the control unit (‡) were synthesized
-at commit 959d5e6. The link receiver (the lock wait counted in edges and the orbit length taken
-with the closed crossing's status), the control unit (every register read at its setup edge and
-the one event counter) and the readout (the bank read registers, the overwritten flag of each
-queued window and the event number from the control unit) changed after that. Their full-size
-figures were not measured again, and the readout was synthesized at the reduced geometry only
-(see below). Run times exclude the timing step.
+The calibration and the spy (‡) were synthesized at commit 959d5e6. The units marked § were
+synthesized at commit 9d3fb54, this release's RTL, four at a time with `NUM_CORES=1`: the link
+receiver (the lock wait counted in edges), the control unit (every register read at its setup
+edge and the one event counter), the readout (the bank read registers and the overwritten flag of
+each queued window) and the framer (its stores in `l1c_serial_store`). Run times exclude the
+timing step.
 
 | Unit | Worst setup slack | Cells | Registers | Macros | Run time | Peak memory |
 |---|---|---|---|---|---|---|
-| `l1c_link_rx` ‡ | +1190 ps | 88,121 | 14,433 | 48 | 8:12 | 0.6 GB |
+| `l1c_link_rx` § | +1189 ps | 88,880 | 14,438 | 48 | 7:13 | 0.6 GB |
 | `l1c_tower_cal` ‡ | +907 ps | 181,844 | 26,359 | 0 | 17:18 | 1.1 GB |
 | `l1c_pileup` * | +653 ps (ρ stage +711 ps) | 118,614 | 4,475 | 0 | 12:09 | 0.8 GB |
 | `l1c_window` † | +811 ps | 666,836 | 84,763 | 0 | about 88 min, on a heavily loaded machine | about 6 GB |
@@ -155,10 +153,10 @@ figures were not measured again, and the readout was synthesized at the reduced 
 | `l1c_cluster` * | +1043 ps | 116,005 | 7,188 | 0 | 13:11 | 0.9 GB |
 | `l1c_merge_sort` (each of two) | +961 ps | 99,783 | 7,297 | 0 | 11:57 | 0.9 GB |
 | `l1c_energy_sums` | +1006 ps | 37,019 | 4,415 | 0 | 3:06 | 0.5 GB |
-| `l1c_out_framer` * | +1474 ps | 37,020 | 7,787 | 0 | 4:31 | 0.4 GB |
-| `l1c_readout` ‡ | +952 ps | 55,998 | 10,726 | 24 | 2:21 | 0.5 GB |
+| `l1c_out_framer` § | +1436 ps | 36,902 | 7,787 | 0 | 2:15 | 0.4 GB |
+| `l1c_readout` § | +944 ps | 59,559 | 13,597 | 24 | 2:34 | 0.5 GB |
 | `l1c_spy` ‡ | +545 ps | 19,325 | 1,714 | 18 | 0:39 | 0.4 GB |
-| `l1c_ctrl` ‡ | +917 ps | 6,876 | 1,412 | 0 | 0:36 | 0.3 GB |
+| `l1c_ctrl` § | +951 ps | 6,827 | 1,444 | 0 | 1:03 | 0.3 GB |
 
 Run times are wall clock on this 8-core machine with up to three syntheses side by side
 (`NUM_CORES=2` or 3), so they are only a guide.
@@ -231,21 +229,26 @@ report or section, an unparsed line, any violation, or a layout whose constraint
 | l1c_merge_sort | Reduced geometry (4 cluster slots), 20,517 cells after synthesis against 99,783 at full size | 19,958 | 2,818 | +794 | +40 | +1520 | +32 | 0 | routed | `make pnr DESIGN=l1c_merge_sort GEOMETRY=reduced` |
 | l1c_link_rx | Reduced geometry (6 lanes), 23,107 cells and 12 register-file macros after synthesis against 88,121 cells and 48 macros at full size | 24,970 | 3,659 + 12 macros 1,226 | +778 | +65 | +1417 | +17 | 0 | routed | `make pnr DESIGN=l1c_link_rx GEOMETRY=reduced` |
 | l1c_pileup | Reduced geometry (4 core columns), 30,560 cells after synthesis against 118,614 at full size | 30,405 | 3,821 | +547 | +81 | +1335 | +50 | 0 | routed | `make pnr DESIGN=l1c_pileup GEOMETRY=reduced` |
-| l1c_window_row, part of l1c_window | Reduced geometry (4 core columns), row stage, one of three instances, 6,207 cells after synthesis | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | `make pnr DESIGN=l1c_window_row GEOMETRY=reduced` |
-| l1c_window_shared, part of l1c_window | Reduced geometry (4 core columns), partials shared between the centre rows, 8,047 cells after synthesis | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | `make pnr DESIGN=l1c_window_shared GEOMETRY=reduced` |
-| l1c_window_centre (CentreIndex 0), part of l1c_window | Reduced geometry (4 core columns), column stages of centre row 0, 10,735 cells after synthesis | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | `make pnr DESIGN=l1c_window_centre PARAMS="CentreIndex 0" GEOMETRY=reduced` |
-| l1c_window_centre (CentreIndex 1), part of l1c_window | Reduced geometry (4 core columns), column stages of centre row 1, 12,854 cells after synthesis | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | `make pnr DESIGN=l1c_window_centre PARAMS="CentreIndex 1" GEOMETRY=reduced` |
-| l1c_window_centre (CentreIndex 2), part of l1c_window | Reduced geometry (4 core columns), column stages of centre row 2, 13,157 cells after synthesis | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | `make pnr DESIGN=l1c_window_centre PARAMS="CentreIndex 2" GEOMETRY=reduced` |
-| l1c_window_buffer, part of l1c_window | Reduced geometry (4 core columns), line buffer and row masks, 6,546 cells after synthesis | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | TO FILL | `make pnr DESIGN=l1c_window_buffer GEOMETRY=reduced` |
+| l1c_window_row, part of l1c_window | Reduced geometry (4 core columns), row stage, one of three instances, 6,207 cells after synthesis | 7,085 | 1,067 | +471 | +45 | +1584 | +32 | 0 | routed | `make pnr DESIGN=l1c_window_row GEOMETRY=reduced` |
 
-l1c_window is laid out in parts: l1c_window_row, l1c_window_shared, l1c_window_centre (CentreIndex 0), l1c_window_centre (CentreIndex 1), l1c_window_centre (CentreIndex 2), l1c_window_buffer.
+l1c_window is laid out in parts: l1c_window_row, l1c_window_shared, l1c_window_centre (CentreIndex 0), l1c_window_centre (CentreIndex 1), l1c_window_centre (CentreIndex 2), l1c_window_buffer. Only the row stage has a layout yet.
+
+The first nine rows come from layouts made before the last change to `syn/constraints.sdc`, which
+now skips output ports when it looks for an input's first register. That change gives the same
+constraints to a unit whose inputs reach no output port without a register, which holds for all
+nine (the former text stopped on any such path, and none stopped), but `make pnr-table` compares
+the constraints byte for byte, and those layouts are not on this machine, so the table was not
+made again from them. The link receiver and the control unit changed after their layouts (see
+Synthesis). The row stage's row was made by `make pnr-table` over its own layout, at commit
+43b0ac5, whose SDC and row stage are those of this release.
 
 The flow took 26 minutes and 3.2 GB for the control unit, 31 minutes and 5.6 GB for the spy,
 29 minutes and 3.8 GB for the jet sorter, 42 minutes and 5.2 GB for the jet finder, 42 minutes and
 5.7 GB for the energy sums, 107 minutes and 7.0 GB for the cluster finder, 124 minutes and 7.2 GB
 for the merge sorter, 75 minutes and 8.9 GB for the link receiver and 58 minutes and 9.0 GB for the
 pileup unit, with three or four layouts
-and a CI run side by side on this 8-core machine. Detailed routing took most of the time.
+and a CI run side by side on this 8-core machine. The row stage took 78 minutes and 4.5 GB beside
+three other layouts and a CI run. Detailed routing took most of the time.
 
 Every data input except the reset is timed from the clock at the first register it feeds, because
 its driver (a register in a neighbouring unit or next to the block) sits on the same clock tree.
@@ -284,17 +287,22 @@ crossing tag and the η side, which no part contains.
 |---|---|---|---|---|
 | `l1c_window_row` | 3 | row stage of one arriving row: tower totals and the nine-, five- and three-wide row partials | 6,207 | +1040 ps |
 | `l1c_window_buffer` | 1 | line buffer of eight window rows and the row masks | 6,546 | +1770 ps |
-| `l1c_window_shared` | 1 | partials that several centre rows read: 9 × 9 and 5 × 5 row sums, runs of row maxima, 3 × 3 column sums | 8,047 | not timed, see Known issues |
+| `l1c_window_shared` | 1 | partials that several centre rows read: 9 × 9 and 5 × 5 row sums, runs of row maxima, 3 × 3 column sums | 8,047 | not timed |
 | `l1c_window_centre`, `CentreIndex` 0 | 1 | column stages and site registers of centre row 0 | 10,735 | +896 ps |
 | `l1c_window_centre`, `CentreIndex` 1 | 1 | the same for centre row 1 | 12,854 | +761 ps |
 | `l1c_window_centre`, `CentreIndex` 2 | 1 | the same for centre row 2 | 13,157 | +723 ps |
 
 The cells and slacks are after synthesis, measured by `make synth DESIGN=<part> GEOMETRY=reduced`,
-with `PARAMS="CentreIndex <n>"` for a centre row. The shared stage's run stops when OpenROAD
-reads the SDC, so its count is from the Yosys statistics of that run. Synthesized on their own,
+with `PARAMS="CentreIndex <n>"` for a centre row. The shared stage was synthesized before the SDC's last
+change, when its run stopped at the SDC, so its count is from the Yosys statistics of that run
+and it was not timed. Synthesized on their own,
 the eight instances add up to 69,960 cells, against 63,159 for the window synthesized whole. The
-layouts of the parts are the rows marked as parts of `l1c_window` in the layout table. Their run
-times and peak memory are TO FILL (wall time and peak memory of each part's `make pnr`).
+layouts of the parts are the rows marked as parts of `l1c_window` in the layout table.
+
+A part carries thousands of port bits for few cells (the line buffer 7,468 port bits for 6,546
+cells, a centre row 7,282), so `syn/config.mk` sizes each part's die by its pins: pins may sit on
+adjacent tracks, and the core utilization is 15% for the row stage, 6% for the shared stage and
+3% for the line buffer and the centre rows.
 
 A part with top parameters takes them in `PARAMS`, as names and values in pairs, which the flow
 hands to slang as `-G` options. Each set of values is built in a work folder of its own, named
@@ -322,9 +330,9 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 
 | Issue | Reason |
 |---|---|
-| Four units are not laid out | `make pnr` is met by the units in the layout table only. The readout's second attempt, with every input timed from its first register, met hold in clock tree synthesis after 6,187 hold buffers (worst setup slack +459 ps there) and then spent 48 minutes in global routing removing overflow around the ring's macro read data (3,716 congested spots after 5 extra iterations, 251 after 10, 32 after 15). It was stopped after 18 of 30 extra iterations, so that the layouts of the table could finish within the work's time. Its first attempt failed hold in clock tree synthesis (−131 ps after 9,046 buffers). The ring now registers the read data of each macro bank beside its macros, before the bank select, and `syn/config.mk` places the 18 macros by hand (`syn/readout_macros.tcl`) in six column stacks, each with a channel of 41 µm on its pin side, at 35% utilization and a density of 0.50. No layout past placement has used this yet. The framer's first attempt failed hold under the former constraints, and its second was stopped in detailed routing after 45 minutes at 12.5 GB with 5,686 violations, most of them M2 end-of-line and spacing. `syn/config.mk` now places the framer at 30% utilization and a density of 0.50, which no layout has used yet. The calibration (45,931 cells) and the window (63,159 cells) stay above 40,000 cells at the reduced geometry after two rounds of reduction. In the calibration, the 48 slope multipliers of a beat (8 × 8 bits, with their slope select) take 42%, the offset select, add and clamp 16%, the segment select 14%, the 3,840 flop bits of the two-bank tables 19% and the register read 6%. Every table bit is read every cycle, so the tables cannot move into a register-file macro. In the window, the sums and maxima of its 12 sites take about 55% and the row stages about 27%, and its 12,239 registers are mostly the registered site bus (3,132) and the line buffer. Both need a layout in parts or a layout slot of about 18 GB. |
-| The synthesis table does not come from one commit | The link receiver, the calibration, the readout, the spy and the control unit were synthesized from this release's RTL, the other units from commits 1f2e453 and 261c324 (the same full-size logic, see Synthesis), and the window's full-size figures predate its latest sharing change. Re-synthesizing every unit at one commit takes about two hours of machine time, which did not fit beside the layouts. The linked top is that of commit 1f2e453, before the elastic buffers moved into macros and the spy and the readout registered their macro writes. |
-| Full-size gate-level runs not made | The linked top has 2,007,762 cells. A probe of `l1c_link_rx` alone (360,703 cells, before its elastic buffers moved into macros) grew past 3.5 GB in Verilator after 13 minutes and past 3 GB in Icarus within 21 s, so the whole netlist does not fit in this machine's memory beside other work. `make gls GLS_RTL_UNITS="l1c_link_rx l1c_tower_cal l1c_pileup l1c_window l1c_jet_finder l1c_jet_sort l1c_cluster l1c_merge_sort l1c_energy_sums"` passes: `jet_single` in Verilator (613 crossings, latency 32, every frame and event checked) and the Icarus reset from X with every control output known, with `l1c_ctrl`, `l1c_spy`, `l1c_out_framer` and `l1c_readout` at gate level. These four units drive every checked control output. |
+| Units without a layout | `make pnr` is met by the units in the layout table only, and `make pnr-table` fails on this machine, where only the window's row stage has a layout. The readout registers each macro bank's read data before the bank select, and `syn/readout_macros.tcl` places its 18 macros in six column stacks with 41 µm channels. Its global placement at 35% utilization reached a routing congestion of 1.08 in the top 0.5% of tiles (0.53% of tiles overflowing), and was stopped there because the readout's RTL changed. At 28% the congestion was worse (1.60 to 1.80 after 8 routability iterations, 0.84% of tiles overflowing), and that run was stopped too. With the two earlier attempts (hold in clock tree synthesis, then global-routing overflow around the ring's read data) the readout has no layout. The congestion lies at the macros' pin edges, where the record ports reach all six channels and the stream gathers its beats from them, so a layout of the ring as a unit of its own is the next step. The calibration (45,931 cells) was laid out whole. Placement, clock tree synthesis and global routing finished with no routing overflow and a worst setup slack of +631 ps at WC after global routing, and detailed routing was stopped in its first iteration at 5.1 GB when the machine ran short of memory beside the framer's detailed routing and a CI run. The framer was laid out at 30% utilization and a density of 0.50, its third attempt. Placement, clock tree synthesis and global routing finished with no routing overflow and a worst setup slack of +565 ps at WC after global routing, but detailed routing left 6,747 violations after its first iteration and about 5,000 during its second, at 12.2 GB, when the work's time ran out (its second attempt, at 40%, had 5,686 after 45 minutes). The looser placement did not lower the count, so utilization is not the cure. The window's shared stage, line buffer and centre rows have no layout. Each part took more than an hour, and the shared stage could read the SDC only after its last change. |
+| The synthesis table does not come from one commit | The link receiver, the control unit, the readout and the framer were synthesized from this release's RTL, the calibration and the spy at commit 959d5e6 and the other units at commits 1f2e453 and 261c324 (the same full-size logic, see Synthesis). The window's full-size figures predate its latest sharing change. Re-synthesizing every unit at one commit takes about two hours of machine time, which did not fit beside the layouts. The linked top is that of commit 1f2e453, before the elastic buffers moved into macros, the spy and the readout registered their macro writes, and this release's changes to the link receiver, the control unit, the readout and the framer. |
+| Full-size gate-level runs not made | The linked top has 2,007,762 cells. A probe of `l1c_link_rx` alone (360,703 cells, before its elastic buffers moved into macros) grew past 3.5 GB in Verilator after 13 minutes and past 3 GB in Icarus within 21 s, so the whole netlist does not fit in this machine's memory beside other work. `make gls GLS_RTL_UNITS="l1c_link_rx l1c_tower_cal l1c_pileup l1c_window l1c_jet_finder l1c_jet_sort l1c_cluster l1c_merge_sort l1c_energy_sums"` passed in an earlier run, on netlists older than this release's RTL, and was not run for this release: `jet_single` in Verilator (613 crossings, latency 32, every frame and event checked) and the Icarus reset from X with every control output known, with `l1c_ctrl`, `l1c_spy`, `l1c_out_framer` and `l1c_readout` at gate level. These four units drive every checked control output. |
 | The reduced build differs in its registers | The lane and crossing fields of `SPY_ADDR` take the widths of the reduced build (3 and 4 bits), and the reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8), so that build does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
 | The sink service proof is bounded | `dv/formal/readout_serve.sby` is a bounded proof of 50 cycles. The other eight proofs are unbounded. |
 | The lane alignment proof's skew properties have no simulation form | They rest on the proof's lane model (offsets, lock and mask held, orbits at least 160 cycles apart). In simulation the checker tests the window membership, the 16 quiet cycles before the window and the start of the first aligned crossing instead. |
@@ -332,5 +340,9 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. CI was not measured on a 2-core machine. |
 | Rate results never saturate in a test | A 32-bit result cannot fill within one interval of at most 65,535 orbits, so only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
 | The testbench's own HT evaluation uses the frame's twelve jets | The C model computes HT over all 24 candidates and every sums word is compared with it. The testbench's cross-check of the model is exact only when a crossing has fewer than twelve jets, so it is skipped on the others. |
-| Events of an overloaded readout may be sent with data or as no-data | The Copy timing section allows either form when a record of the window is overwritten after the accept and before the header beat first appears. The model then takes the form the block sent, so `CNT_NODATA` follows it too. |
 | A realignment that starts as a window closes has two specified outcomes | The Alignment section drops a window that has not closed before the realignment's start `A`, and also cancels the switch of a window when `A` is `w0 + 16` or later, so `A = w0 + 16` is covered by both. The C model closes the window and cancels its switch there. No test starts a realignment within two edges of a window's close. |
+| The C model's resync end counts dropped accepts as pending | An accept dropped on a full descriptor queue stays pending in the model until the next event is fetched, and the model's `STATUS.resync_active` follows that count. No test was checked for a drop during a resync. |
+| An `ORBIT_LENGTH` write at the edge at which it is taken | The Alignment section gives both timebases the value after every write whose `pready_o` is sampled at or before `P + 13 + 10k`. The C model gives that value to the read timebase but not to a strobe of the same edge. No test writes the orbit length at that edge. |
+| The testbench predicts refused accepts near a resync's end from its own decoder | It clears the resync on `busy_o`. The scenes keep accepts away from that end, so the edge at which accepts are taken again is not checked at the top. |
+| Windows overwritten while they wait are checked only in the readout's testbench | The C model and the top-level testbench accept either form for a window overwritten after its accept. The no-data outcome of a window overwritten before its copy, however long it waited, is checked by the readout's unit testbench only, for events that have 16 older events pending. |
+| The C model clamps the sums | The Energy sums section states that no sum can exceed its field, which an elaboration check enforces. The model still clamps a sum that would not fit, which no test reaches. |
