@@ -330,7 +330,7 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 
 | Issue | Reason |
 |---|---|
-| Units without a layout | `make pnr` is met by the units in the layout table only, and `make pnr-table` fails on this machine, where only the window's row stage has a layout. The readout registers each macro bank's read data before the bank select, and `syn/readout_macros.tcl` places its 18 macros in six column stacks with 41 µm channels. Its global placement at 35% utilization reached a routing congestion of 1.08 in the top 0.5% of tiles (0.53% of tiles overflowing), and was stopped there because the readout's RTL changed. At 28% the congestion was worse (1.60 to 1.80 after 8 routability iterations, 0.84% of tiles overflowing), and that run was stopped too. With the two earlier attempts (hold in clock tree synthesis, then global-routing overflow around the ring's read data) the readout has no layout. The congestion lies at the macros' pin edges, where the record ports reach all six channels and the stream gathers its beats from them, so a layout of the ring as a unit of its own is the next step. The calibration (45,931 cells) was laid out whole. Placement, clock tree synthesis and global routing finished with no routing overflow and a worst setup slack of +631 ps at WC after global routing, and detailed routing was stopped in its first iteration at 5.1 GB when the machine ran short of memory beside the framer's detailed routing and a CI run. The framer was laid out at 30% utilization and a density of 0.50, its third attempt. Placement, clock tree synthesis and global routing finished with no routing overflow and a worst setup slack of +565 ps at WC after global routing, but detailed routing left 6,747 violations after its first iteration and about 5,000 during its second, at 12.2 GB, when the work's time ran out (its second attempt, at 40%, had 5,686 after 45 minutes). The looser placement did not lower the count, so utilization is not the cure. The window's shared stage, line buffer and centre rows have no layout. Each part took more than an hour, and the shared stage could read the SDC only after its last change. |
+| Units without a layout | `make pnr` is met by the units in the layout table only, and `make pnr-table` fails on this machine, where only the window's row stage has a layout. The readout registers each macro bank's read data before the bank select, and `syn/readout_macros.tcl` places its 18 macros in six column stacks with 41 µm channels. Its global placement at 35% utilization reached a routing congestion of 1.08 in the top 0.5% of tiles (0.53% of tiles overflowing), and was stopped there because the readout's RTL changed. At 28% the congestion was worse (1.60 to 1.80 after 8 routability iterations, 0.84% of tiles overflowing), and that run was stopped too. With the two earlier attempts (hold in clock tree synthesis, then global-routing overflow around the ring's read data) the readout has no layout. The congestion lies at the macros' pin edges, where the record ports reach all six channels and the stream gathers its beats from them, so a layout of the ring as a unit of its own is the next step. The calibration (45,931 cells) was laid out whole. Placement, clock tree synthesis and global routing finished with no routing overflow and a worst setup slack of +631 ps at WC after global routing, and detailed routing was stopped in its first iteration at 5.1 GB when the machine ran short of memory beside the framer's detailed routing and a CI run. The framer was laid out at 30% utilization and a density of 0.50, its third attempt. Placement, clock tree synthesis and global routing finished with no routing overflow and a worst setup slack of +565 ps at WC after global routing, but detailed routing left 6,747 violations after its first iteration (2,994 of them M2 end-of-line keep-out, 1,183 M2 rechecks) and about 5,000 during its second, at 12.2 GB, when the work's time ran out (its second attempt, at 40%, had 5,686 after 45 minutes). The looser placement did not lower the count, so utilization is not the cure. The window's shared stage, line buffer and centre rows have no layout. Each part took more than an hour, and the shared stage could read the SDC only after its last change. |
 | The synthesis table does not come from one commit | The link receiver, the control unit, the readout and the framer were synthesized from this release's RTL, the calibration and the spy at commit 959d5e6 and the other units at commits 1f2e453 and 261c324 (the same full-size logic, see Synthesis). The window's full-size figures predate its latest sharing change. Re-synthesizing every unit at one commit takes about two hours of machine time, which did not fit beside the layouts. The linked top is that of commit 1f2e453, before the elastic buffers moved into macros, the spy and the readout registered their macro writes, and this release's changes to the link receiver, the control unit, the readout and the framer. |
 | Full-size gate-level runs not made | The linked top has 2,007,762 cells. A probe of `l1c_link_rx` alone (360,703 cells, before its elastic buffers moved into macros) grew past 3.5 GB in Verilator after 13 minutes and past 3 GB in Icarus within 21 s, so the whole netlist does not fit in this machine's memory beside other work. `make gls GLS_RTL_UNITS="l1c_link_rx l1c_tower_cal l1c_pileup l1c_window l1c_jet_finder l1c_jet_sort l1c_cluster l1c_merge_sort l1c_energy_sums"` passed in an earlier run, on netlists older than this release's RTL, and was not run for this release: `jet_single` in Verilator (613 crossings, latency 32, every frame and event checked) and the Icarus reset from X with every control output known, with `l1c_ctrl`, `l1c_spy`, `l1c_out_framer` and `l1c_readout` at gate level. These four units drive every checked control output. |
 | The reduced build differs in its registers | The lane and crossing fields of `SPY_ADDR` take the widths of the reduced build (3 and 4 bits), and the reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8), so that build does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
