@@ -6,8 +6,9 @@ the specification. The top-level testbench drives the 24 lane PHY models, the fa
 source, the APB driver and a randomly ready AXI sink, and it checks every output frame and
 every readout event against the model over DPI, together with the fixed latency on every
 crossing and the three invariants of the requirements. The hardest units also have testbenches
-of their own. Assertions and cover points sit in the checkers of ``rtl/check``, which are bound
-into the units in every unit and top-level build. A few properties are also proved with
+of their own. Assertions and most cover points sit in the checkers of ``rtl/check``, which are
+bound into the units in every unit and top-level build, and the other cover points sit in the
+top-level testbench. A few properties are also proved with
 SymbiYosys (``make formal``), and ``make mutants`` shows that the tests catch one-line faults.
 
 Expected values always come from the model or from an evaluation in the testbench, never from
@@ -61,8 +62,9 @@ Features and targets
      - Tests
      - Cover points
    * - Lane lock, header check and lock loss
-     - ``l1c_link_rx``, ``links``, ``links_verify_cut``, ``links_lock_slow`` (verify and loss at 15,
-       timeout 128 crossings), every top-level test at start-up
+     - ``l1c_link_rx``, ``links``, ``links_verify_cut`` (the late lane cut while it verifies and
+       brought back inside a frame), ``links_lock_slow`` (verify and loss at 15, timeout 128
+       crossings), every top-level test at start-up
      - ``lock_hunt``, ``lock_verify``, ``lock_locked``, ``lock_hunt_to_verify``,
        ``lock_verify_to_locked``, ``lock_verify_to_hunt``, ``lock_locked_to_hunt``,
        ``lane_header_error``
@@ -162,13 +164,30 @@ Features and targets
      - ``l1c_ctrl``, ``reconfig``, ``reconfig_orbit200``, ``spy_bank``
      - ``bank_switch_with_accepts_in_flight``
    * - Spy buffer
-     - ``l1c_spy``, ``spy``, ``spy_rearm``, ``spy_reset`` and the other ``spy_*`` tests
+     - ``l1c_spy``, ``spy``, ``spy_rearm``, ``spy_reset``, ``spy_bank``, ``spy_faults``,
+       ``spy_mask``, ``spy_resync``, ``spy_wrap_zero`` (armed at crossing zero) and
+       ``spy_wrap_last`` (armed at a start crossing outside the orbit, which must keep the buffer
+       armed for more than an orbit, then at the orbit's last crossing, so that the 64 captured
+       crossings wrap through crossing zero)
      - ``spy_idle``, ``spy_armed``, ``spy_capturing``, ``spy_frozen``, ``spy_rearm_while_armed``,
        ``spy_rearm_while_capturing``, ``spy_rearm_when_frozen``, ``spy_read_refused``,
        ``spy_read_refused_while_settling``, ``spy_refill_before_write``, ``spy_refill_forwarded``
+   * - Memory wrappers
+     - ``l1c_ram_dp`` (eight depths and widths of ``l1c_ram_dp`` with a read latency of 0 or 1,
+       random writes and reads compared with a reference array, one read in eight aimed at the
+       address written on the same edge, which must return the old word), ``l1c_ram_dp_macro``
+       (the same cases built with the synthesis mapping on the fakeram models, where each case
+       must map to flops or macros as its size and ``ForceMacros`` give). Each case must check
+       reads and same-edge collisions
+     - none, the testbench counts the reads and collisions of each case
    * - Rate and error counters
-     - ``l1c_ctrl``, ``rates``, ``rates_interval``, ``rates_edge``, ``rates_saturate``,
-       ``counters_saturate``, ``rates_clear``, ``rates_write_edge``
+     - ``l1c_ctrl``, ``rates``, ``rates_interval`` (interval lengths written inside an interval
+       and next to its close), ``rates_edge`` (frames, accepts and events on closing edges, and
+       thresholds at the ET values of the model), ``rates_read`` (results and ``RATE_STATUS`` read
+       on one-orbit intervals with ``pready_o`` sampled before a closing edge, at it, and on both
+       edges around the copy of the results after it, each compared with the interval the model
+       gives for that edge), ``rates_saturate``, ``counters_saturate``, ``rates_clear``,
+       ``rates_write_edge``
      - ``rate_interval_closed``, ``rate_setting_written_before_close``,
        ``rate_setting_written_at_close``, ``rate_setting_written_after_close``, ``ctrl_counter_saturated``,
        ``ctrl_counter_cleared_at_saturation``, ``lane_counter_saturated``,
@@ -376,7 +395,8 @@ and they are tested in the same way: alone, in mid-traffic, followed by an acces
      - Cover points
    * - ``rst_ni`` in mid-traffic, APB access in the first cycle after it
      - ``reset_traffic``, ``spy_reset``, ``rates_reset``, and the unit testbenches
-       ``l1c_readout``, ``l1c_ctrl``, ``l1c_cluster``, ``l1c_merge_sort``, ``l1c_spy``
+       ``l1c_readout``, ``l1c_ctrl``, ``l1c_link_rx``, ``l1c_calo``, ``l1c_cluster``,
+       ``l1c_merge_sort``, ``l1c_energy_sums``, ``l1c_spy``
      - ``reset_during_readout``, ``apb_access_first_cycle_after_reset``,
        ``spy_reset_while_capturing``
    * - Resync by fast command and by ``CONTROL.resync`` under traffic
@@ -407,8 +427,9 @@ and they are tested in the same way: alone, in mid-traffic, followed by an acces
      - ``alignment_done``, ``switch_cancelled_while_idle``
    * - Counter reset, alone and with an accept in one word
      - ``commands``, ``l1c_ctrl``, ``l1c_readout``, ``fc_words`` (BC0, accept and counter reset in
-       one word, accept and counter reset, BC0 and counter reset, and BC0 and accept, each
-       followed by an accept whose event number and orbit counter are checked)
+       one word, accept and counter reset, and BC0 and counter reset, each followed by an accept
+       three crossings later, then BC0 and accept in one word). The event number and orbit
+       counter of every event are compared with the model
      - ``fc_counter_reset``, ``fc_two_commands_in_one_word``
 
 
@@ -490,6 +511,11 @@ case and the cover points that show the case was reached.
      - A lane that drops valid leaves an older crossing's words in the buffer
      - ``l1c_link_rx``
      - ``lane_lost_and_relocked``
+   * - 15
+     - Edges of a realignment, the lock wait and a new orbit length moved in the specification
+     - ``l1c_link_rx``, ``lock_wait_zero16``, ``lock_wait_zero15``, ``resync_status_edges``,
+       ``restart_align``, ``cancel_switch``, ``cancel_switch_idle``
+     - ``alignment_done``, ``align_zero_just_after_lock_wait``, ``switch_cancelled_while_idle``
    * - 16
      - A window held in the queue past the 16-bit serial is sent with another crossing's frames
      - ``l1c_readout``
@@ -499,8 +525,8 @@ case and the cover points that show the case was reached.
 Cover points
 ------------
 
-Every cover point is a ``cover property`` in a bound checker, and its label is the name that
-the report prints. Counts are summed over every instance of the checker (24 lane receivers, two
+Every cover point is a ``cover property`` in a bound checker or in the top-level testbench, and
+its label is the name that the report prints. Counts are summed over every instance of the checker (24 lane receivers, two
 merge sorters) and over every test. The points whose checker is ``tb_l1c_top`` belong to the
 top-level testbench. They fire on what its own evaluation of the inputs predicted and the ports
 then showed, so they confirm a case at the ports rather than a condition inside a unit.
@@ -747,8 +773,87 @@ table, fails on a waived point that is hit, and fails on a name that is no cover
 point is waived, so the section holds no table.
 
 
+Formal proofs
+-------------
+
+``make formal`` runs every ``dv/formal/*.sby`` file with SymbiYosys, 240 s each, and fails unless
+every proof ends in PASS. A time-out counts as a failure. Each proof reads the RTL and one of the
+checkers that simulation binds, at a reduced size that the head of its file states, with a
+harness in ``dv/formal`` that constrains the inputs as the specification allows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Proof
+     - Checker
+     - Property
+   * - ``bank_switch``
+     - ``l1c_bank_switch_checker``
+     - the read timebase flips the bank exactly at a requested crossing zero and holds it for the
+       crossing (full size, unbounded)
+   * - ``deskew_align``
+     - ``l1c_deskew_align_checker``
+     - a window opens only after 16 quiet cycles, lanes within 16 cycles of each other are all
+       aligned, a larger skew leaves a lane out of alignment, and aligned crossing k is read
+       2 + 10k edges after the latest arrival of the window (4 lanes, k-induction at depth 40)
+   * - ``merge_rank``
+     - ``l1c_merge_rank_checker``
+     - after every merge the held list is the top of the old list and the new beat, in order,
+       with zero in its empty places (3 slots, 2 held entries, k-induction at depth 4)
+   * - ``out_order``
+     - ``l1c_out_order_checker``
+     - every output header carries the previous crossing plus one, or zero after a nonzero
+       crossing, and wraps at the same crossing every orbit (k-induction at depth 40)
+   * - ``out_slot``
+     - ``l1c_out_order_checker``
+     - every crossing read leaves as exactly one frame at the fixed slot with the same crossing
+       number (k-induction at depth 30)
+   * - ``out_spacing``
+     - ``l1c_out_order_checker``
+     - consecutive output headers are ten to nineteen cycles apart (unbounded)
+   * - ``readout_order``
+     - ``l1c_readout_flow_checker``
+     - events leave in accept order with none lost, duplicated or made up (k-induction at
+       depth 20)
+   * - ``readout_busy``
+     - ``l1c_readout_flow_checker``
+     - an accept is dropped only while busy is asserted, and the pending count matches the
+       queues (unbounded)
+   * - ``readout_serve``
+     - ``l1c_readout_flow_checker``
+     - a complete event is never held longer than ``StallBound`` cycles (its derandomizer rows
+       plus four) while the sink is ready (bounded, 50 cycles from reset)
+
+The three output framer proofs run the receiver's read timebase with 4 lanes, 6-bit crossing
+numbers, an orbit of 50 and a fixed latency of 8 edges. The readout proofs use 2 descriptors,
+2 derandomizer events and 16 ring records, with the record stores and the window timing cut.
+
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds one-line faults of the RTL, one per row: the file, the line,
+the operator, the unit testbench that must catch it, and the line before and after the fault.
+``dv/mutants/draw.py`` draws the lines, half from control logic and half from datapath logic,
+and applies the first operator of its fixed list that fits. Later draws only add rows, and a row
+leaves the table only when its line is gone or the mutant no longer builds.
+
+``make mutants`` applies every row to its own copy of the RTL and runs the row's unit testbench.
+A mutant is killed when that testbench fails. A build failure is no kill and fails the run. A
+mutant that survives passes only when ``dv/mutants/dispositions.tsv`` waives it with a reason or
+names a proof of equivalence, which ``dv/mutants/prove.sh`` runs again with Yosys on every
+``make mutants``, or when ``dv/known_issues.txt`` lists it. Row 19 is proved equivalent: padding
+entries of the jet sort network hold invalid keys, and every exchange moves a saturation bit
+with its key, so an object word never receives a padding bit. No row is waived.
+
+
 Results
 -------
+
+The figures below come from one ``.ci/run`` of commit 26ed4b0 on a clean clone, the run that
+also gives the project's measured results. The commits after it change layout settings and
+documents only.
 
 .. list-table::
    :header-rows: 1
@@ -769,6 +874,12 @@ Results
    * - Runs
      - 105 unit and top-level runs passed
      - ``make coverage``
+   * - Formal proofs
+     - nine of nine pass, eight of them unbounded
+     - ``make formal``
+   * - Mutants
+     - 45 rows, 44 killed, row 19 proved equivalent, none waived
+     - ``make mutants``
 
 
 Line and branch coverage
