@@ -120,7 +120,7 @@ names in ``make test``.
      - The window opens only on a crossing-zero header that follows at least 16 cycles of
        searching without one. Otherwise the search waits for the next orbit.
      - The link receiver unit test (crossing-zero headers at cycles 0 and 16 with the search
-       starting at cycle 8, all 24 lanes aligned one orbit later, and exactly 15 and 16 quiet
+       starting at cycle 6, all lanes aligned one orbit later, and exactly 15 and 16 quiet
        cycles).
    * - 12
      - After reset or a relearned fast-command phase, the local crossing counter is wrong until
@@ -139,8 +139,10 @@ names in ``make test``.
        ring. Busy counts every pending event with levels 32 and 24, and also rises when the
        oldest uncopied window nears the end of its ring lifetime. Drops happen only on a full
        queue.
-     - The readout unit test (three bursts starting at crossings 0, 13 and 26 reach 14 pending
-       events with busy low, and the accept model over 20,000 crossings) and ``readout``.
+     - The readout unit test (three bursts starting at crossings 0, 13 and 26 must pile up at
+       least 12 pending events with busy never raised, and reached 14 in the measured run, and
+       the accept model over 20,000 crossings with busy never raised, both checked at the full
+       geometry) and ``readout``.
    * - 14
      - A lane that drops valid after payload word 4 leaves buffer slots holding towers of an
        older crossing, which enter the pipeline six rows from their position.
@@ -165,7 +167,13 @@ names in ``make test``.
      - The link receiver unit test (the lock wait ending 16 and 15 edges before a crossing-zero
        header on a 16-crossing orbit, by lock, by timeout and with a timeout of 0, an orbit
        length written on the edge at which both timebases take it and one edge later, and
-       realignments from the window's last edge to the first aligned crossing).
+       realignments from the window's last edge to the first aligned crossing). At the top,
+       ``lock_wait_zero16`` and ``lock_wait_zero15`` place the first crossing zero 16 and 15
+       edges after the end of the lock wait, ``resync_status_edges`` reads ``STATUS`` set up one
+       edge before, at and after the edge at which ``STATUS.aligned`` sets, and ``restart_align``,
+       ``cancel_switch`` and ``cancel_switch_idle`` start realignments inside a window, just
+       before one opens, and between its close and the first crossing of the new schedule, each
+       compared with the model.
    * - 16
      - A window that waits in the descriptor queue for 65,536 crossings or more, because the
        sink stalls, finds in the ring a record written 128 × 512 serials later with the same
@@ -179,5 +187,6 @@ names in ``make test``.
        the first record is already overwritten. A window with the flag set is sent without data,
        and the flag of the oldest uncopied window also holds busy.
      - The readout unit test (the sink stalled for 65,636 crossings on a 256-crossing orbit, the
-       windows left in the queue sent without data by the testbench's own rule, and busy held
-       for the whole stall), at both geometries.
+       windows left in the queue sent without data by the testbench's own rule, at least four of
+       them, and busy held from the time the first queued window is 512 serials behind to the
+       end of the stall), at both geometries.
