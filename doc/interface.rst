@@ -283,11 +283,13 @@ crossing whose header beat leaves at ``A + 3`` or earlier is read as the previou
 reads it. The lanes keep their lock meanwhile. While ``aligned`` is clear every lane reads as
 missing, and the output frames carry zero objects and zero sums (see Output lanes).
 
-A realignment that starts at ``w0 + 16`` or later, and no later than three edges before the
-header beat of crossing ``k`` of step 4 would leave the receiver, cancels that switch, and
-alignment starts again at step 1. The read timebase keeps its old crossing count and its old
-orbit length. With the header beat of its last crossing at ``B``, it reads the next crossing of
-the old count with its header beat at the later of ``B + 10`` and ``A + 3``, and headers follow
+A realignment that starts at ``w0 + 16`` drops the window, because the lane words of its start
+edge belong to the new alignment, and the read timebase goes on as before. A realignment that
+starts at ``w0 + 17`` or later, and no later than three edges before the header beat of crossing
+``k`` of step 4 would leave the receiver, cancels that switch, and alignment starts again at
+step 1. The read timebase keeps its old crossing count and its old
+orbit length. With the header beat of its last crossing at ``B``, at or before ``A``, it reads
+the next crossing of the old count with its header beat at the later of ``B + 10`` and ``A + 3``, and headers follow
 every ten edges from there. Either way it idles for less than one frame time. A realignment that
 starts at that header beat less two or later leaves crossing ``k`` aligned, and the crossings
 after it follow the rule above.
@@ -1478,8 +1480,8 @@ Requests that meet
    * - resync during an event
      - the event and every queued event are sent in full
    * - resync while aligning
-     - alignment restarts. A resync whose realignment starts from the last edge of the window
-       to three edges before the header beat of the first aligned crossing cancels the switch,
+     - alignment restarts. A resync whose realignment starts after the last edge of the window
+       and up to three edges before the header beat of the first aligned crossing cancels the switch,
        and the read timebase keeps its old crossing count and orbit length (see Alignment)
    * - counter reset and L1 accept in one command word
      - the accept takes the old event number, then the counters clear

@@ -328,10 +328,21 @@ testbench gives.
 the last crossing whose link status has left the receiver, which happens at the next crossing's
 read beat. ``STATUS.resync_active`` is set at the resync's start edge, one edge before the start
 of its realignment, and clears at the first later edge at which ``STATUS.aligned`` is set after
-it was clear and no event is pending, counting the events fetched at that edge.
+it was clear and no event is pending, counting the events fetched at that edge. A dropped accept
+is not pending. The model refuses an accept whose strobe is at the start edge or later and
+before the end, and takes one at the end edge, so the testbench reports the sink handshakes and
+the APB write that ends at an edge (``l1c_model_apb_ending``) before the strobe of that edge.
+
+Which accepts taken while busy are dropped depends on the copy edge, which the specification
+leaves open. The model judges each one at the third edge after its strobe. With fewer than 32
+older events pending, the queue cannot be full and the accept is kept. When no event has been
+fetched for 64 edges and every older window is in the ring, the 16 oldest events fill the
+derandomizer and the queue holds the rest, so the accept is dropped with 48 or more older events
+pending and kept with fewer. A drop found this way is counted in ``CNT_DROPPED`` at that edge.
+Otherwise the accept stays open until the event stream shows whether it was dropped.
 
 The model also counts the pending events, from each accept that is not refused to the fetch of
-its event, and gives the part of busy that ``BUSY_LEVELS`` sets. Because the specification gives
+its event or to its drop, and gives the part of busy that ``BUSY_LEVELS`` sets. Because the specification gives
 no edge for busy, it answers only where the pending count has been steady for 16 edges and the
 hysteresis state is known. It leaves out the other causes of busy, so the testbench compares it
 with ``busy_o`` only in traffic without them.
@@ -367,8 +378,9 @@ answer -1 until a later header shows whether it was.
 On request the model fills word 9 of lanes 16 to 23, which would carry row 26, with a non-zero
 pattern. The header CRC covers it and the towers of row 26 still read as zero.
 
-The testbench reports the events of one edge in a fixed order. The fast-command strobe comes
-first, then the lane words and sink handshakes of that edge, and the APB transfer last. A write
+The testbench reports the events of one edge in a fixed order. The lane words and sink
+handshakes of that edge come first, then the APB write that ends at the edge as a notice, the
+fast-command strobe, and the APB transfer last. A write
 is reported at the edge at which ``pready_o`` is sampled and takes effect after every count of
 that edge, because a write in the cycle of a count clears the counter. A read is reported at
 the edge at which its setup phase is sampled, where it takes its value, so it sees every count
@@ -382,8 +394,9 @@ transfer therefore always reaches the model after it, and the ``counters_strobe_
 A realignment starts at ``R0`` after reset, two edges after a resync strobe and one edge after
 the ``pready_o`` of a ``CONTROL.resync`` write, and the model follows the Alignment section from
 there: the end of the lock wait, the quiet rule, the window, the read beats that keep the
-previous alignment's reading, a cancelled switch, and the edge at which a new orbit length is
-taken. The bank flips at the first crossing 0 whose read beat is at least three edges after the
+previous alignment's reading, a window dropped by a realignment that starts as it closes, a
+cancelled switch, and the edge at which a new orbit length is taken. A strobe at that edge
+wraps at the value that an ``ORBIT_LENGTH`` write ending at the same edge leaves. The bank flips at the first crossing 0 whose read beat is at least three edges after the
 request's ``pready_o``.
 
 Where the specification leaves an edge open, the model fixes it as below. Stimulus should
@@ -397,17 +410,11 @@ stay a few edges clear of each of these points.
      - Model choice
    * - ``LANE_MASK`` write
      - Applies to crossings whose read beat is later
-   * - New orbit length on the fast-command side
-     - From the strobe at the last read beat of the first new crossing (``P + 13 + 10 k``), with
-       ``ORBIT_LENGTH`` as written before the strobes of that edge. A write whose ``pready_o`` is
-       sampled at that edge reaches the read timebase but not a strobe of the same edge
    * - Record in the ring
      - From the edge at which word 9 of its frame is sent (output header edge + 9), and an
        accept at that edge sees it
-   * - Realignment that starts at the close of a window (``A = w0 + 16``)
-     - The window closes with the lane words of that edge and the realignment then cancels its
-       switch. The specification also says that such a window is dropped, so stimulus should
-       keep clear of it
+   * - Drop of an accept taken while busy
+     - Decided at its third edge as described above, otherwise learned from the event stream
 
 Self-tests
 ----------
@@ -448,7 +455,7 @@ Self-tests
    * - alignment and readout
      - Frames before alignment, the output CRC chain, the quiet rule, the idle gap at each
        alignment, realign needed, lane masking, APB error responses, and no-data, behind, ahead
-       and dropped-accept events. From the fourth edge after the start of a realignment to the
+       events, and no drop of a busy accept with two events pending. From the fourth edge after the start of a realignment to the
        first crossing of the new schedule every frame has aligned clear, all lanes missing, no
        objects and zero sums, the frames read before it and from that crossing on are aligned,
        and no late crossing is counted

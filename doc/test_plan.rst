@@ -405,6 +405,31 @@ and they are tested in the same way: alone, in mid-traffic, followed by an acces
        the old and the new schedule, so the next crossing of the old count is read three edges
        after the start
      - ``alignment_done``, ``switch_cancelled_while_idle``
+   * - Resync with accepts dropped on a full descriptor queue
+     - ``resync_drop_status`` (three times, the sink stalls while 58 accepts arrive one per
+       crossing and a 59th comes in the word of a fast-command resync, so that it is dropped at
+       the second edge of the resync; the sink then drains before the next alignment). ``STATUS`` is
+       read set up one edge before, at and after the edge at which the resync ends, and every
+       read is compared with the model, which does not count the dropped accepts as pending
+     - ``resync_ended_after_drop``
+   * - First accept taken at the end of a resync
+     - ``resync_end_accepts`` (as ``resync_drop_status``, with an accept on every crossing from
+       each resync's start to three crossings after its end, and the strobes on the read beats,
+       so that one strobe falls on the edge at which the resync ends). The model decides which
+       accepts are refused, and the events and ``CNT_REFUSED`` are compared with it
+     - ``accept_taken_at_resync_end``
+   * - ``ORBIT_LENGTH`` written at the edge at which an alignment takes it
+     - ``orbit_take_edges`` (with readout disabled, a realignment whose ``ORBIT_LENGTH`` write has
+       its ``pready_o`` one edge after the take edge ``P + 13 + 10 k``, then one whose write ends
+       at that edge, each with the value that the local crossing counter reaches at the strobe of
+       that edge, followed by a read of ``CROSSING``)
+     - ``orbit_length_taken_at_strobe``, ``orbit_length_after_take_edge``
+   * - Realignment that starts as a window closes
+     - ``window_close_edges`` (``CONTROL.resync`` so that realignments start at ``w0 + 15``,
+       ``w0 + 16`` and ``w0 + 17`` of three successive windows, with 13 edges of skew, so that the
+       old schedule reads a crossing at ``w0 + 17`` and a cancelled switch would move it). Every
+       frame is compared with the model
+     - ``realign_at_window_close``
    * - Counter reset, alone and with an accept in one word
      - ``commands``, ``l1c_ctrl``, ``l1c_readout``, ``fc_words`` (BC0, accept and counter reset in
        one word, accept and counter reset, BC0 and counter reset, and BC0 and accept, each
@@ -673,6 +698,23 @@ then showed, so they confirm a case at the ports rather than a condition inside 
      - ``tb_l1c_top``
      - the model cancels an alignment switch with a realignment that starts while the read
        timebase is idle
+   * - ``resync_ended_after_drop``
+     - ``tb_l1c_top``
+     - busy falls at the end of a resync during which the model found an accept dropped
+   * - ``accept_taken_at_resync_end``
+     - ``tb_l1c_top``
+     - the model takes an accept whose strobe is at the edge at which a resync ends
+   * - ``orbit_length_taken_at_strobe``
+     - ``tb_l1c_top``
+     - a ``CROSSING`` read after an ``ORBIT_LENGTH`` write that ends at the take edge shows the
+       counter wrapped at the strobe of that edge, as the model does
+   * - ``orbit_length_after_take_edge``
+     - ``tb_l1c_top``
+     - a ``CROSSING`` read after an ``ORBIT_LENGTH`` write that ends one edge after the take edge
+       shows the counter not wrapped, as the model does
+   * - ``realign_at_window_close``
+     - ``tb_l1c_top``
+     - a realignment starts at ``w0 + 16``, the edge at which its window would close
    * - ``accept_window_older_than_ring``
      - ``tb_l1c_top``
      - an event whose first crossing was 512 or more serials behind the latest record at its

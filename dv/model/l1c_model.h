@@ -17,9 +17,11 @@ extern "C" {
  * runs its receiver and read schedule up to e - 1. Lane frames are therefore
  * reported no later than their header edge, and may be reported earlier.
  *
- * Events of one edge are reported in this order: the fast-command strobe
- * (l1c_model_l1a, l1c_model_resync, l1c_model_counter_reset), then the APB
- * transfer. An APB call at edge e runs the model through e first, so a
+ * Events of one edge are reported in this order: l1c_model_advance of the
+ * edge, the sink handshakes (l1c_model_event_header, l1c_model_next_event),
+ * the APB write that ends at the edge (l1c_model_apb_ending), the
+ * fast-command strobe (l1c_model_l1a, l1c_model_resync,
+ * l1c_model_counter_reset), then the APB transfer. An APB call at edge e runs the model through e first, so a
  * write takes effect after every count of its own edge (a write in the
  * cycle of a count clears the counter), and a read sees every count up to
  * and including e. A read is reported at its setup edge, where it takes its
@@ -42,10 +44,7 @@ extern "C" {
  *  - The crossing record is in the ring, and is the latest record, from the
  *    edge at which word 9 of its frame is sent (output header edge + 9), as
  *    the specification gives. An accept at that edge sees it.
- *  - A realignment that starts at the edge at which a window closes
- *    (w0 + 16) closes that window first and then cancels its switch.
- *  - A strobe at the last read beat of the first new crossing wraps at the
- *    new orbit length as written before the APB write of that edge.
+ *  - Drops of accepts taken while busy: see l1c_model_busy_ring.
  * The alignment, the read beats of a realignment and of a cancelled switch,
  * the bank flip and the register read edges follow the specification.
  *  - A frame is read when its header was recorded (lane locked at arrival)
@@ -195,12 +194,21 @@ int l1c_model_frame_residual(int cls, int index, double *fixed_et,
 
 /* Reports an L1 accept decoded at edge, at local crossing t, with the
  * orbit counter at the accept. refused is 1 when the testbench knows the
- * block refuses it (before the first BC0, phase error, resync, readout
- * disabled). busy is busy_o at the accept: such an accept may be dropped.
- * When an accept and a counter reset or a resync come in one word, call
- * this function first. */
-void l1c_model_l1a(long long edge, int local_crossing, long long orbit_count,
-                   int refused, int busy);
+ * block refuses it (before the first BC0, phase error, readout disabled).
+ * The model adds the resync, from its start edge up to the edge before its
+ * end, and returns 1 when the accept is refused. busy is busy_o at the
+ * accept: only such an accept may be dropped. When an accept and a counter
+ * reset or a resync come in one word, call this function first. */
+int l1c_model_l1a(long long edge, int local_crossing, long long orbit_count,
+                  int refused, int busy);
+
+/* Edge at which the latest resync ended, -2 while one is under way and -1
+ * before the first. */
+long long l1c_model_resync_end(void);
+
+/* Accepts found dropped since reset, at their third edge or from the
+ * stream. */
+int l1c_model_accepts_dropped(void);
 
 /* Fetches the expected event for the event number seen in the block's
  * header beat. Accepts taken while busy that the block skipped are counted
@@ -260,12 +268,21 @@ int l1c_model_busy_ring(long long edge);
  * pending from its accept to the fetch of its event, so call this after
  * l1c_model_l1a and l1c_model_next_event of the same edge. The other causes
  * of busy (reset, resync, readout disabled, phase error, no BC0 yet, an old
- * uncopied window) are not included, and an accept dropped on a full queue
- * stays pending until the next event is fetched. */
+ * uncopied window) are not included, and an accept that the model cannot
+ * yet tell kept or dropped stays pending until the event stream shows. */
 int l1c_model_busy_level(long long edge);
 
 /* Accepted events whose last beat has not been fetched. */
 int l1c_model_pending(void);
+
+/* Reports the APB write whose pready_o is sampled at edge, before the
+ * fast-command strobe of that edge, so that the strobe sees a CONTROL.resync
+ * or an ORBIT_LENGTH taken at that edge. The write itself is still reported
+ * by l1c_model_apb_write. */
+void l1c_model_apb_ending(long long edge, int addr, int data, int strb);
+
+/* Returns 1 while an alignment window is open, with its opening edge. */
+int l1c_model_window_open(long long *window_open);
 
 /* Counters and fast-command code */
 

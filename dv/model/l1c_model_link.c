@@ -19,6 +19,8 @@
 #define RECORD_WORD9 9
 #define BUSY_BEHIND 384
 #define DERANDOMIZER 16
+#define DESCRIPTORS 32
+#define DROP_QUIET 64
 
 enum { HUNT, VERIFY, LOCKED };
 enum { NEXT_UNKNOWN, NEXT_GOOD, NEXT_BAD };
@@ -71,7 +73,7 @@ typedef struct {
 typedef struct {
   long long edge, orbit_count, last_serial, latest_serial, header_edge;
   int local_crossing, event_number, droppable, first_crossing, length, orbit, quadrant, side;
-  int no_record, behind, dropped;
+  int no_record, behind, dropped, drop_counted;
 } accept_entry;
 
 static struct {
@@ -123,7 +125,7 @@ static struct {
   long long unaligned_from, unaligned_after;
 
   /* old schedule, kept until the new one reads its first crossing */
-  int switch_waiting, old_crossing, old_orbit, old_aligned;
+  int switch_waiting, old_crossing, old_orbit, old_aligned, cancel_after_beat;
   long long last_old_beat;
   int realign_needed;
 
@@ -152,8 +154,17 @@ static struct {
   /* STATUS: link status of the last crossing that left the receiver, and the resync */
   int status_aligned, status_realign;
   int resync_active, resync_saw_unaligned;
-  long long resync_start, accept_edge;
+  long long resync_start, accept_edge, resync_end;
   int accepts_at_edge;
+
+  /* write whose pready_o is sampled at the current edge, reported before the strobe */
+  long long due_edge;
+  int due_addr;
+  uint32_t due_value, due_bytes;
+
+  /* drops found at the third edge after the accept, and the last fetch */
+  long long last_fetch;
+  int accepts_dropped;
 
   /* fast-command decoder and local timebase */
   int fc_have_phase, fc_phase, fc_phase_error;
@@ -165,6 +176,8 @@ static struct {
 } m;
 
 static void fc_reset(void);
+static void pending_change(long long edge, int amount);
+static const slot_entry *latest_record(long long edge);
 
 /* Scene store */
 static crossing_entry *store_get(long long seq) {
@@ -433,8 +446,8 @@ static void alignment_step(long long edge, uint32_t zero_lanes) {
   if (m.align_state == ALIGN_WINDOW && edge == m.window_open + 16) finish_alignment(edge);
 }
 
-/* A realignment that starts from the close of a window to three edges before the new schedule's
- * first read beat cancels the switch. The old count goes on, its next read beat no earlier than
+/* A realignment that starts after the close of a window and up to three edges before the new
+ * schedule's first read beat cancels the switch. The old count goes on, its next read beat no earlier than
  * three edges after the start. */
 static void cancel_switch(long long edge) {
   m.cancels++;
@@ -454,7 +467,9 @@ static void cancel_switch(long long edge) {
 
 /* Start a realignment at edge, before the lane words of that edge */
 static void start_realignment(long long edge) {
-  if (m.switch_waiting && edge <= m.new_beat - 3) {
+  if (m.switch_waiting && edge <= m.new_beat - 3 && edge == m.next_beat) {
+    m.cancel_after_beat = 1;
+  } else if (m.switch_waiting && edge <= m.new_beat - 3) {
     cancel_switch(edge);
   } else if (m.switch_waiting) {
     m.realign_after_switch = 1;
@@ -667,10 +682,47 @@ static void resync_end_step(long long edge) {
     return;
   }
   int pending = m.pending - (m.accept_edge > last ? m.accepts_at_edge : 0);
-  if (m.resync_saw_unaligned && pending <= 0) m.resync_active = 0;
+  if (m.resync_saw_unaligned && pending <= 0) {
+    m.resync_active = 0;
+    m.resync_end = last;
+  }
+}
+
+/* Judge the drop of each accept at the third edge after its strobe. The queue holds at most the
+ * pending events, so fewer than 32 older ones keep it. With nothing fetched for DROP_QUIET edges
+ * and every older window in the ring, the 16 oldest fill the derandomizer and the queue holds
+ * the rest, so 48 or more drop it. Otherwise the stream tells. */
+static void drop_step(long long edge) {
+  long long drop_edge = edge - 1;
+  const slot_entry *settled = latest_record(drop_edge - DROP_QUIET);
+  int older = 0, open = 0, unsettled = 0;
+  for (int i = 0; i < m.accept_count; i++) {
+    accept_entry *a = &m.accepts[(m.accept_head + i) % ACCEPT_QUEUE];
+    if (a->dropped) continue;
+    if (a->edge + 3 > drop_edge) break;
+    if (a->edge + 3 == drop_edge && a->droppable) {
+      int fetched_here = m.last_fetch == drop_edge;
+      int quiet = m.last_fetch < drop_edge - DROP_QUIET && !open && !unsettled && settled;
+      if (older + open + fetched_here < DESCRIPTORS) {
+        a->droppable = 0;
+      } else if (quiet && older >= DESCRIPTORS + DERANDOMIZER) {
+        a->dropped = a->drop_counted = 1;
+        m.accepts_dropped++;
+        m.count_dropped = saturating_increment(m.count_dropped);
+        pending_change(drop_edge, -1);
+        continue;
+      } else if (quiet) {
+        a->droppable = 0;
+      }
+    }
+    if (a->droppable && a->header_edge < 0) open++;
+    else older++;
+    if (a->no_record || !settled || a->last_serial > settled->serial) unsettled = 1;
+  }
 }
 
 static void step(long long edge) {
+  drop_step(edge);
   resync_end_step(edge);
 
   /* Take the new orbit length after the writes of the edge of the first new crossing's last beat */
@@ -682,9 +734,9 @@ static void step(long long edge) {
   for (int l = 0; l < L1C_LANES; l++)
     if (lane_step(l, edge)) zero_lanes |= 1u << l;
 
-  /* A window that closes at the start of a realignment closes first, and its switch is cancelled */
+  /* The lane words of the start edge belong to the new alignment, so a window that would close
+   * at that edge is dropped */
   if (m.realign_count && m.realign_at[0] <= edge) {
-    if (m.align_state == ALIGN_WINDOW && edge == m.window_open + 16) alignment_step(edge, zero_lanes);
     while (m.realign_count && m.realign_at[0] <= edge) {
       memmove(&m.realign_at[0], &m.realign_at[1], sizeof(long long) * (size_t)(m.realign_count - 1));
       m.realign_count--;
@@ -693,6 +745,12 @@ static void step(long long edge) {
   }
   if (m.align_state != ALIGN_IDLE) alignment_step(edge, zero_lanes);
   if (edge == m.next_beat) create_slot(edge);
+
+  /* An old read beat at the start edge is still read, and the cancel follows it */
+  if (m.cancel_after_beat) {
+    m.cancel_after_beat = 0;
+    cancel_switch(edge);
+  }
   while (m.slots_evaluated < m.slots_created) {
     slot_entry *slot = &m.slots[m.slots_evaluated % SLOT_HISTORY];
     if (edge < slot->beat + 8) break;
@@ -789,6 +847,7 @@ void l1c_model_reset(long long edge_r0) {
   m.epoch_first_pending = 0;
   m.schedule_switch = 0;
   m.switch_waiting = 0;
+  m.cancel_after_beat = 0;
   m.realign_needed = 0;
   m.slots_created = m.slots_evaluated = m.fetch_serial = 0;
   m.fetched = NULL;
@@ -804,6 +863,10 @@ void l1c_model_reset(long long edge_r0) {
   m.resync_active = m.resync_saw_unaligned = 0;
   m.accept_edge = -1;
   m.accepts_at_edge = 0;
+  m.resync_end = -1;
+  m.due_edge = -1;
+  m.last_fetch = edge_r0 - 2 * DROP_QUIET;
+  m.accepts_dropped = 0;
   fc_reset();
 }
 
@@ -888,6 +951,13 @@ int l1c_model_apb_write(long long edge, int addr, int data, int strb) {
       return 0;
     }
   }
+}
+
+void l1c_model_apb_ending(long long edge, int addr, int data, int strb) {
+  m.due_edge = edge;
+  m.due_addr = addr & 0xFFFC;
+  m.due_bytes = byte_mask(strb);
+  m.due_value = (uint32_t)data & m.due_bytes;
 }
 
 int l1c_model_apb_read(long long edge, int addr, int *data, int *pslverr) {
@@ -984,6 +1054,27 @@ void l1c_model_counter_reset(long long edge) {
   m.fc_orbit_count = 0;
 }
 
+/* Orbit length of the local crossing counter at a strobe. The strobe at the take edge already
+ * wraps at the value that a write of the same edge leaves. */
+static int strobe_orbit(long long edge) {
+  if (m.orbit_take_edge < 0 || edge < m.orbit_take_edge) return m.read_orbit;
+  uint32_t value = m.global[L1C_G_ORBIT];
+  if (edge == m.orbit_take_edge && m.due_edge == edge && m.due_addr == 0x0014) {
+    uint32_t merged = ((value & ~m.due_bytes) | m.due_value) & l1c_reg_mask(0x0014);
+    if (merged >= 16 && !(m.global[L1C_G_CONTROL] & 1u)) value = merged;
+  }
+  return (int)value;
+}
+
+long long l1c_model_resync_end(void) { return m.resync_active ? -2 : m.resync_end; }
+
+int l1c_model_accepts_dropped(void) { return m.accepts_dropped; }
+
+int l1c_model_window_open(long long *window_open) {
+  *window_open = m.window_open;
+  return m.align_state == ALIGN_WINDOW;
+}
+
 /* Fast-command decoder */
 static void fc_reset(void) {
   m.fc_have_phase = m.fc_phase = m.fc_phase_error = 0;
@@ -1041,7 +1132,7 @@ int l1c_model_fc_strobe(long long edge, int word) {
   int command = 0;
   int kind = l1c_hamming_decode(word & 0xFF, &command);
   if (kind == 1) m.count_fc_single = saturating_increment(m.count_fc_single);
-  int orbit = m.orbit_take_edge >= 0 && edge >= m.orbit_take_edge ? (int)m.global[L1C_G_ORBIT] : m.read_orbit;
+  int orbit = strobe_orbit(edge);
   m.fc_crossing = m.fc_crossing + 1 >= orbit ? 0 : m.fc_crossing + 1;
   if (kind == 2) {
     m.count_fc_double = saturating_increment(m.count_fc_double);
@@ -1058,7 +1149,7 @@ int l1c_model_fc_strobe(long long edge, int word) {
 
 int l1c_model_fc_orbit(long long edge) {
   simulate_to(edge);
-  return m.orbit_take_edge >= 0 && edge >= m.orbit_take_edge ? (int)m.global[L1C_G_ORBIT] : m.read_orbit;
+  return strobe_orbit(edge);
 }
 
 int l1c_model_fc_state(int *crossing, long long *orbit_count) {
@@ -1178,12 +1269,17 @@ static long long overwrite_edge(long long serial) {
   return slot ? record_edge(slot) : -1;
 }
 
-void l1c_model_l1a(long long edge, int local_crossing, long long orbit_count, int refused,
-                   int busy) {
+/* An accept is refused from the resync's start edge up to the edge before its end. Judge the end at
+ * this edge first, because an accept at the edge at which the resync ends is taken. */
+int l1c_model_l1a(long long edge, int local_crossing, long long orbit_count, int refused,
+                  int busy) {
   simulate_to(edge);
+  if (m.resync_active && m.done >= edge) resync_end_step(edge + 1);
+  if (m.resync_active && edge >= m.resync_start) refused = 1;
+  if (m.due_edge == edge && m.due_addr == 0x0008 && (m.due_value & 2u)) refused = 1;
   if (refused) {
     m.count_refused = saturating_increment(m.count_refused);
-    return;
+    return 1;
   }
   m.count_l1a = saturating_increment(m.count_l1a);
   if (m.accept_edge != edge) m.accepts_at_edge = 0;
@@ -1192,7 +1288,7 @@ void l1c_model_l1a(long long edge, int local_crossing, long long orbit_count, in
   pending_change(edge, 1);
   if (m.accept_count == ACCEPT_QUEUE) {
     fprintf(stderr, "l1c_model: accept queue full\n");
-    return;
+    return 0;
   }
   accept_entry *a = &m.accepts[(m.accept_head + m.accept_count++) % ACCEPT_QUEUE];
   memset(a, 0, sizeof(*a));
@@ -1216,13 +1312,14 @@ void l1c_model_l1a(long long edge, int local_crossing, long long orbit_count, in
   if (!latest) {
     a->no_record = 1;
     a->behind = L1C_MODEL_NO_RECORD;
-    return;
+    return 0;
   }
   int last_crossing = (a->first_crossing + length - 1) % orbit;
   int d = ((latest->crossing - last_crossing) % orbit + orbit) % orbit;
   a->last_serial = d >= orbit - 16 ? latest->serial + (orbit - d) : latest->serial - d;
   a->latest_serial = latest->serial;
   a->behind = (int)(latest->serial - (a->last_serial - (length - 1)));
+  return 0;
 }
 
 /* Forms an event may take. It goes without data when a crossing of its window was never written,
@@ -1279,10 +1376,15 @@ int l1c_model_next_event(int seen_event_number, int *beats, int *event_number) {
     found = 0;
     result = -1;
   }
+  int counted = 0;
   for (int i = 0; i < found; i++) {
     const accept_entry *skipped = &m.accepts[(m.accept_head + i) % ACCEPT_QUEUE];
-    if (skipped->droppable) {
+    if (skipped->drop_counted) {
+      counted++;
+      if (result >= 0) result++;
+    } else if (skipped->droppable) {
       m.count_dropped = saturating_increment(m.count_dropped);
+      m.accepts_dropped++;
       if (result >= 0) result++;
     } else {
       result = -1;
@@ -1290,8 +1392,15 @@ int l1c_model_next_event(int seen_event_number, int *beats, int *event_number) {
   }
   m.accept_head = (m.accept_head + found) % ACCEPT_QUEUE;
   m.accept_count -= found;
-  pending_change(m.done, -(found + 1));
   const accept_entry *a = &m.accepts[m.accept_head];
+
+  /* An event that the model found dropped came out after all */
+  if (a->drop_counted) {
+    counted++;
+    result = -1;
+  }
+  pending_change(m.done, counted - (found + 1));
+  m.last_fetch = m.done;
 
   /* Without a reported header edge the fetch stands for it */
   m.event_forms = event_forms(a, a->header_edge >= 0 ? a->header_edge : m.done + 1);

@@ -667,7 +667,9 @@ static void test_alignment(const char *cfg) {
       int beats, number;
       int result = l1c_model_next_event(expected_number, &beats, &number);
       uint64_t header = (uint64_t)l1c_model_event_word(0, 0);
-      int good = number == expected_number && result == (a == 3 ? 1 : 0);
+      /* The accept taken while busy before event 4 had two events ahead of it, so it cannot
+       * have been dropped, and skipping it is an error */
+      int good = number == expected_number && result == (a == 3 ? -1 : 0);
       if (a == 0) good = good && beats == 1 && ((header >> 59) & 1);
       if (a > 0) {
         good = good && beats == 19 && !((header >> 59) & 1) && ((header >> 56) & 7) == 3;
@@ -772,8 +774,9 @@ static void test_alignment(const char *cfg) {
   check(late_before >= 0 && late_after == late_before, "no late crossings counted while realigning");
   check(clean_after, "clean link status after the resync alignment");
   check(masked_good && l1c_model_counter(0x010C + 16 * 4) == late_at_mask, "masked lane missing and not counted late");
-  check(events_checked == 4 && events_good == 4, "no-data, behind, ahead and dropped-accept events");
-  check(l1c_model_counter(0x006C) == 1 && l1c_model_counter(0x0064) == 1 && l1c_model_counter(0x0068) == 1,
+  check(events_checked == 4 && events_good == 4,
+        "no-data, behind and ahead events, no drop with two events pending");
+  check(l1c_model_counter(0x006C) == 1 && l1c_model_counter(0x0064) == 0 && l1c_model_counter(0x0068) == 1,
         "refused, dropped and no-data counters");
 }
 

@@ -3,6 +3,7 @@
 class l1c_axi_sink;
   l1c_rng rng;
   int ready_percent = 50;
+  bit stalled = 0;
 
   // Ready driven for the next edge
   bit ready;
@@ -73,6 +74,6 @@ class l1c_axi_sink;
     last_ready = ready;
     last_tlast = tlast;
     last_data = tdata;
-    ready = rng.percent(ready_percent);
+    ready = !stalled && rng.percent(ready_percent);
   endfunction
 endclass

@@ -24,6 +24,8 @@ class l1c_env extends l1c_env_base;
       void'($value$plusargs("CANCELS=%d", cancels_wanted));
     end
     status_edges = $test$plusargs("STATUS_EDGES=1");
+    end_accepts = $test$plusargs("END_ACCEPTS=1");
+    void'($value$plusargs("RESYNC_CASE=%s", resync_case));
 
     // Place crossing zero after the configuration and the lock wait
     guard = 10 + 4 * (list_addr.size() + 6) + 400;
@@ -55,6 +57,10 @@ class l1c_env extends l1c_env_base;
     fc.start_edge = LaneStart;
     // Keep the strobes five edges away from the read beats, which the model fixes edges to
     fc.offset = (cfg.skew + 9) % 10;
+    begin
+      int offset;
+      if ($value$plusargs("FC_OFFSET=%d", offset)) fc.offset = offset % 10;
+    end
     fc.l1a_mean = cfg.l1a_mean;
     fc.burst = cfg.burst;
     fc.spacing = cfg.window;
@@ -192,7 +198,21 @@ class l1c_env extends l1c_env_base;
         for (int k = 0; k < 8; k++) fc.extra[g_flip-20+3*k] = 4'b0010;
       end
     end
-    if (cfg.scene == "resync") begin
+    if (cfg.scene == "resync" && resync_case == "drop") begin
+      longint orbit_start;
+
+      // Stall the sink while 58 accepts and the resync word come, then let it drain before the
+      // next crossing zero, so that the end of the resync waits for the alignment
+      for (int c = 0; c < 3; c++) begin
+        orbit_start = g_zero + (2 + 3 * c) * cfg.orbit;
+        for (int k = -56; k < 2; k++) fc.extra[orbit_start+k] = 4'b0010;
+        fc.extra[orbit_start+2] = 4'b0110;
+        stall_from.push_back(orbit_start - 58);
+        stall_until.push_back(orbit_start + 3);
+      end
+      g_resync_done = g_zero + 11 * cfg.orbit;
+      $display("[tb] resync: three fills of 59 accepts with the sink stalled, the last with a resync");
+    end else if (cfg.scene == "resync") begin
       longint orbit_start;
 
       // Resync in mid-burst: six accepts taken before it, two refused after it
@@ -242,6 +262,18 @@ class l1c_env extends l1c_env_base;
           crc_lane, flood_length, g_flood);
     end
     if (cfg.scene == "reset") g_reset = g_zero + 800;
+
+    // BC0 a hundred crossings after the lanes' crossing zero, so that the local crossing counter
+    // is above the shortest orbit length at the take edge of an alignment
+    if (cfg.scene == "orbit_take") begin
+      fc.bc0_crossing = 100;
+      orbit_take_next = g_l1a_on + 60;
+      g_resync_done = g_l1a_on + 60 + 6 * cfg.orbit;
+    end
+    if (cfg.scene == "window_edge") begin
+      window_case = 0;
+      g_resync_done = g_l1a_on + 50 + 6 * cfg.orbit;
+    end
 
     // The window opens on the crossing-zero header of the lane without skew
     if (cfg.scene == "restart") begin
@@ -335,6 +367,21 @@ class l1c_env extends l1c_env_base;
     if (fc.glitch_at >= 0 && g == fc.glitch_at - 10) fc.l1a_enable = 0;
     if (fc.glitch_at >= 0 && g == fc.glitch_at + 40 && stage == 0 && resync_state == 0)
       fc.l1a_enable = 1;
+    foreach (stall_from[i]) begin
+      if (g == stall_from[i]) sink.stalled = 1;
+      if (g == stall_until[i]) sink.stalled = 0;
+    end
+    if (end_accepts && resync_state != 0) begin
+      longint ended;
+      ended = l1c_model_resync_end();
+      if (ended == -2 || e < ended + 30)
+        fc.extra[g+2] = fc.extra.exists(g + 2) ? fc.extra[g+2] | 4'b0010 : 4'b0010;
+    end
+    if (cfg.scene == "orbit_take" && g == orbit_take_next) orbit_take_control();
+    if (cfg.scene == "window_edge" && g == g_l1a_on + 50) begin
+      txn = new(1, 'h0008, 3, "realign");
+      apb.push(txn);
+    end
     if (g == g_apb_resync) begin
       txn = new(1, 'h0008, 3, "resync");
       apb.push(txn);
@@ -536,6 +583,120 @@ class l1c_env extends l1c_env_base;
              first_new);
   endfunction
 
+  // Count the accepts that the model takes at the edge at which a resync ends
+  function void accept_step();
+    if (!end_accepts || !fc_ref.got_l1a) return;
+    if (fc_ref.got_l1a && resync_state != 0) accepts_after_end++;
+    if (fc_ref.got_l1a && l1c_model_resync_end() == e) begin
+      accepts_at_end++;
+      cover_bits[14] = 1;
+      $display("[tb] accept taken at edge %0d, the edge at which the resync ended", e);
+    end
+  endfunction
+
+  // Disable readout and realign twice, then restore the orbit length and realign with readout on
+  function void orbit_take_control();
+    l1c_apb_txn txn;
+    if (orbit_take_state == 2) begin
+      txn = new(1, 'h0014, cfg.orbit, "orbit restored");
+      apb.push(txn);
+    end
+    txn = new(1, 'h0008, orbit_take_state >= 2 ? 3 : 2, "orbit take");
+    apb.push(txn);
+    orbit_take_state++;
+    $display("[tb] orbit take: CONTROL.resync, case %0d, at edge %0d", orbit_take_state, e);
+  endfunction
+
+  // Write ORBIT_LENGTH with pready_o one edge after the take edge of the first alignment and at
+  // the take edge of the second, at the value the local crossing counter reaches at the strobe of
+  // that edge, and read CROSSING right after. The late write is not taken, so the timebase still
+  // counts with the old length up to the second take edge.
+  function void orbit_take_step();
+    longint window_close;
+    longint last_old;
+    longint first_new;
+    int value;
+    l1c_apb_txn txn;
+    if (orbit_take_push >= 0 && e == orbit_take_push) begin
+      if (!apb.idle()) begin
+        run_errors++;
+        $display("[tb] ERROR edge %0d: APB busy, the ORBIT_LENGTH write cannot be placed", e);
+      end
+      foreach (orbit_take_txn[i]) apb.push(orbit_take_txn[i]);
+      orbit_take_txn.delete();
+      orbit_take_push = -1;
+    end
+    for (int i = 0; i < 2; i++) begin
+      txn = orbit_take_read[i];
+      if (txn == null || txn.done_edge <= 0) continue;
+      orbit_take_read[i] = null;
+      $display("[tb] orbit take, write %s the take edge: CROSSING reads %0d, model %0d",
+               i == 0 ? "at" : "after", txn.rdata, txn.model_data);
+      if (txn.rdata == txn.model_data && (i == 0) == (txn.model_data == 0)) begin
+        orbit_take_hits++;
+        cover_bits[15+i] = 1;
+      end
+    end
+    if (l1c_model_switch_waiting(window_close, last_old, first_new) == 0 ||
+        window_close == orbit_take_window || orbit_take_state < 1 || orbit_take_state > 2)
+      return;
+    orbit_take_window = window_close;
+    orbit_take_edge = first_new + 9;
+    if ((orbit_take_edge - last_strobe_edge) % 10 != 0) begin
+      run_errors++;
+      $display("[tb] ERROR: no strobe falls on the take edge %0d, strobes at %0d + 10 n",
+               orbit_take_edge, last_strobe_edge);
+      return;
+    end
+    value = fc_ref.crossing + int'((orbit_take_edge - last_strobe_edge) / 10);
+    txn = new(1, 'h0014, value, $sformatf("orbit take %0d", orbit_take_state));
+    orbit_take_txn.push_back(txn);
+    orbit_take_read[2-orbit_take_state] = new(0, 'h0048, 0, "orbit take");
+    orbit_take_txn.push_back(orbit_take_read[2-orbit_take_state]);
+    orbit_take_push = orbit_take_edge - 2 - orbit_take_state;
+    orbit_take_next = tx_index(orbit_take_edge) + 30;
+    $display(
+        "[tb] orbit take case %0d: ORBIT_LENGTH %0d with pready_o at edge %0d, take edge %0d",
+        orbit_take_state, value, orbit_take_push + 4, orbit_take_edge);
+  endfunction
+
+  // Start a realignment at w0 + 15, w0 + 16 and w0 + 17 of three successive windows with a
+  // CONTROL.resync whose pready_o is sampled the edge before
+  function void window_edge_step();
+    longint w0;
+    l1c_apb_txn txn;
+    if (window_push >= 0 && e == window_push) begin
+      if (!apb.idle()) begin
+        run_errors++;
+        $display("[tb] ERROR edge %0d: APB busy, the resync at the window's close cannot be placed",
+                 e);
+      end
+      apb.push(window_txn[window_case-1]);
+      window_push = -1;
+    end
+    if (window_case > 0 && window_txn[window_case-1] != null &&
+        window_txn[window_case-1].done_edge > 0) begin
+      txn = window_txn[window_case-1];
+      if (txn.done_edge + 1 != window_target[window_case-1]) begin
+        run_errors++;
+        $display("[tb] ERROR: the realignment planned for edge %0d started at %0d",
+                 window_target[window_case-1], txn.done_edge + 1);
+      end else if (window_case == 2) begin
+        cover_bits[17] = 1;
+      end
+      window_txn[window_case-1] = null;
+    end
+    if (window_case >= 3 || tx_index(e) < g_l1a_on + 50) return;
+    if (l1c_model_window_open(w0) == 0 || w0 == window_seen) return;
+    window_seen = w0;
+    window_target[window_case] = w0 + 15 + window_case;
+    window_push = window_target[window_case] - 5;
+    window_txn[window_case] = new(1, 'h0008, 3, $sformatf("window edge %0d", 15 + window_case));
+    $display("[tb] window opened at edge %0d, realignment planned for w0 + %0d = %0d", w0,
+             15 + window_case, window_target[window_case]);
+    window_case++;
+  endfunction
+
   // Resync the alignment that is under way at the planned edges
   function void restart_step();
     l1c_apb_txn txn;
@@ -632,13 +793,16 @@ class l1c_env extends l1c_env_base;
             txn = new(0, 'h000C, 0, "resync over");
             apb.push(txn);
             resync_drains++;
-            if (outstanding_events() > 0) begin
+            if (outstanding_events() > accepts_after_end) begin
               run_errors++;
               $display("[tb] ERROR edge %0d: busy fell with %0d accepted events unsent", e,
                        outstanding_events());
             end
           end
-          fc_ref.resync_active = 0;
+          if (l1c_model_accepts_dropped() > dropped_at_resync) begin
+            drops_in_resync++;
+            cover_bits[13] = 1;
+          end
           resync_state = 3;
           resync_edge = e;
           $display("[tb] resync over, busy fell at edge %0d", e);
@@ -828,7 +992,8 @@ class l1c_env extends l1c_env_base;
             g_l1a_on = g + l1a_latency + 12;
           end
         end
-        fc_ref.step(e, fc_valid, fc_word, busy);
+        // Report the sink and the write that ends at this edge before the strobe, because an
+        // accept at the edge at which a resync ends or starts depends on them
         l1c_model_advance(e);
         model_cover_step();
         frames_before = sb.frames;
@@ -849,6 +1014,11 @@ class l1c_env extends l1c_env_base;
           readout.event_done(e, sink.event_q[0], sb.last_forms);
           last_event_edge = e;
         end
+        if (pready && apb.current != null && apb.current.write && apb.psel && apb.penable)
+          l1c_model_apb_ending(e, apb.current.addr, apb.current.data, apb.current.strb);
+        fc_ref.step(e, fc_valid, fc_word, busy);
+        if (fc_valid) last_strobe_edge = e;
+        accept_step();
         rates.step(e, busy, fc_ref.got_bc0, fc_ref.got_l1a, sink.event_done,
                    sb.events_dropped - dropped_before);
         if (cfg.busy_check) check_busy_level(busy);
@@ -870,6 +1040,8 @@ class l1c_env extends l1c_env_base;
         scene_step();
         if (cancels_wanted > 0) cancel_step();
         if (status_edges) status_edge_step();
+        if (cfg.scene == "orbit_take") orbit_take_step();
+        if (window_case >= 0) window_edge_step();
         restart_step();
         spy.step(e, LaneStart + 10 * (g_l1a_on + 20));
         rates.sequence_step(e);
@@ -986,6 +1158,23 @@ class l1c_env extends l1c_env_base;
         total++;
         $display("[tb] ERROR: fewer than three STATUS reads were placed at an alignment");
       end
+    end
+    if (end_accepts) begin
+      $display("[tb] %0d accepts taken at the edge at which a resync ended", accepts_at_end);
+      if (accepts_at_end == 0) begin
+        total++;
+        $display("[tb] ERROR: no accept came at the edge at which a resync ended");
+      end
+    end
+    if (cfg.scene == "orbit_take" && orbit_take_hits != 2) begin
+      total++;
+      $display("[tb] ERROR: %0d of the two CROSSING reads after an ORBIT_LENGTH write at the take edge matched the model",
+               orbit_take_hits);
+    end
+    if (window_case >= 0 && (window_case < 3 || window_txn[2] != null)) begin
+      total++;
+      $display("[tb] ERROR: %0d of the three realignments at a window's close were placed",
+               window_case);
     end
     if (cancel_idle && idle_cancels_seen == 0) begin
       total++;

@@ -98,8 +98,39 @@ class l1c_env_base;
   longint g_orbit_change = -1;
   int long_orbit_frames = 0;
 
+  // Resync scene with drops: the sink stalls while accepts fill the descriptor queue, and a
+  // resync comes in the word of the last accept
+  string resync_case = "";
+  longint stall_from[$];
+  longint stall_until[$];
+  int dropped_at_resync = 0;
+  int drops_in_resync = 0;
+
+  // Accepts on every crossing from a resync's start to three crossings after its end
+  bit end_accepts = 0;
+  int accepts_at_end = 0;
+  int accepts_after_end = 0;
+
+  // Orbit length written with pready_o at the take edge of an alignment, then one edge later
+  int orbit_take_state = 0;
+  longint orbit_take_window = -1;
+  longint orbit_take_edge = -1;
+  longint orbit_take_next = -1;
+  longint orbit_take_push = -1;
+  l1c_apb_txn orbit_take_txn[$];
+  l1c_apb_txn orbit_take_read[2];
+  int orbit_take_hits = 0;
+  longint last_strobe_edge = -1;
+
+  // Realignments that start at w0 + 15, w0 + 16 and w0 + 17 of successive windows
+  int window_case = -1;
+  longint window_seen = -1;
+  longint window_push = -1;
+  longint window_target[3];
+  l1c_apb_txn window_txn[3];
+
   // Testbench cover events for the next edge
-  bit [12:0] cover_bits = '0;
+  bit [17:0] cover_bits = '0;
 
   // Alignments and cancelled switches of the model seen so far, and the cases they reached
   int windows_seen = 0;
@@ -145,7 +176,8 @@ class l1c_env_base;
     if (cfg.scene == "reset" || cfg.scene == "commands" || cfg.scene == "spy" ||
         cfg.scene == "rates" || cfg.scene == "resync" || cfg.scene == "orbit" ||
         cfg.scene == "counters" || cfg.scene == "strobes" || cfg.scene == "registers" ||
-        cfg.scene == "cancel" || cfg.scene == "restart")
+        cfg.scene == "cancel" || cfg.scene == "restart" || cfg.scene == "orbit_take" ||
+        cfg.scene == "window_edge")
       return "pileup";
     return cfg.scene;
   endfunction
@@ -437,9 +469,10 @@ class l1c_env_base;
     return 0;
   endfunction
 
-  // Accepted events whose last beat has not been taken
+  // Accepted events whose last beat has not been taken, leaving out the drops the model has found
   function int outstanding_events();
-    return (fc_ref.accepted - epoch_accepted) - (sb.events + sb.events_dropped - epoch_events);
+    return (fc_ref.accepted - epoch_accepted) - (sb.events - (epoch_events - epoch_dropped)) -
+        l1c_model_accepts_dropped();
   endfunction
 
   // Reads of the final state
@@ -519,7 +552,8 @@ class l1c_env_base;
     resync_state = 1;
     resync_edge = e;
     sb.realign_from = e;
-    fc_ref.resync_active = 1;
+    dropped_at_resync = l1c_model_accepts_dropped();
+    accepts_after_end = 0;
     fc.l1a_enable = 0;
     $display("[tb] resync by %s at edge %0d", how, e);
   endfunction
@@ -555,6 +589,17 @@ class l1c_env_base;
         "[tb] resync scene: %0d resyncs with events queued, %0d inside an event, %0d with an accept in the word, %0d status reads during and %0d after, %0d drains checked, %0d events without data",
         resyncs_queued, resyncs_in_event, resyncs_same_word, resync_status_reads,
         resync_over_reads, resync_drains, sb.events_nodata);
+
+    if (resync_case == "drop") begin
+      $display("[tb] resync scene with drops: %0d resyncs ended after an accept dropped in them",
+               drops_in_resync);
+      if (resyncs_same_word < 3 || drops_in_resync < 3 || resync_over_reads < 3 ||
+          resync_drains < 3 || sb.events_nodata > 0) begin
+        $display("[tb] ERROR: the resync scene with drops did not reach every case");
+        return 1;
+      end
+      return 0;
+    end
 
     // Records of accepted events stay valid, because the ring keeps being written
     if (resyncs_queued < 3 || resyncs_in_event < 1 || resyncs_same_word < 1 ||

@@ -5,7 +5,6 @@ class l1c_fc_ref;
   int orbit = 3564;
   int relearn = 8;
   bit readout_enable = 0;
-  bit resync_active = 0;
 
   // Phase tracking
   bit have_phase;
@@ -55,7 +54,6 @@ class l1c_fc_ref;
     crossing = 0;
     orbit_count = 0;
     readout_enable = 0;
-    resync_active = 0;
     orbit = 3564;
     relearn = 8;
     single_errors = 0;
@@ -195,11 +193,12 @@ class l1c_fc_ref;
       got_bc0  = 1;
     end
 
-    // Take the accept before a resync or counter reset of the same word
+    // Take the accept before a resync or counter reset of the same word. The model adds the
+    // refusal during a resync, whose end depends on the events it counts as pending.
     orbit_at_accept = orbit_count;
     if (cmd[1]) begin
-      refuse = !bc0_seen || phase_error || resync_active || !readout_enable;
-      l1c_model_l1a(e, crossing, orbit_at_accept, int'(refuse), int'(busy));
+      refuse = !bc0_seen || phase_error || !readout_enable;
+      refuse = l1c_model_l1a(e, crossing, orbit_at_accept, int'(refuse), int'(busy)) != 0;
       if (refuse) begin
         refused++;
       end else begin
@@ -215,7 +214,6 @@ class l1c_fc_ref;
     end
     if (cmd[2]) begin
       got_resync = 1;
-      resync_active = 1;
       l1c_model_resync(e);
     end
   endfunction

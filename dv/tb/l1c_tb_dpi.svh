@@ -93,7 +93,7 @@ import "DPI-C" function int l1c_model_frame_residual(
 );
 
 // Readout
-import "DPI-C" function void l1c_model_l1a(
+import "DPI-C" function int l1c_model_l1a(
   input longint at_edge,
   input int local_crossing,
   input longint orbit_count,
@@ -119,6 +119,15 @@ import "DPI-C" function int l1c_model_event_sent_without_data();
 import "DPI-C" function int l1c_model_busy_ring(input longint at_edge);
 import "DPI-C" function int l1c_model_busy_level(input longint at_edge);
 import "DPI-C" function int l1c_model_pending();
+import "DPI-C" function longint l1c_model_resync_end();
+import "DPI-C" function int l1c_model_accepts_dropped();
+import "DPI-C" function void l1c_model_apb_ending(
+  input longint at_edge,
+  input int addr,
+  input int data,
+  input int strb
+);
+import "DPI-C" function int l1c_model_window_open(output longint window_open);
 
 // Counters, fast commands and their code
 import "DPI-C" function int l1c_model_counter(input int addr);

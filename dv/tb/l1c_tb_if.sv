@@ -29,7 +29,7 @@ interface l1c_tb_if;
   logic                                       pslverr_o;
 
   // Testbench cover events
-  logic [            12:0]                    tb_cover;
+  logic [            17:0]                    tb_cover;
   logic [             4:0]                    tb_cover_readout;
   logic [             2:0]                    tb_cover_rates;
 endinterface

@@ -38,6 +38,16 @@ module tb_l1c_top;
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[11]);
   switch_cancelled_while_idle :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[12]);
+  resync_ended_after_drop :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[13]);
+  accept_taken_at_resync_end :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[14]);
+  orbit_length_taken_at_strobe :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[15]);
+  orbit_length_after_take_edge :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[16]);
+  realign_at_window_close :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[17]);
 
   // Cover points of the readout cases
   accept_window_older_than_ring :

@@ -340,9 +340,7 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. CI was not measured on a 2-core machine. |
 | Rate results never saturate in a test | A 32-bit result cannot fill within one interval of at most 65,535 orbits, so only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
 | The testbench's own HT evaluation uses the frame's twelve jets | The C model computes HT over all 24 candidates and every sums word is compared with it. The testbench's cross-check of the model is exact only when a crossing has fewer than twelve jets, so it is skipped on the others. |
-| A realignment that starts as a window closes has two specified outcomes | The Alignment section drops a window that has not closed before the realignment's start `A`, and also cancels the switch of a window when `A` is `w0 + 16` or later, so `A = w0 + 16` is covered by both. The C model closes the window and cancels its switch there. No test starts a realignment within two edges of a window's close. |
-| The C model's resync end counts dropped accepts as pending | An accept dropped on a full descriptor queue stays pending in the model until the next event is fetched, and the model's `STATUS.resync_active` follows that count. No test was checked for a drop during a resync. |
-| An `ORBIT_LENGTH` write at the edge at which it is taken | The Alignment section gives both timebases the value after every write whose `pready_o` is sampled at or before `P + 13 + 10k`. The C model gives that value to the read timebase but not to a strobe of the same edge. No test writes the orbit length at that edge. |
-| The testbench predicts refused accepts near a resync's end from its own decoder | It clears the resync on `busy_o`. The scenes keep accepts away from that end, so the edge at which accepts are taken again is not checked at the top. |
+| The C model learns some drops from the event stream | Which accepts taken while busy are dropped depends on the copy edge, which the specification leaves open. The model decides a drop at its third edge only with fewer than 32 older events pending (kept), or after 64 edges without a fetch with every older window in the ring (dropped from 48 older events on). Other accepts stay open until a later event shows, so a resync that ends with such an accept last would leave the model's `STATUS.resync_active` set. `resync_drop_status` keeps its drops in the decided case. In that test the block keeps 48 pending events and drops the others, as the model decides. |
+| `orbit_take_edges` fails on two counters | `orbit_take_edges` writes `ORBIT_LENGTH` with `pready_o` one edge after the take edge of an alignment, then at the take edge of the next, with readout disabled, and reads `CROSSING` right after each write. Both reads agree with the C model. At the end of the test `CNT_BC0` reads 3 where the model and the testbench's own decoder give 1, and every lane's `LANE_HEADER` reads 97 where the model gives 98. Whether the block's local crossing counter takes the late write, or the model counts a header error the block does not, was not analysed. |
 | Windows overwritten while they wait are checked only in the readout's testbench | The C model and the top-level testbench accept either form for a window overwritten after its accept. The no-data outcome of a window overwritten before its copy, however long it waited, is checked by the readout's unit testbench only, for events that have 16 older events pending. |
 | The C model clamps the sums | The Energy sums section states that no sum can exceed its field, which an elaboration check enforces. The model still clamps a sum that would not fit, which no test reaches. |
