@@ -287,10 +287,10 @@ A realignment that starts at ``w0 + 16`` drops the window, because the lane word
 edge belong to the new alignment, and the read timebase goes on as before. A realignment that
 starts at ``w0 + 17`` or later, and no later than three edges before the header beat of crossing
 ``k`` of step 4 would leave the receiver, cancels that switch, and alignment starts again at
-step 1. The read timebase keeps its old crossing count and its old
-orbit length. With the header beat of its last crossing at ``B``, at or before ``A``, it reads
-the next crossing of the old count with its header beat at the later of ``B + 10`` and ``A + 3``, and headers follow
-every ten edges from there. Either way it idles for less than one frame time. A realignment that
+step 1. The read timebase keeps its old crossing count and its old orbit length. With the header
+beat of its last crossing at ``B``, at or before ``A``, it reads the next crossing of the old
+count with its header beat at the later of ``B + 10`` and ``A + 3``, and headers follow every ten
+edges from there. Either way it idles for less than one frame time. A realignment that
 starts at that header beat less two or later leaves crossing ``k`` aligned, and the crossings
 after it follow the rule above.
 
