@@ -376,11 +376,6 @@ crossing read while the block is not aligned has ``aligned`` clear. Both bits ch
 at which the link status of a crossing leaves the receiver, with the header beat of the next
 crossing, 37 edges before that next crossing's output header.
 
-``STATUS.aligned`` and ``STATUS.realign_needed`` belong to the link status of a crossing. A
-crossing read while the block is not aligned has ``aligned`` clear. Both bits change at the edge
-at which the link status of a crossing leaves the receiver, with the header beat of the next
-crossing, 37 edges before that next crossing's output header.
-
 Every counter of the register map, per lane or global, is 16 bits wide, saturates at 0xFFFF and
 is cleared by any write. A write in the cycle of a count clears the counter.
 
