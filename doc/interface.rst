@@ -819,6 +819,13 @@ at the time of the accept, ``(s_L, c_L)``. With ``d = (c_L − c_last) mod orbit
 crossing of the window, the window lies ``orbit − d`` crossings ahead when ``d ≥ orbit − 16`` and
 is copied once those crossings are written. Otherwise its last serial is ``s_L − d``.
 
+The orbit length in these steps, and in the crossing numbers that the copy expects of each
+record, is the value of ``ORBIT_LENGTH`` at the accept. After a write to ``ORBIT_LENGTH`` the
+crossing counters keep the old length until the next alignment, so an accept taken in between
+mixes the two lengths. You must therefore resync after writing ``ORBIT_LENGTH`` and before you
+set ``CONTROL.readout_enable`` again. A window accepted before that alignment may be sent
+without data.
+
 Each record is checked when it is copied. When the stored crossing number or serial differs
 from the expected one, the whole event is sent with the no-data flag and no records, and
 ``CNT_NODATA`` increments.
@@ -855,9 +862,9 @@ record carries record words ``4j`` to ``4j + 3``, word ``4j`` in bits 63:0.
    * - 95:64
      - orbit counter at the accept
    * - 97:96
-     - quadrant
+     - quadrant in ``REGION`` at the accept
    * - 98
-     - η side
+     - η side in ``REGION`` at the accept
    * - 255:99
      - zero
 
@@ -881,9 +888,10 @@ of it. Every event is sent in exactly one of two forms:
   ``CNT_NODATA`` increments when this beat is sent.
 
 The other header fields are the same in both forms. A crossing is overwritten when the record
-512 serials after it is written. An event is sent without data when a crossing of its window
-was not written since reset, holds another crossing number or serial, or is overwritten before
-the window is copied, however long the window waits. A crossing overwritten before the accept
+512 serials after it is written. An event is sent without data when no record has been written
+since reset at the time of its accept, or when a crossing of its window was not written since
+reset, holds another crossing number or serial, or is overwritten before the window is copied,
+however long the window waits. A crossing overwritten before the accept
 (the latest record at the accept is 512 or more serials past it) is one such case. The event is
 sent with data when every crossing of its window is written with the expected crossing number
 and serial and none of them is overwritten before its header beat first appears on

@@ -46,6 +46,14 @@ module l1c_readout_checker
     input logic    record_valid_i,
     input serial_t record_serial_i,
     input logic    ring_grant_i,
+    input logic    ring_written_i,
+
+    // Copy engine
+    input logic copy_wait_i,
+    input logic window_overwritten_i,
+    input logic header_write_i,
+    input logic header_no_record_i,
+    input logic header_no_data_i,
 
     // Accept windows and outcomes
     input window_field_t length_i,
@@ -212,6 +220,16 @@ module l1c_readout_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) record_valid_i |=> !ring_grant_i)
   else $error("copy read granted while the ring is written");
 
+  // Send an overwritten window at once, even when its distance reads as ahead after a long wait
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      copy_wait_i && ring_written_i && window_overwritten_i |=> !copy_wait_i)
+  else $error("overwritten window held in the copy wait");
+
+  // Send a window accepted before the first record without data
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      header_write_i && header_no_record_i |-> header_no_data_i)
+  else $error("window accepted before the first record sent with data");
+
   // Count the cycles since the last accept
   localparam int unsigned SpacingWidth = 8;
 
@@ -282,6 +300,9 @@ module l1c_readout_checker
   tready_low_inside_event :
   cover property (@(posedge clk_i) disable iff (!rst_ni) in_event_q && tvalid_i && !tready_i);
 
+  accept_before_first_record :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) kept_i && !ring_written_i);
+
   accept_dropped :
   cover property (@(posedge clk_i) disable iff (!rst_ni) drop_i);
 
@@ -294,37 +315,43 @@ module l1c_readout_checker
 endmodule
 
 bind l1c_readout l1c_readout_checker u_readout_checker (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .tvalid_i        (m_axis_tvalid_o),
-    .tready_i        (m_axis_tready_i),
-    .tdata_i         (m_axis_tdata_o),
-    .tlast_i         (m_axis_tlast_o),
-    .l1a_i           (fc.l1a),
-    .counter_reset_i (fc.counter_reset),
-    .kept_i          (kept),
-    .event_number_i  (fc.event_number),
-    .push_i          (push),
-    .pop_i           (pop),
-    .queue_reserved_i(u_queue.reserved_q),
-    .queue_count_i   (u_queue.count_q),
-    .alloc_pointer_i (u_copy.alloc_pointer_q),
-    .done_pointer_i  (done_pointer),
-    .fetch_pointer_i (u_stream.fetch_pointer_q),
-    .load_pointer_i  (u_stream.load_pointer_q),
-    .sent_pointer_i  (sent_pointer),
-    .derand_write_i  (derand_write),
-    .derand_grant_i  (derand_grant),
-    .pending_i       (u_busy.pending_q),
-    .level_busy_i    (u_busy.level_busy_q),
-    .high_i          (high),
-    .low_i           (low),
-    .busy_i          (fc.busy),
-    .drained_i       (fc.drained),
-    .record_valid_i  (record.valid),
-    .record_serial_i (record.serial),
-    .ring_grant_i    (ring_grant),
-    .length_i        (length),
-    .drop_i          (drop),
-    .no_data_i       (no_data_sent)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .tvalid_i            (m_axis_tvalid_o),
+    .tready_i            (m_axis_tready_i),
+    .tdata_i             (m_axis_tdata_o),
+    .tlast_i             (m_axis_tlast_o),
+    .l1a_i               (fc.l1a),
+    .counter_reset_i     (fc.counter_reset),
+    .kept_i              (kept),
+    .event_number_i      (fc.event_number),
+    .push_i              (push),
+    .pop_i               (pop),
+    .queue_reserved_i    (u_queue.reserved_q),
+    .queue_count_i       (u_queue.count_q),
+    .alloc_pointer_i     (u_copy.alloc_pointer_q),
+    .done_pointer_i      (done_pointer),
+    .fetch_pointer_i     (u_stream.fetch_pointer_q),
+    .load_pointer_i      (u_stream.load_pointer_q),
+    .sent_pointer_i      (sent_pointer),
+    .derand_write_i      (derand_write),
+    .derand_grant_i      (derand_grant),
+    .pending_i           (u_busy.pending_q),
+    .level_busy_i        (u_busy.level_busy_q),
+    .high_i              (high),
+    .low_i               (low),
+    .busy_i              (fc.busy),
+    .drained_i           (fc.drained),
+    .record_valid_i      (record.valid),
+    .record_serial_i     (record.serial),
+    .ring_grant_i        (ring_grant),
+    .ring_written_i      (ring_written),
+    .copy_wait_i         (u_copy.state_q == u_copy.CopyWait),
+    .window_overwritten_i(u_copy.overwritten_q),
+    .header_write_i      (header_write),
+    .header_no_record_i  (header.info.no_record),
+    .header_no_data_i    (header.no_data),
+    .length_i            (length),
+    .drop_i              (drop),
+    .no_data_i           (no_data_sent)
 );

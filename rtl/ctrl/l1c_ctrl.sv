@@ -44,7 +44,7 @@ module l1c_ctrl
   logic          [    ApbDataWidth-1:0] local_wdata;
 
   logic                                 readout_enable;
-  logic          [                 1:0] quadrant;
+  logic          [   QuadrantWidth-1:0] quadrant;
   logic                                 eta_side;
   crossing_t                            orbit_length;
   logic          [    RelearnWidth-1:0] relearn;
@@ -57,7 +57,7 @@ module l1c_ctrl
   fc_event_t                            fc_event;
   logic                                 phase_error;
   crossing_t                            crossing_next;
-  logic          [    CounterWidth-1:0] orbit_next;
+  logic          [ OrbitCountWidth-1:0] orbit_next;
   logic                                 bc0_seen;
   logic                                 bc0_seen_next;
   logic                                 resync_active;
@@ -66,7 +66,7 @@ module l1c_ctrl
   logic                                 counter_reset;
   logic                                 l1a;
   crossing_t                            l1a_crossing;
-  logic          [    CounterWidth-1:0] l1a_orbit;
+  logic          [ OrbitCountWidth-1:0] l1a_orbit;
   logic                                 accepted;
   logic                                 counter_clear;
   logic                                 refused;

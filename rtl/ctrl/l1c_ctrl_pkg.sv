@@ -3,6 +3,16 @@
 package l1c_ctrl_pkg;
   import l1c_pkg::*;
 
+  // Fields shared with the readout
+  import l1c_readout_pkg::WindowLengthLsb;
+  import l1c_readout_pkg::WindowPreLsb;
+  import l1c_readout_pkg::WindowFieldWidth;
+  import l1c_readout_pkg::OrbitCountWidth;
+  import l1c_readout_pkg::QuadrantWidth;
+  export l1c_readout_pkg::WindowLengthLsb; export l1c_readout_pkg::WindowPreLsb;
+      export l1c_readout_pkg::WindowFieldWidth; export l1c_readout_pkg::OrbitCountWidth;
+      export l1c_readout_pkg::QuadrantWidth;
+
   // Fast-command code word
   localparam int unsigned FcWordWidth = 8;
   localparam int unsigned FcBitP1 = 0;
@@ -39,13 +49,10 @@ package l1c_ctrl_pkg;
   localparam int unsigned StatusActiveBank = 6;
   localparam int unsigned StatusResyncActive = 7;
   localparam int unsigned RegionQuadrantLsb = 0;
-  localparam int unsigned RegionEtaSide = 2;
-  localparam int unsigned RegionWidth = 3;
+  localparam int unsigned RegionEtaSide = RegionQuadrantLsb + QuadrantWidth;
+  localparam int unsigned RegionWidth = RegionEtaSide + 1;
   localparam int unsigned BankSwitchRequest = 0;
   localparam int unsigned BankSwitchActive = 1;
-  localparam int unsigned WindowLengthLsb = 0;
-  localparam int unsigned WindowPreLsb = 4;
-  localparam int unsigned WindowFieldWidth = 3;
   localparam int unsigned OrbitLengthMin = 16;
   localparam int unsigned BusyHighLsb = 0;
   localparam int unsigned BusyLowLsb = 8;
@@ -85,7 +92,6 @@ package l1c_ctrl_pkg;
   localparam int unsigned RecordTauWord = 12;
 
   // Global counters held by the control unit
-  localparam int unsigned CounterWidth = 32;
   localparam int unsigned ErrorCounterWidth = 16;
   typedef enum logic [2:0] {
     CountRefused  = 3'd0,

@@ -18,14 +18,14 @@ module l1c_ctrl_regs
     input  logic                                 bc0_seen_next_i,
     input  logic                                 resync_active_i,
     input  crossing_t                            crossing_next_i,
-    input  logic          [    CounterWidth-1:0] orbit_next_i,
+    input  logic          [ OrbitCountWidth-1:0] orbit_next_i,
     input  logic          [    CtrlCounters-1:0] count_i,
     input  logic                                 event_step_i,
     input  logic                                 event_clear_i,
     input  logic                                 bank_flip_i,
     output logic          [EventNumberWidth-1:0] event_number_o,
     output logic                                 readout_enable_o,
-    output logic          [                 1:0] quadrant_o,
+    output logic          [   QuadrantWidth-1:0] quadrant_o,
     output logic                                 eta_side_o,
     output crossing_t                            orbit_length_o,
     output logic          [    RelearnWidth-1:0] relearn_o,
@@ -252,7 +252,7 @@ module l1c_ctrl_regs
   end
 
   assign readout_enable_o = readout_enable_q;
-  assign quadrant_o = region_q[RegionQuadrantLsb+:2];
+  assign quadrant_o = region_q[RegionQuadrantLsb+:QuadrantWidth];
   assign eta_side_o = region_q[RegionEtaSide];
   assign orbit_length_o = orbit_length_q;
   assign relearn_o = relearn_q;

@@ -4,61 +4,61 @@ module l1c_timebase
   import l1c_pkg::*;
   import l1c_ctrl_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */
     // The error flags of the event go to the counters only
-    input  fc_event_t                    event_i,
+    input  fc_event_t                       event_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                         readout_enable_i,
-    input  logic                         resync_request_i,
-    input  logic                         counter_reset_request_i,
-    input  crossing_t                    orbit_length_i,
-    input  logic                         aligned_i,
-    input  logic                         drained_i,
-    output crossing_t                    crossing_next_o,
-    output logic      [CounterWidth-1:0] orbit_next_o,
-    output logic                         bc0_seen_o,
-    output logic                         bc0_seen_next_o,
-    output logic                         resync_active_o,
-    output logic                         realign_o,
-    output logic                         resync_o,
-    output logic                         counter_reset_o,
-    output logic                         l1a_o,
-    output crossing_t                    l1a_crossing_o,
-    output logic      [CounterWidth-1:0] l1a_orbit_o,
-    output logic                         accepted_o,
-    output logic                         counter_clear_o,
-    output logic                         refused_o,
-    output logic                         bc0_wrong_o
+    input  logic                            readout_enable_i,
+    input  logic                            resync_request_i,
+    input  logic                            counter_reset_request_i,
+    input  crossing_t                       orbit_length_i,
+    input  logic                            aligned_i,
+    input  logic                            drained_i,
+    output crossing_t                       crossing_next_o,
+    output logic      [OrbitCountWidth-1:0] orbit_next_o,
+    output logic                            bc0_seen_o,
+    output logic                            bc0_seen_next_o,
+    output logic                            resync_active_o,
+    output logic                            realign_o,
+    output logic                            resync_o,
+    output logic                            counter_reset_o,
+    output logic                            l1a_o,
+    output crossing_t                       l1a_crossing_o,
+    output logic      [OrbitCountWidth-1:0] l1a_orbit_o,
+    output logic                            accepted_o,
+    output logic                            counter_clear_o,
+    output logic                            refused_o,
+    output logic                            bc0_wrong_o
 );
 
-  crossing_t                    length_last_q;
-  logic                         aligned_q;
-  logic                         aligned_late_q;
-  crossing_t                    crossing_q;
-  logic      [CounterWidth-1:0] orbit_q;
-  logic                         bc0_seen_q;
-  logic                         resync_active_q;
-  logic                         aligned_low_q;
-  logic                         realign_q;
-  logic                         resync_q;
-  logic                         counter_reset_q;
-  logic                         l1a_q;
-  crossing_t                    l1a_crossing_q;
-  logic      [CounterWidth-1:0] l1a_orbit_q;
+  crossing_t                       length_last_q;
+  logic                            aligned_q;
+  logic                            aligned_late_q;
+  crossing_t                       crossing_q;
+  logic      [OrbitCountWidth-1:0] orbit_q;
+  logic                            bc0_seen_q;
+  logic                            resync_active_q;
+  logic                            aligned_low_q;
+  logic                            realign_q;
+  logic                            resync_q;
+  logic                            counter_reset_q;
+  logic                            l1a_q;
+  crossing_t                       l1a_crossing_q;
+  logic      [OrbitCountWidth-1:0] l1a_orbit_q;
 
-  logic                         bc0;
-  logic                         bc0_seen_base;
-  logic                         bc0_seen_next;
-  crossing_t                    crossing_next;
-  logic      [CounterWidth-1:0] orbit_stepped;
-  logic      [CounterWidth-1:0] orbit_next;
-  logic                         accept_allowed;
-  logic                         accepted;
-  logic                         resync_start;
-  logic                         counter_reset;
-  logic                         resync_done;
+  logic                            bc0;
+  logic                            bc0_seen_base;
+  logic                            bc0_seen_next;
+  crossing_t                       crossing_next;
+  logic      [OrbitCountWidth-1:0] orbit_stepped;
+  logic      [OrbitCountWidth-1:0] orbit_next;
+  logic                            accept_allowed;
+  logic                            accepted;
+  logic                            resync_start;
+  logic                            counter_reset;
+  logic                            resync_done;
 
   // Load the orbit length at reset and when an alignment completes. The aligned flag is taken
   // one edge late, so that the length and the end of a resync follow STATUS.aligned as read.
@@ -90,7 +90,7 @@ module l1c_timebase
     end
   end
 
-  assign orbit_stepped = orbit_q + CounterWidth'(bc0);
+  assign orbit_stepped = orbit_q + OrbitCountWidth'(bc0);
   assign orbit_next = counter_reset ? '0 : orbit_stepped;
 
   // Refuse accepts that the timebase or the readout cannot serve

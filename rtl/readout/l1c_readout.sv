@@ -70,7 +70,9 @@ module l1c_readout
   logic [SlotPointerWidth-1:0] sent_pointer;
 
   // Busy
+  logic accept_behind;
   logic oldest_valid;
+  logic oldest_no_record;
   serial_t oldest_first_serial;
   logic oldest_overwritten;
   logic event_sent;
@@ -105,12 +107,16 @@ module l1c_readout
       .length_i         (length),
       .pre_i            (pre),
       .orbit_length_i   (cfg.orbit_length),
+      .quadrant_i       (cfg.quadrant),
+      .eta_side_i       (cfg.eta_side),
+      .written_i        (ring_written),
       .latest_serial_i  (latest_serial),
       .latest_crossing_i(latest_crossing),
       .queue_full_i     (queue_full),
       .reserve_o        (push_reserve),
       .push_o           (push),
       .push_descriptor_o(push_descriptor),
+      .behind_o         (accept_behind),
       .drop_o           (drop)
   );
 
@@ -151,7 +157,6 @@ module l1c_readout
   l1c_readout_copy u_copy (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
-      .orbit_length_i          (cfg.orbit_length),
       .queue_empty_i           (queue_empty),
       .queue_head_i            (queue_head),
       .queue_head_overwritten_i(queue_head_overwritten),
@@ -173,6 +178,7 @@ module l1c_readout
       .header_o                (header),
       .done_pointer_o          (done_pointer),
       .oldest_valid_o          (oldest_valid),
+      .oldest_no_record_o      (oldest_no_record),
       .oldest_first_serial_o   (oldest_first_serial),
       .oldest_overwritten_o    (oldest_overwritten)
   );
@@ -198,8 +204,6 @@ module l1c_readout
   l1c_readout_stream u_stream (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .quadrant_i     (cfg.quadrant),
-      .eta_side_i     (cfg.eta_side),
       .done_pointer_i (done_pointer),
       .read_o         (derand_read),
       .read_addr_o    (derand_read_addr),
@@ -226,7 +230,9 @@ module l1c_readout
       .low_i                (low),
       .kept_i               (kept),
       .sent_i               (event_sent),
+      .accept_behind_i      (accept_behind),
       .oldest_valid_i       (oldest_valid),
+      .oldest_no_record_i   (oldest_no_record),
       .oldest_first_serial_i(oldest_first_serial),
       .oldest_overwritten_i (oldest_overwritten),
       .latest_serial_i      (latest_serial),

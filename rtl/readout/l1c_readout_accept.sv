@@ -18,8 +18,11 @@ module l1c_readout_accept
     input window_field_t                    length_i,
     input window_field_t                    pre_i,
     input crossing_t                        orbit_length_i,
+    input quadrant_t                        quadrant_i,
+    input logic                             eta_side_i,
 
     // Latest ring record
+    input logic      written_i,
     input serial_t   latest_serial_i,
     input crossing_t latest_crossing_i,
 
@@ -28,6 +31,9 @@ module l1c_readout_accept
     output logic        reserve_o,
     output logic        push_o,
     output descriptor_t push_descriptor_o,
+
+    // Window already past the ring lifetime at the accept
+    output logic behind_o,
 
     // Counted events
     output logic drop_o
@@ -41,7 +47,6 @@ module l1c_readout_accept
   typedef struct packed {
     logic        valid;
     event_info_t info;
-    crossing_t   orbit;
     serial_t     latest_serial;
     crossing_t   latest_crossing;
     offset_t     offset;
@@ -80,7 +85,10 @@ module l1c_readout_accept
     stage_d[0].info.accept_crossing = l1a_crossing_i;
     stage_d[0].info.orbit_count = orbit_count_i;
     stage_d[0].info.length = length_i;
-    stage_d[0].orbit = orbit_length_i;
+    stage_d[0].info.orbit = orbit_length_i;
+    stage_d[0].info.quadrant = quadrant_i;
+    stage_d[0].info.eta_side = eta_side_i;
+    stage_d[0].info.no_record = !written_i;
     stage_d[0].latest_serial = latest_serial_i;
     stage_d[0].latest_crossing = latest_crossing_i;
     stage_d[0].offset = offset_t'(latency_i) + offset_t'(pre_i) + 1'b1 - offset_t'(length_i);
@@ -90,7 +98,7 @@ module l1c_readout_accept
   always_comb begin
     stage_d[1] = stage_q[0];
     if (stage_q[0].offset[OffsetWidth-1]) begin
-      stage_d[1].offset = stage_q[0].offset + offset_t'(stage_q[0].orbit);
+      stage_d[1].offset = stage_q[0].offset + offset_t'(stage_q[0].info.orbit);
     end
   end
 
@@ -101,9 +109,9 @@ module l1c_readout_accept
       stage_d[s+2] = stage_q[s+1];
       stage_d[s+2].offset = reduce_step(
         reduce_step(
-          stage_q[s+1].offset, stage_q[s+1].orbit, ReduceSteps - 1 - 2 * s
+          stage_q[s+1].offset, stage_q[s+1].info.orbit, ReduceSteps - 1 - 2 * s
         ),
-        stage_q[s+1].orbit,
+        stage_q[s+1].info.orbit,
         ReduceSteps - 2 - 2 * s
       );
     end
@@ -113,17 +121,19 @@ module l1c_readout_accept
   always_comb begin
     stage_d[5] = stage_q[4];
     stage_d[5].end_crossing = wrap_difference(
-        offset_t'(stage_q[4].info.accept_crossing) - stage_q[4].offset, stage_q[4].orbit);
+        offset_t'(stage_q[4].info.accept_crossing) - stage_q[4].offset, stage_q[4].info.orbit);
   end
 
   // Measure the distance from the latest record and find the first crossing
   always_comb begin
     stage_d[6] = stage_q[5];
-    stage_d[6].distance = wrap_difference(offset_t'(stage_q[5].latest_crossing) -
-                                          offset_t'(stage_q[5].end_crossing), stage_q[5].orbit);
+    stage_d[6].distance = wrap_difference(
+      offset_t'(stage_q[5].latest_crossing) - offset_t'(stage_q[5].end_crossing),
+      stage_q[5].info.orbit
+    );
     stage_d[6].info.first_crossing = wrap_difference(
       offset_t'(stage_q[5].end_crossing) - offset_t'(stage_q[5].info.length) + 1'b1,
-      stage_q[5].orbit
+      stage_q[5].info.orbit
     );
   end
 
@@ -131,11 +141,11 @@ module l1c_readout_accept
   always_comb begin
     logic ahead;
     ahead = (offset_t'(stage_q[6].distance) + offset_t'(AheadLimit)
-             >= offset_t'(stage_q[6].orbit)) && (stage_q[6].distance < stage_q[6].orbit);
+             >= offset_t'(stage_q[6].info.orbit)) && (stage_q[6].distance < stage_q[6].info.orbit);
     stage_d[7] = stage_q[6];
     if (ahead) begin
       stage_d[7].last_serial = stage_q[6].latest_serial +
-          (serial_t'(stage_q[6].orbit) - serial_t'(stage_q[6].distance));
+          (serial_t'(stage_q[6].info.orbit) - serial_t'(stage_q[6].distance));
     end else begin
       stage_d[7].last_serial = stage_q[6].latest_serial - serial_t'(stage_q[6].distance);
     end
@@ -157,7 +167,6 @@ module l1c_readout_accept
     // Data fields need no reset or enable, because only a valid stage is used
     always_ff @(posedge clk_i) begin
       stage_q[s].info            <= stage_d[s].info;
-      stage_q[s].orbit           <= stage_d[s].orbit;
       stage_q[s].latest_serial   <= stage_d[s].latest_serial;
       stage_q[s].latest_crossing <= stage_d[s].latest_crossing;
       stage_q[s].offset          <= stage_d[s].offset;
@@ -166,6 +175,22 @@ module l1c_readout_accept
       stage_q[s].last_serial     <= stage_d[s].last_serial;
       stage_q[s].first_serial    <= stage_d[s].first_serial;
     end
+  end
+
+  // Guard the ring lifetime of a window still in the last two stages, because the queue takes
+  // it too late for busy. Both compares follow the latest record, as the oldest-window guard does.
+  always_comb begin
+    serial_t last_behind;
+    serial_t first_behind;
+    logic last_stage_behind;
+    logic first_stage_behind;
+    last_behind = latest_serial_i - stage_q[Stages-2].last_serial;
+    first_behind = latest_serial_i - stage_q[Stages-1].first_serial;
+    last_stage_behind = !last_behind[SerialWidth-1] &&
+        (last_behind + serial_t'(stage_q[Stages-2].info.length) > serial_t'(LifetimeLimit));
+    first_stage_behind = !first_behind[SerialWidth-1] && (first_behind >= serial_t'(LifetimeLimit));
+    behind_o = (stage_q[Stages-2].valid && !stage_q[Stages-2].info.no_record && last_stage_behind) ||
+        (stage_q[Stages-1].valid && !stage_q[Stages-1].info.no_record && first_stage_behind);
   end
 
   assign push_o = stage_q[Stages-1].valid;

@@ -16,7 +16,9 @@ module l1c_readout_busy
     input logic sent_i,
 
     // Ring lifetime
+    input logic    accept_behind_i,
     input logic    oldest_valid_i,
+    input logic    oldest_no_record_i,
     input serial_t oldest_first_serial_i,
     input logic    oldest_overwritten_i,
     input serial_t latest_serial_i,
@@ -44,7 +46,8 @@ module l1c_readout_busy
   end
 
   // Guard the oldest window against the ring overwriting it. The distance wraps once the window
-  // waits past the 16-bit serial, so an overwritten window holds busy by its flag instead.
+  // waits past the 16-bit serial, so an overwritten window holds busy by its flag instead. A
+  // window accepted before the first record has no serial to guard.
   assign behind = latest_serial_i - oldest_first_serial_i;
 
   always_ff @(posedge clk_i) begin
@@ -57,8 +60,8 @@ module l1c_readout_busy
     end else begin
       pending_q <= pending_d;
       level_busy_q <= level_busy_d;
-      lifetime_q   <= oldest_valid_i && (oldest_overwritten_i ||
-          (!behind[SerialWidth-1] && behind >= serial_t'(LifetimeLimit)));
+      lifetime_q <= accept_behind_i || (oldest_valid_i && !oldest_no_record_i &&
+          (oldest_overwritten_i || (!behind[SerialWidth-1] && behind >= serial_t'(LifetimeLimit))));
       busy_q <= level_busy_d || lifetime_q || !readout_enable_i;
       drained_q <= pending_d == '0;
     end

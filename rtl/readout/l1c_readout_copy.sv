@@ -7,8 +7,6 @@ module l1c_readout_copy
     input logic clk_i,
     input logic rst_ni,
 
-    input crossing_t orbit_length_i,
-
     // Descriptor queue
     input  logic        queue_empty_i,
     input  descriptor_t queue_head_i,
@@ -37,6 +35,7 @@ module l1c_readout_copy
 
     // Oldest event not yet copied
     output logic    oldest_valid_o,
+    output logic    oldest_no_record_o,
     output serial_t oldest_first_serial_o,
     output logic    oldest_overwritten_o
 );
@@ -88,11 +87,14 @@ module l1c_readout_copy
 
   assign slot_free = (alloc_pointer_q - sent_pointer_i) < SlotPointerWidth'(DerandEvents);
 
-  // Wait until the last crossing of the window is in the ring
+  // Wait until the last crossing of the window is in the ring. A window that waited past half
+  // the serial range reads as ahead, so an overwritten one goes at once. A window accepted before
+  // the first record has no serials and goes at once too.
   always_comb begin
     serial_t lead;
     lead = latest_serial_i - last_serial_q;
-    window_written = ring_written_i && !lead[SerialWidth-1];
+    window_written = work_q.info.no_record ||
+        (ring_written_i && (!lead[SerialWidth-1] || overwritten_q));
   end
 
   assign last_record = record_q == RecordIndexWidth'(work_q.info.length - 1'b1);
@@ -102,8 +104,9 @@ module l1c_readout_copy
   assign age = latest_serial_i - expected_serial_q;
   assign in_range = age < serial_t'(written_count_i);
 
-  assign next_crossing = (expected_crossing_q + 1'b1 >= orbit_length_i) ? '0
-                                                                       : expected_crossing_q + 1'b1;
+  // Wrap at the orbit length of the accept, because the register can change before the copy
+  assign next_crossing = (expected_crossing_q + 1'b1 >= work_q.info.orbit) ? '0
+                                                                          : expected_crossing_q + 1'b1;
 
   // Hold the next event until the last read of this one reaches the response stage, because
   // its slot header still needs the working event.
@@ -189,7 +192,7 @@ module l1c_readout_copy
       ring_data_i[IntegrityWord*LaneWordWidth+:CrossingWidth] != response_crossing_q ||
       ring_data_i[IntegrityWord*LaneWordWidth+IntegritySerialLsb+:SerialWidth] != response_serial_q;
   assign record_crc_error = |(ring_data_i[QualityWord*LaneWordWidth+:LaneWordWidth] & CrcErrorMask);
-  assign no_data = no_data_q || mismatch || overwritten_q;
+  assign no_data = no_data_q || mismatch || overwritten_q || work_q.info.no_record;
   assign crc_error = crc_error_q || record_crc_error;
 
   // Keep watching the first record of the working event for its overwrite
@@ -236,6 +239,8 @@ module l1c_readout_copy
 
   // Report the oldest event still to copy
   assign oldest_valid_o = (state_q != CopyIdle) || !queue_empty_i;
+  assign oldest_no_record_o = (state_q != CopyIdle) ? work_q.info.no_record
+                                                     : queue_head_i.info.no_record;
   assign oldest_first_serial_o = (state_q != CopyIdle) ? work_q.first_serial
                                                         : queue_head_i.first_serial;
   assign oldest_overwritten_o = (state_q != CopyIdle) ? overwritten_q : queue_head_overwritten_i;

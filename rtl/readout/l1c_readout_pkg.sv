@@ -25,11 +25,13 @@ package l1c_readout_pkg;
   // Register fields
   localparam int unsigned LatencyWidth = 9;
   localparam int unsigned WindowFieldWidth = 3;
+  localparam int unsigned WindowLengthLsb = 0;
   localparam int unsigned WindowPreLsb = 4;
   localparam int unsigned LevelWidth = 6;
   localparam int unsigned LevelLowLsb = 8;
   localparam int unsigned CounterWidth = 16;
   localparam int unsigned OrbitCountWidth = 32;
+  localparam int unsigned QuadrantWidth = 2;
   localparam int unsigned PendingWidth = 7;
   localparam logic [LatencyWidth-1:0] LatencyReset = 9'd128;
   localparam logic [WindowFieldWidth-1:0] LengthReset = 3'd5;
@@ -61,16 +63,22 @@ package l1c_readout_pkg;
 
   typedef logic [EventNumberWidth-1:0] event_number_t;
   typedef logic [WindowFieldWidth-1:0] window_field_t;
+  typedef logic [QuadrantWidth-1:0] quadrant_t;
   typedef logic [RecordWidth-1:0] record_t;
   typedef logic [AxisWidth-1:0] beat_data_t;
 
-  // Event fields known at the accept
+  // Event fields known at the accept. An accept that comes before the first ring record has no
+  // serial to count from, so it is marked and sent without data.
   typedef struct packed {
     event_number_t              event_number;
     crossing_t                  accept_crossing;
     logic [OrbitCountWidth-1:0] orbit_count;
     crossing_t                  first_crossing;
     window_field_t              length;
+    crossing_t                  orbit;
+    quadrant_t                  quadrant;
+    logic                       eta_side;
+    logic                       no_record;
   } event_info_t;
 
   // Descriptor queue entry
@@ -86,8 +94,7 @@ package l1c_readout_pkg;
     logic        crc_error;
   } slot_header_t;
 
-  function automatic beat_data_t header_beat(slot_header_t slot, logic [1:0] quadrant,
-                                             logic eta_side);
+  function automatic beat_data_t header_beat(slot_header_t slot);
     beat_data_t beat;
     beat = '0;
     beat[EventNumberWidth-1:0] = slot.info.event_number;
@@ -97,8 +104,8 @@ package l1c_readout_pkg;
     beat[HeaderNoDataBit] = slot.no_data;
     beat[HeaderCrcBit] = slot.crc_error;
     beat[HeaderOrbitLsb+:OrbitCountWidth] = slot.info.orbit_count;
-    beat[HeaderQuadrantLsb+:2] = quadrant;
-    beat[HeaderEtaSideBit] = eta_side;
+    beat[HeaderQuadrantLsb+:QuadrantWidth] = slot.info.quadrant;
+    beat[HeaderEtaSideBit] = slot.info.eta_side;
     return beat;
   endfunction
 

@@ -70,7 +70,7 @@ module l1c_readout_regs
     end else if (write) begin
       if (select == SelLatency) latency_o <= cfg_wdata_i[LatencyWidth-1:0];
       if (select == SelWindow) begin
-        length_o <= cfg_wdata_i[WindowFieldWidth-1:0];
+        length_o <= cfg_wdata_i[WindowLengthLsb+:WindowFieldWidth];
         pre_o    <= cfg_wdata_i[WindowPreLsb+:WindowFieldWidth];
       end
       if (select == SelLevels) begin
@@ -100,7 +100,7 @@ module l1c_readout_regs
     case (select)
       SelLatency: read_value[LatencyWidth-1:0] = latency_o;
       SelWindow: begin
-        read_value[WindowFieldWidth-1:0] = length_o;
+        read_value[WindowLengthLsb+:WindowFieldWidth] = length_o;
         read_value[WindowPreLsb+:WindowFieldWidth] = pre_o;
       end
       SelLevels: begin

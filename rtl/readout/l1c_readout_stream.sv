@@ -7,9 +7,6 @@ module l1c_readout_stream
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [1:0] quadrant_i,
-    input logic       eta_side_i,
-
     // Derandomizer
     input  logic         [SlotPointerWidth-1:0] done_pointer_i,
     output logic                                read_o,
@@ -179,7 +176,7 @@ module l1c_readout_stream
 
   always_ff @(posedge clk_i) begin
     if (load_header) begin
-      tdata_q <= header_beat(load_header_i, quadrant_i, eta_side_i);
+      tdata_q <= header_beat(load_header_i);
     end else if (load_record) begin
       tdata_q <= buffer_q[buffer_read_q][load_beat_q*AxisWidth+:AxisWidth];
     end

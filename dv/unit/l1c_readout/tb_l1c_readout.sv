@@ -32,6 +32,13 @@ module tb_l1c_readout;
   localparam int StallAccepts = 60;
   localparam int StallDrops = StallAccepts - DescriptorDepth - DerandEvents;
 
+  // The accept strobe reaches the readout three edges after the ports, and busy_o follows the
+  // readout's busy one edge later, so the fourteenth edge at the ports is the tenth here
+  localparam int AcceptBusyEdges = 10;
+
+  // A stall longer than half the serial range
+  localparam int HalfSerialStall = 40000;
+
   typedef logic [RecordWidth-1:0] record_bits_t;
 
   // Expected event, computed from the accept as the specification states
@@ -42,6 +49,9 @@ module tb_l1c_readout;
     int          length;
     int          first_crossing;
     int          orbit;
+    logic [1:0]  quadrant;
+    logic        eta_side;
+    bit          no_record;
     int          first_serial;
     int          accept_serial;
     bit          may_drop;
@@ -217,6 +227,9 @@ module tb_l1c_readout;
   bit lifetime_done = 1'b0;
   int lifetime_serial = 0;
   longint lifetime_cross = -1;
+  bit accept_probe_armed = 1'b0;
+  longint accept_probe_cycle = -1;
+  longint accept_probe_rise = -1;
 
   function automatic int outstanding();
     return expected_q.size() + (in_flight ? 1 : 0);
@@ -245,6 +258,7 @@ module tb_l1c_readout;
     bad = 1'b0;
     either = 1'b0;
     crc = 1'b0;
+    if (ev.no_record) return 1;
     for (int i = 0; i < ev.length; i++) begin
       int serial;
       int crossing;
@@ -305,8 +319,15 @@ module tb_l1c_readout;
       if (beat[95:64] != current.orbit_count)
         fail($sformatf(
              "event %0d orbit count %h, expected %h", number, beat[95:64], current.orbit_count));
-      if (beat[97:96] != cfg.quadrant || beat[98] != cfg.eta_side)
-        fail($sformatf("event %0d region bits %b", number, beat[98:96]));
+      if (beat[97:96] != current.quadrant || beat[98] != current.eta_side)
+        fail($sformatf(
+             "event %0d region bits %b, expected %b",
+             number,
+             beat[98:96],
+             {
+               current.eta_side, current.quadrant
+             }
+             ));
       if (beat[31:24] != '0 || beat[63:61] != '0 || beat[AxisWidth-1:99] != '0)
         fail($sformatf("event %0d header reserved bits set", number));
       if (expect_no_data >= 0 && current_no_data != expect_no_data[0])
@@ -381,6 +402,9 @@ module tb_l1c_readout;
     ev.orbit_count = fc.orbit_count;
     ev.length = shadow_length;
     ev.orbit = orbit;
+    ev.quadrant = cfg.quadrant;
+    ev.eta_side = cfg.eta_side;
+    ev.no_record = latest_serial < 0;
     c0 = modulo(ev.crossing - shadow_latency, orbit);
     ev.first_crossing = modulo(c0 - shadow_pre, orbit);
     end_crossing = modulo(ev.first_crossing + shadow_length - 1, orbit);
@@ -427,6 +451,17 @@ module tb_l1c_readout;
       end
     end
 
+    // Busy from a window already past the lifetime at its accept
+    if (accept_probe_cycle >= 0) begin
+      if (accept_probe_rise < 0 && fc.busy) accept_probe_rise = cycle;
+      if (cycle >= accept_probe_cycle + AcceptBusyEdges && cycle < accept_probe_cycle + 60 &&
+          !fc.busy)
+        fail($sformatf(
+             "busy low %0d edges after the accept of a window past the lifetime",
+             cycle - accept_probe_cycle
+             ));
+    end
+
     if (check_never_busy && fc.busy)
       fail($sformatf("busy under the accept model, %0d outstanding", outstanding()));
     if (outstanding() > peak_outstanding) peak_outstanding = outstanding();
@@ -456,6 +491,10 @@ module tb_l1c_readout;
       last_beat_taken = m_axis_tvalid && m_axis_tready && m_axis_tlast;
       if (fc.dropped) dropped_pulses++;
       if (m_axis_tvalid && m_axis_tready) check_beat();
+      if (fc.l1a && accept_probe_armed) begin
+        accept_probe_cycle = cycle;
+        accept_probe_armed = 1'b0;
+      end
       if (fc.l1a) expect_accept();
       if (fc.counter_reset) event_number = 0;
       if (cfg.valid && cfg.write) begin
@@ -594,6 +633,17 @@ module tb_l1c_readout;
     fc.counter_reset <= 1'b0;
   endtask
 
+  // Accept at a given local crossing
+  task automatic accept_at(int crossing);
+    fc.l1a <= 1'b1;
+    fc.l1a_crossing <= 12'(crossing);
+    fc.orbit_count <= $urandom();
+    fc.event_number <= EventNumberWidth'(control_number);
+    control_number++;
+    tick();
+    fc.l1a <= 1'b0;
+  endtask
+
   task automatic random_accept();
     int pick;
     pick = $urandom_range(99);
@@ -667,7 +717,8 @@ module tb_l1c_readout;
     no_data_sent = 0;
   endtask
 
-  task automatic reset_block(int cycles, int start_crossing, int start_serial);
+  task automatic reset_block(int cycles, int start_crossing, int start_serial,
+                             bit run_source = 1'b1);
     source_start = start_serial;
     rst_ni <= 1'b0;
     fc.readout_enable <= 1'b0;
@@ -692,7 +743,7 @@ module tb_l1c_readout;
     cfg_read_check(RegCntL1a, '0, "CNT_L1A, a register of the control unit");
     check_counters(0, 0);
     if (!fc.busy || !fc.drained) fail("busy low or drained low after reset");
-    source_run = 1'b1;
+    source_run = run_source;
   endtask
 
   // Random traffic with the given accept spacing in crossings
@@ -886,6 +937,69 @@ module tb_l1c_readout;
     if (fc.busy) fail("busy still high after draining");
     check_counters(0, no_data_sent);
 
+    // A window past the lifetime at its accept, with the derandomizer full
+    start_phase("lifetime at the accept");
+    configure(128, 1, 0, 63, 62);
+    clear_counters();
+    ready_percent = 0;
+    repeat (DerandEvents) begin
+      accept_age(0);
+      tick(BeatsPerCrossing - 1);
+    end
+    tick(100);
+    if (fc.busy) fail("busy set before the window past the lifetime");
+    accept_probe_cycle = -1;
+    accept_probe_rise  = -1;
+    accept_probe_armed = 1'b1;
+    accept_age(400);
+    tick(80);
+    $display("[%0d] busy rose %0d edges after the window reached the readout, at most %0d allowed",
+             cycle, accept_probe_rise - accept_probe_cycle, AcceptBusyEdges);
+    if (accept_probe_rise < 0 || accept_probe_rise > accept_probe_cycle + AcceptBusyEdges)
+      fail("busy late for a window past the lifetime at its accept");
+    accept_probe_cycle = -1;
+    ready_percent = 60;
+    drain();
+    tick(5);
+    if (fc.busy) fail("busy still high after draining");
+    check_counters(0, no_data_sent);
+
+    // Orbit length and region changed while events wait, with the readout disabled
+    start_phase("settings under pending events");
+    configure(128, 5, 0, 63, 62);
+    clear_counters();
+    realign(950, 3564, 13);
+    wait_serial(latest_serial + 10);
+    while (latest_crossing < 1000) tick();
+    ready_percent = 0;
+    repeat (DerandEvents) begin
+      accept_age(0);
+      tick(BeatsPerCrossing - 1);
+    end
+    accept_age(latest_crossing - 1004);
+    tick(20);
+    if (expected_q[$].first_crossing != 1000) fail("window not on crossings 1000 to 1004");
+    fc.readout_enable <= 1'b0;
+    tick(4);
+    cfg.orbit_length <= 12'd200;
+    cfg.quadrant <= 2'd1;
+    cfg.eta_side <= 1'b0;
+    tick(20);
+    ready_percent = 100;
+    begin
+      int sent_without_data;
+      sent_without_data = no_data_sent;
+      drain();
+      if (no_data_sent != sent_without_data)
+        fail("a window sent without data after the orbit length changed");
+    end
+    cfg.orbit_length <= 12'd3564;
+    cfg.quadrant <= 2'd2;
+    cfg.eta_side <= 1'b1;
+    fc.readout_enable <= 1'b1;
+    tick(4);
+    check_counters(0, 0);
+
     // Resync during a burst
     start_phase("resync");
     configure(128, 5, 2, LevelHigh, LevelLow);
@@ -998,6 +1112,25 @@ module tb_l1c_readout;
            "%0d no-data events, expected at least 4 windows lost in the queue", no_data_sent));
     check_counters(0, no_data_sent);
 
+    // Sink stalled past half the serial range, so that the waiting windows read as ahead
+    start_phase("stall past half the serials");
+    configure(128, 5, 2, 63, 62);
+    clear_counters();
+    realign(0, 3564, 13);
+    wait_serial(latest_serial + 30);
+    ready_percent = 0;
+    repeat (DerandEvents + 2) begin
+      accept_age(0);
+      tick(BeatsPerCrossing - 1);
+    end
+    first = expected_q[DerandEvents].first_serial;
+    wait_serial(first + HalfSerialStall, (HalfSerialStall + 100) * BeatsPerCrossing);
+    ready_percent = 100;
+    drain(1000 * BeatsPerCrossing);
+    if (no_data_sent != 2)
+      fail($sformatf("%0d no-data events, expected the 2 windows lost in the queue", no_data_sent));
+    check_counters(0, no_data_sent);
+
     // Serials past sixteen bits
     start_phase("serial wrap");
     reset_block(3, 1000, 65000);
@@ -1027,6 +1160,18 @@ module tb_l1c_readout;
     traffic(600, 1, 5);
     drain();
     check_counters(0, no_data_sent);
+
+    // Accept before the first ring record, with a window that the first records would cover
+    start_phase("accept before the first record");
+    reset_block(3, 0, 0, 1'b0);
+    configure(0, 1, 0, LevelHigh, LevelLow);
+    accept_at(5);
+    tick(30);
+    source_run = 1'b1;
+    wait_serial(20);
+    drain();
+    if (no_data_sent != 1) fail("the window accepted before the first record was sent with data");
+    check_counters(0, 1);
 
     tick(10);
     $display(
