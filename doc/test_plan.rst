@@ -322,6 +322,25 @@ Error cases
        orbit that divides it
      - ``l1c_readout`` (sink stalled for 65,636 crossings on a 256-crossing orbit)
      - none, the testbench counts the windows lost in the queue
+   * - Window that waits in the descriptor queue for 40,000 crossings, so that its distance to
+       the latest record reads as ahead, sent without data within 1,000 crossings of the sink's
+       release
+     - ``l1c_readout``
+     - none, the testbench bounds the drain
+   * - Accept before the first ring record after reset, with a window (crossing 5, latency 0,
+       length 1) that the first records later cover, sent without data
+     - ``l1c_readout``
+     - ``accept_before_first_record``
+   * - ``ORBIT_LENGTH`` changed to 200 and ``REGION`` changed with readout disabled while a
+       window on crossings 1000 to 1004 waits behind a full derandomizer, which is then sent with
+       data and with the region bits of its accept
+     - ``l1c_readout``
+     - none, every header and record is compared
+   * - A window whose first crossing is 400 serials behind at its accept, taken with the
+       derandomizer full. The unit's busy must be set from the tenth edge after the accept
+       reaches it, which is the fourteenth edge after the strobe at the ports
+     - ``l1c_readout``
+     - ``busy_port_raised``
    * - APB access to an unmapped address, a read-only register, a banked register while the
        switch is pending, a locked setting, or with a value out of range
      - ``l1c_ctrl``, ``reconfig``, every top-level test at start-up, ``registers`` (every range
@@ -622,6 +641,9 @@ then showed, so they confirm a case at the ports rather than a condition inside 
    * - ``accept_dropped``, ``event_sent_without_data``
      - ``l1c_readout_checker``
      - an accept is dropped, or an event is sent with the no-data flag
+   * - ``accept_before_first_record``
+     - ``l1c_readout_checker``
+     - an accept is kept while no ring record has been written since reset
    * - ``crc_error_in_event``
      - ``l1c_readout_checker``
      - an event header with the lane CRC error bit is taken by the sink
