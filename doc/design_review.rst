@@ -4,8 +4,8 @@ Design review
 The plan of the block was reviewed before design work by reviewers who had no part in it. They
 worked concrete cases through it and reported only faults they could show. A second reading of
 the plan against the requirements added cases 11 to 14. Case 15 records edges of the
-specification that were moved after the design was built, and case 16 a readout fault found
-after it was built. The table keeps each failing case, its
+specification that were moved after the design was built, and cases 16 to 21 readout faults
+found after it was built. The table keeps each failing case, its
 severity, the fix, and the test or run that covers it. Test names are ``make`` targets or test
 names in ``make test``.
 
@@ -181,3 +181,50 @@ names in ``make test``.
      - The readout unit test (the sink stalled for 65,636 crossings on a 256-crossing orbit, the
        windows left in the queue sent without data by the testbench's own rule, and busy held
        for the whole stall), at both geometries.
+   * - 17
+     - The copy engine wrapped the expected crossing number of each record at the live
+       ``ORBIT_LENGTH``. With the sink stalled, a window on crossings 1000 to 1004 accepted,
+       readout disabled and ``ORBIT_LENGTH`` written to 200, the second record was expected at
+       crossing 0 and the event was sent without data.
+     - data loss
+     - The orbit length at the accept travels with the event, and the copy wraps at it. The
+       Accept windows section states which length is used and that you must resync before
+       enabling the readout again.
+     - The readout unit test (orbit length and region changed while a window waits behind a
+       full derandomizer), at both geometries.
+   * - 18
+     - The quadrant and η side of the event header were taken from ``REGION`` when the header
+       beat was loaded, so a ``REGION`` write with events pending changed their headers.
+     - data corruption
+     - The three bits are taken at the accept and kept with the event.
+     - The readout unit test (the same case as 17, every header compared with the bits at its
+       accept), at both geometries.
+   * - 19
+     - Busy from the ring lifetime for a window already 384 serials behind at its accept reached
+       ``busy_o`` at the sixteenth edge after the strobe, not the fourteenth, because the guard
+       saw the window only once it left the accept pipeline for the queue.
+     - missed requirement
+     - The accept pipeline compares its last two stages with the latest record and raises the
+       same lifetime busy until the queue's guard takes over. The edges after the record are
+       unchanged.
+     - The readout unit test (a window 400 serials behind accepted with the derandomizer full,
+       busy checked from the tenth edge after the accept reaches the readout), at both
+       geometries.
+   * - 20
+     - A window that waited about 40,000 crossings behind a stalled sink read as ahead when it
+       was popped, because its distance to the latest record wraps at 32,768. The copy engine
+       then waited about 25,500 more crossings before sending it without data, holding busy and
+       every later event.
+     - loss of service
+     - An overwritten window is copied at once, whatever its distance reads.
+     - The readout unit test (the sink stalled for 40,000 crossings, drained within 1,000
+       crossings of its release), at both geometries.
+   * - 21
+     - An accept taken before the first ring record after reset counted from a latest record of
+       serial 0 and crossing 0. An accept at crossing 5 with a latency of 0 and a window of one
+       was taken as five crossings ahead and later sent with data.
+     - missed requirement
+     - Such an accept is marked at the accept and sent without data, and the lifetime guard
+       ignores it. The Copy timing section states the rule.
+     - The readout unit test (that accept, with the record source started afterwards), at both
+       geometries, and the ``accept_before_first_record`` cover point.
