@@ -260,11 +260,9 @@ deposits is a jet of ET ``x``.
    * - 11
      - (255, 255) on every core tower
 
-No sum can overflow its 24 bits on this geometry, so the clamp of a value that does not fit is
-never reached. A tower is at most 2 × 0xFFFF = 131,070, and the 504 core towers give at most
-66,059,280 before the shift of 7, that is an ET of 516,088. MEx and MEy are at most
-1023 × 66,059,280 / 2^17, or 515,584, in magnitude, and HT is at most 24 × 4095 = 98,280, all far
-below 2^23.
+No sum can leave its 24 bits on this geometry, as the Energy sums section shows, so the model
+does not clamp the sums. When a sum would not fit its field, the model prints an error naming the
+sum and its value and exits with status 1, which ends a testbench run without a verdict.
 
 Configuration files
 -------------------
@@ -427,6 +425,9 @@ Self-tests
    * - saturated
      - With every tower saturated and all eight chips evaluated, exactly one seed of each
        class, at quadrant 3, side 1, row 21, column 31, with ET 0xFFF and saturated sums
+   * - sum fields
+     - A sum at either end of its field is packed, and one past either end is refused with an
+       error, which a real evaluation turns into a stop
    * - plateaus
      - Every plateau variant on five regions, all eight chips: the chip seeds equal a seed search
        written directly on the global grid, each plateau gives one seed per class at its highest

@@ -222,23 +222,25 @@ static int64_t floor_shift(int64_t value, int shift) {
   return quotient;
 }
 
-static uint32_t sum_word_unsigned(int64_t value, int saturated) {
-  if (value > 0xFFFFFF) {
-    value = 0xFFFFFF;
-    saturated = 1;
+/* The Energy sums section proves that no sum leaves its 24-bit field, so the model has no clamp.
+ * A sum that does not fit means the model and the section disagree, and the model stops. */
+int l1c_sum_word(const char *name, int64_t value, int is_signed, int saturated, uint32_t *word) {
+  int64_t low = is_signed ? -0x800000 : 0, high = is_signed ? 0x7FFFFF : 0xFFFFFF;
+  if (value < low || value > high) {
+    fprintf(stderr,
+            "l1c_model: ERROR: %s of %lld does not fit its 24-bit field (%lld to %lld), which the "
+            "Energy sums section rules out\n",
+            name, (long long)value, (long long)low, (long long)high);
+    return -1;
   }
-  return (uint32_t)value | (uint32_t)saturated << 31;
+  *word = ((uint32_t)value & 0xFFFFFF) | (uint32_t)(saturated != 0) << 31;
+  return 0;
 }
 
-static uint32_t sum_word_signed(int64_t value, int saturated) {
-  if (value > 0x7FFFFF) {
-    value = 0x7FFFFF;
-    saturated = 1;
-  } else if (value < -0x800000) {
-    value = -0x800000;
-    saturated = 1;
-  }
-  return ((uint32_t)value & 0xFFFFFF) | (uint32_t)saturated << 31;
+static uint32_t sum_word_or_stop(const char *name, int64_t value, int is_signed, int saturated) {
+  uint32_t word = 0;
+  if (l1c_sum_word(name, value, is_signed, saturated, &word) < 0) exit(1);
+  return word;
 }
 
 uint32_t l1c_object_word(const l1c_object *object) {
@@ -407,8 +409,8 @@ void l1c_evaluate(const l1c_params *params, int quadrant, int side,
     mex -= (int64_t)l1c_cos_table(phi) * row_sum;
     mey -= (int64_t)l1c_sin_table(phi) * row_sum;
   }
-  result->sum_word[0] = sum_word_unsigned((total + 64) >> 7, tower_saturated);
-  result->sum_word[1] = sum_word_unsigned(ht, ht_saturated);
-  result->sum_word[2] = sum_word_signed(floor_shift(mex + 65536, 17), tower_saturated);
-  result->sum_word[3] = sum_word_signed(floor_shift(mey + 65536, 17), tower_saturated);
+  result->sum_word[0] = sum_word_or_stop("ET", (total + 64) >> 7, 0, tower_saturated);
+  result->sum_word[1] = sum_word_or_stop("HT", ht, 0, ht_saturated);
+  result->sum_word[2] = sum_word_or_stop("MEx", floor_shift(mex + 65536, 17), 1, tower_saturated);
+  result->sum_word[3] = sum_word_or_stop("MEy", floor_shift(mey + 65536, 17), 1, tower_saturated);
 }

@@ -105,6 +105,7 @@ void l1c_params_from_bank(const uint32_t *bank, l1c_params *params);
 void l1c_evaluate(const l1c_params *params, int quadrant, int side,
                   const uint16_t raw[L1C_ROWS][L1C_COLS], l1c_result *result);
 uint32_t l1c_object_word(const l1c_object *object);
+int l1c_sum_word(const char *name, int64_t value, int is_signed, int saturated, uint32_t *word);
 uint32_t l1c_crc32_bytes(const uint8_t *bytes, int count);
 uint32_t l1c_crc32_words(const uint64_t *words, int count);
 int l1c_cos_table(int phi);

@@ -201,6 +201,20 @@ static void test_saturated(const char *cfg) {
         "sums flagged saturated, HT when HT_MASK keeps the jet column");
 }
 
+static void test_sum_fields(void) {
+  printf("sum fields (four refusals expected on stderr)\n");
+  uint32_t word = 0;
+  int ends = l1c_sum_word("ET", 0, 0, 0, &word) == 0 && word == 0 &&
+             l1c_sum_word("ET", 0xFFFFFF, 0, 1, &word) == 0 && word == 0x80FFFFFFu &&
+             l1c_sum_word("MEx", -0x800000, 1, 0, &word) == 0 && word == 0x00800000u &&
+             l1c_sum_word("MEy", 0x7FFFFF, 1, 1, &word) == 0 && word == 0x807FFFFFu;
+  check(ends, "sums at both ends of their fields accepted");
+  int refused = l1c_sum_word("ET", 0x1000000, 0, 0, &word) < 0 && l1c_sum_word("HT", -1, 0, 0, &word) < 0 &&
+                l1c_sum_word("MEx", 0x800000, 1, 0, &word) < 0 &&
+                l1c_sum_word("MEy", -0x800001, 1, 0, &word) < 0;
+  check(refused, "a sum one past either end of its field refused");
+}
+
 static void test_plateaus(const char *cfg) {
   printf("plateaus\n");
   l1c_params params;
@@ -1049,6 +1063,7 @@ int main(int argc, char **argv) {
     printf("l1c_model self-test with %s\n", cfg);
     test_codes();
     test_saturated(cfg);
+    test_sum_fields();
     test_plateaus(cfg);
     test_ties(cfg);
     test_tie_break();
