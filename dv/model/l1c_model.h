@@ -51,10 +51,13 @@ extern "C" {
  *  - A frame is read when its header was recorded (lane locked at arrival)
  *    and on time, even if the lane lost lock before the read. This matters
  *    only with LOCK_CONFIG.loss below 3.
- *  - The records of an event are checked against the ring at the edge at
- *    which its header beat first appeared (l1c_model_event_header), or at
- *    the fetch when that edge was not reported. A window overwritten in
- *    between may be sent in either form (l1c_model_event_forms).
+ *  - The form of an event is judged from the edge of its first overwrite:
+ *    without data when it is at or before the accept, or before the first
+ *    edge at which the event has fewer than 16 older events pending (the
+ *    fetch that frees its derandomizer slot), and with data when it is at
+ *    or after the edge at which the header beat first appeared
+ *    (l1c_model_event_header, or the fetch when that edge was not
+ *    reported). An overwrite in between leaves the form open.
  */
 
 /* Setup */
@@ -203,8 +206,10 @@ void l1c_model_l1a(long long edge, int local_crossing, long long orbit_count,
                    int refused, int busy);
 
 /* Fetches the expected event for the event number seen in the block's
- * header beat. Accepts taken while busy that the block skipped are counted
- * as drops. Returns the number of dropped events skipped (0 or more), -1
+ * header beat, at the edge at which its last beat is taken and after
+ * l1c_model_advance of that edge, because that edge frees a derandomizer
+ * slot. Accepts taken while busy that the block skipped are counted as
+ * drops. Returns the number of dropped events skipped (0 or more), -1
  * when an event that cannot be dropped was skipped (the expected event is
  * returned anyway), -2 when no event is expected. *beats counts the header
  * beat, *event_number is the expected number. */
@@ -227,21 +232,36 @@ int l1c_model_event_behind(void);
  * events without a header that were accepted while busy count as dropped. */
 void l1c_model_event_header(long long edge, int event_number);
 
-/* Forms the event just fetched may take: bit 0 with data, bit 1 without
- * data. Without data is certain when a crossing of the window was never
- * written, was overwritten before the accept or holds another crossing.
- * With data is certain when every record still held its crossing at the
- * header edge. When both bits are set the event words are those of the
- * form with data until l1c_model_event_sent_without_data is called. */
+/* Form of the event just fetched: L1C_MODEL_WITH_DATA or
+ * L1C_MODEL_WITHOUT_DATA where the specification fixes it, and
+ * L1C_MODEL_FORM_OPEN when the first overwrite of its window falls after
+ * the earliest edge at which it can be copied and before its header beat.
+ * Without data is fixed when a crossing of the window was never written,
+ * holds another crossing, or was overwritten at or before the accept or
+ * while 16 older events were pending. With data is fixed when every record
+ * still held its crossing at the header edge. An open event's words are
+ * those of the form with data until l1c_model_event_sent_without_data is
+ * called. */
 #define L1C_MODEL_WITH_DATA 1
 #define L1C_MODEL_WITHOUT_DATA 2
+#define L1C_MODEL_FORM_OPEN 3
 int l1c_model_event_forms(void);
 
 /* The block sent the event just fetched without data. Returns 1 when that
  * form is allowed, and then the event words and CNT_NODATA follow it, or 0
- * when it is not, which changes nothing. CNT_NODATA counts an event that
- * can only go without data at its fetch. */
+ * when it is not, which changes nothing. CNT_NODATA counts an event fixed
+ * without data at its fetch. */
 int l1c_model_event_sent_without_data(void);
+
+/* Edges of the event just fetched: the earliest edge at which its window
+ * can be copied and the first overwrite of its window. Returns 1 when the
+ * window has been overwritten, 0 when not (or it had no record). */
+int l1c_model_event_copy_edges(long long *copy_from, long long *overwritten);
+
+/* Edge at which the first crossing of the window of a pending event is
+ * overwritten, or -1 while the model does not know it yet (the record 512
+ * serials later is not evaluated) or the event is not pending. */
+long long l1c_model_window_overwrite(int event_number);
 
 /* Busy from the ring lifetime at edge: 1 when busy_o must be set because
  * the event with 16 older events pending, which waits for a derandomizer

@@ -69,7 +69,7 @@ typedef struct {
 } slot_entry;
 
 typedef struct {
-  long long edge, orbit_count, last_serial, latest_serial, header_edge;
+  long long edge, orbit_count, last_serial, latest_serial, header_edge, copy_from;
   int local_crossing, event_number, droppable, first_crossing, length, orbit, quadrant, side;
   int no_record, behind, dropped;
 } accept_entry;
@@ -140,6 +140,7 @@ static struct {
   int event_counter;
   uint64_t event_words[1 + 6 * 5][4];
   int event_beats, event_behind, event_forms;
+  long long event_copy_from, event_over;
   accept_entry event_copy;
 
   /* busy from the ring lifetime */
@@ -1178,6 +1179,19 @@ static long long overwrite_edge(long long serial) {
   return slot ? record_edge(slot) : -1;
 }
 
+/* An event with 16 older events pending is not copied yet, and the first edge at which it has
+ * fewer is the earliest edge at which it can be. An accept taken while busy counts only once its
+ * header has shown that it was kept, which can only bring that edge forward. */
+static void update_copy_from(long long edge) {
+  int position = 0;
+  for (int i = 0; i < m.accept_count; i++) {
+    accept_entry *a = &m.accepts[(m.accept_head + i) % ACCEPT_QUEUE];
+    if (position >= DERANDOMIZER) break;
+    if (a->copy_from < 0) a->copy_from = edge;
+    if (!a->dropped && (!a->droppable || a->header_edge >= 0)) position++;
+  }
+}
+
 void l1c_model_l1a(long long edge, int local_crossing, long long orbit_count, int refused,
                    int busy) {
   simulate_to(edge);
@@ -1207,6 +1221,8 @@ void l1c_model_l1a(long long edge, int local_crossing, long long orbit_count, in
   m.event_counter = (m.event_counter + 1) & 0xFFFFFF;
   a->droppable = busy;
   a->header_edge = -1;
+  a->copy_from = -1;
+  update_copy_from(edge);
   a->first_crossing = ((accepted - pre) % orbit + orbit) % orbit;
   a->length = length;
   a->orbit = orbit;
@@ -1225,12 +1241,20 @@ void l1c_model_l1a(long long edge, int local_crossing, long long orbit_count, in
   a->behind = (int)(latest->serial - (a->last_serial - (length - 1)));
 }
 
-/* Forms an event may take. It goes without data when a crossing of its window was never written,
- * was overwritten before the accept or holds another crossing, and with data when every record
- * still holds its crossing when the header beat first appears (edge). Otherwise either is sent. */
+/* Edge of the first overwrite of a window, or -1 when none is known yet */
+static long long first_overwrite(const accept_entry *a) {
+  if (a->no_record) return -1;
+  return overwrite_edge(a->last_serial - (a->length - 1));
+}
+
+/* Form of an event as the Copy timing section fixes it. It goes without data when a crossing of
+ * its window was never written, holds another crossing, was overwritten before the accept or
+ * before the earliest edge at which the window can be copied, and with data when no record is
+ * overwritten before its header beat first appears (edge). The section leaves the form open
+ * when the first overwrite falls between these two edges. */
 static int event_forms(const accept_entry *a, long long edge) {
   if (a->no_record) return L1C_MODEL_WITHOUT_DATA;
-  int overwritten = 0;
+  long long first_over = -1;
   for (int i = 0; i < a->length; i++) {
     long long serial = a->last_serial - (a->length - 1 - i);
     const slot_entry *slot = slot_of(serial);
@@ -1238,9 +1262,11 @@ static int event_forms(const accept_entry *a, long long edge) {
         serial <= a->latest_serial - RING_DEPTH)
       return L1C_MODEL_WITHOUT_DATA;
     long long over = overwrite_edge(serial);
-    if (over >= 0 && over < edge) overwritten = 1;
+    if (over >= 0 && (first_over < 0 || over < first_over)) first_over = over;
   }
-  return overwritten ? L1C_MODEL_WITH_DATA | L1C_MODEL_WITHOUT_DATA : L1C_MODEL_WITH_DATA;
+  if (first_over < 0 || first_over >= edge) return L1C_MODEL_WITH_DATA;
+  if (a->copy_from >= 0 && first_over < a->copy_from) return L1C_MODEL_WITHOUT_DATA;
+  return L1C_MODEL_FORM_OPEN;
 }
 
 static void build_event(const accept_entry *a, int no_data) {
@@ -1292,6 +1318,8 @@ int l1c_model_next_event(int seen_event_number, int *beats, int *event_number) {
   m.accept_count -= found;
   pending_change(m.done, -(found + 1));
   const accept_entry *a = &m.accepts[m.accept_head];
+  m.event_copy_from = a->copy_from;
+  m.event_over = first_overwrite(a);
 
   /* Without a reported header edge the fetch stands for it */
   m.event_forms = event_forms(a, a->header_edge >= 0 ? a->header_edge : m.done + 1);
@@ -1302,6 +1330,7 @@ int l1c_model_next_event(int seen_event_number, int *beats, int *event_number) {
   *event_number = a->event_number;
   m.accept_head = (m.accept_head + 1) % ACCEPT_QUEUE;
   m.accept_count--;
+  update_copy_from(m.done);
   return result;
 }
 
@@ -1310,10 +1339,24 @@ int l1c_model_event_behind(void) { return m.event_behind; }
 int l1c_model_event_forms(void) { return m.event_forms; }
 
 int l1c_model_event_sent_without_data(void) {
-  if (!(m.event_forms & L1C_MODEL_WITHOUT_DATA)) return 0;
-  if (m.event_forms & L1C_MODEL_WITH_DATA) build_event(&m.event_copy, 1);
+  if (m.event_forms != L1C_MODEL_FORM_OPEN) return m.event_forms == L1C_MODEL_WITHOUT_DATA;
+  build_event(&m.event_copy, 1);
   m.event_forms = L1C_MODEL_WITHOUT_DATA;
   return 1;
+}
+
+long long l1c_model_window_overwrite(int event_number) {
+  for (int i = 0; i < m.accept_count; i++) {
+    const accept_entry *a = &m.accepts[(m.accept_head + i) % ACCEPT_QUEUE];
+    if (a->event_number == (event_number & 0xFFFFFF)) return first_overwrite(a);
+  }
+  return -1;
+}
+
+int l1c_model_event_copy_edges(long long *copy_from, long long *overwritten) {
+  *copy_from = m.event_copy_from;
+  *overwritten = m.event_over;
+  return m.event_over >= 0;
 }
 
 void l1c_model_event_header(long long edge, int event_number) {

@@ -979,6 +979,83 @@ static void test_copy_forms(const char *cfg) {
         "busy from the ring lifetime clear from the third edge after the last old header");
 }
 
+/* Seventeen accepts into a stalled sink. Event 16 waits for a derandomizer slot, and the last beat
+ * of event 0 frees one at slack edges after the first record of event 16 is overwritten. Returns
+ * the form of event 16, with the forms of events 0 and 1 in first and second. */
+static int full_derandomizer_form(const char *cfg, int slack, int *first, int *second) {
+  if (l1c_model_init(cfg, "readout", 9, -1, -1, -1, 0, 0)) return -1;
+  const long long r0 = 500, base = 700, accept_edge = base + 10 * 700 + 5;
+  const int orbit = 1000, start = orbit - 100, crossings = 1400, latency = 128, events = 17;
+  l1c_model_reset(r0);
+  if (l1c_model_apb_write(r0 + 2, 0x0014, orbit, 0xF) || l1c_model_apb_write(r0 + 5, 0x0008, 1, 0xF))
+    return -1;
+  int count = 0, fetched = 0, forms[17] = {0};
+  long long made = -1, next_fetch = -1, overwrite = -1, first_serial = -1;
+  long long end = base + 10LL * (crossings - 10);
+  for (long long edge = r0; edge < end && fetched < events; edge++) {
+    long long seq = (edge - base) / 10;
+    if (seq >= 0 && seq < crossings && edge == base + 10 * seq) {
+      if (seq > made) {
+        made = seq;
+        l1c_model_make_crossing(seq, (int)((seq + start) % orbit));
+      }
+      for (int l = 0; l < L1C_LANES; l++)
+        l1c_model_lane_frame(seq, l, edge, 0x3FF, 1, (int)((seq + start) % orbit), -1, -1);
+    }
+
+    /* Accept every crossing, each window five crossings behind the latest record */
+    long long k = (edge - accept_edge) / 10;
+    if (edge >= accept_edge && (edge - accept_edge) % 10 == 0 && k < events) {
+      const kept_frame *latest = NULL;
+      for (int i = count - 1; i >= 0 && !latest; i--)
+        if (kept[i].edge + 9 <= edge) latest = &kept[i];
+      if (!latest) return -1;
+      if (k == events - 1) first_serial = latest->serial - 9;
+      l1c_model_l1a(edge, ((latest->crossing - 7 + latency) % orbit + orbit) % orbit, 1, 0, 0);
+    }
+    l1c_model_advance(edge);
+    long long frame_edge;
+    int crossing, serial;
+    while (l1c_model_frames_due(edge) > 0 && l1c_model_next_frame(&frame_edge, &crossing, &serial) &&
+           count < 4096) {
+      kept_frame *f = &kept[count++];
+      f->edge = frame_edge;
+      f->crossing = crossing;
+      f->serial = serial;
+      if (first_serial >= 0 && serial == first_serial + 512) {
+        overwrite = frame_edge + 9;
+        next_fetch = overwrite + slack;
+      }
+    }
+
+    /* Header of event 0 at once, then every event taken one edge after its header */
+    if (edge == accept_edge + 50) l1c_model_event_header(edge, 0);
+    if (next_fetch >= 0 && edge == next_fetch) {
+      int beats, number;
+      if (fetched > 0) l1c_model_event_header(edge - 1, fetched);
+      l1c_model_next_event(fetched, &beats, &number);
+      forms[fetched] = l1c_model_event_forms();
+      if (forms[fetched] == L1C_MODEL_FORM_OPEN) l1c_model_event_sent_without_data();
+      fetched++;
+      next_fetch = edge + 2;
+    }
+  }
+  *first = forms[0];
+  *second = forms[1];
+  return fetched == events ? forms[events - 1] : -1;
+}
+
+static void test_full_derandomizer(const char *cfg) {
+  printf("full derandomizer\n");
+  int first = 0, second = 0;
+  int before = full_derandomizer_form(cfg, 1, &first, &second);
+  check(before == L1C_MODEL_WITHOUT_DATA && first == L1C_MODEL_WITH_DATA && second == L1C_MODEL_FORM_OPEN,
+        "overwrite one edge before a slot frees goes without data");
+  int at = full_derandomizer_form(cfg, 0, &first, &second);
+  printf("    event 16 form %d with the slot freed one edge after the overwrite, %d at it\n", before, at);
+  check(at == L1C_MODEL_FORM_OPEN, "overwrite at the edge a slot frees leaves the form open");
+}
+
 /* Counter width and clearing */
 static void test_counters(const char *cfg) {
   printf("counters\n");
@@ -1072,6 +1149,7 @@ int main(int argc, char **argv) {
     test_alignment(cfg);
     test_cancel(cfg);
     test_copy_forms(cfg);
+    test_full_derandomizer(cfg);
     test_counters(cfg);
     printf("%s: %d failure%s\n", failures ? "FAIL" : "PASS", failures, failures == 1 ? "" : "s");
     return failures ? 1 : 0;

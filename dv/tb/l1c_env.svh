@@ -76,6 +76,7 @@ class l1c_env extends l1c_env_base;
     rates.mid_reset = $test$plusargs("MIDRESET=1");
     rates.plan(fc, sink, lanes, store, g_l1a_on);
     readout = new(cfg);
+    readout.fc_ref = fc_ref;
     g_l1a_on = readout.plan(fc, sink, g_l1a_on);
     strobes = new(apb);
     strobes.active = cfg.scene == "strobes";
@@ -852,7 +853,7 @@ class l1c_env extends l1c_env_base;
         rates.step(e, busy, fc_ref.got_bc0, fc_ref.got_l1a, sink.event_done,
                    sb.events_dropped - dropped_before);
         if (cfg.busy_check) check_busy_level(busy);
-        readout.step(e, busy, busy_quiet(), busy_levels);
+        readout.step(e, busy, busy_quiet(), busy_levels, tvalid, tdata);
 
         // Take APB transfers after the counts of the same edge, because a write in the cycle of
         // a count clears the counter and a read takes its value at its setup edge

@@ -26,6 +26,33 @@ class l1c_readout_test;
   longint lifetime_end = -1;
   l1c_axi_sink sink;
 
+  // Overwritten windows: the first burst fills the derandomizer, the second waits behind it until
+  // its windows are overwritten, and the third is taken before the release
+  localparam int FirstBurst = 16;
+  localparam int SecondBurst = 8;
+  localparam int SerialWrap = 65536;
+  int overwrite_wait = 50;
+  int overwrite_slack = 0;
+  int third_burst = 7;
+  longint stall_start = -1;
+  longint realign_g = -1;
+  longint second_g = -1;
+  longint release_edge = -1;
+  int busy_low_edges = 0;
+  int drip_event = 0;
+  int taken_beats = 0;
+  int event_beats = 0;
+  longint drip_target = -1;
+  longint waits_longest = 0;
+  int waited_nodata = 0;
+  int near_slot = 0;
+  int past_wrap = 0;
+  int overwritten_data = 0;
+  int shown_data = 0;
+  int open_forms = 0;
+  l1c_fc_source fc;
+  l1c_fc_ref fc_ref;
+
   // Busy from the ring lifetime against busy_o
   bit busy_checks = 0;
   int quiet_edges = 0;
@@ -36,7 +63,7 @@ class l1c_readout_test;
   int releases = 0;
 
   // Testbench cover events for the next edge
-  bit [4:0] cover_bits = '0;
+  bit [7:0] cover_bits = '0;
 
   function new(l1c_tb_cfg cfg);
     this.cfg = cfg;
@@ -51,6 +78,7 @@ class l1c_readout_test;
   function longint plan(l1c_fc_source fc, l1c_axi_sink sink, longint g_l1a_on);
     longint g;
     this.sink = sink;
+    this.fc = fc;
     void'($value$plusargs("READOUT_CASE=%s", test_case));
     case (test_case)
       "": ;
@@ -80,10 +108,117 @@ class l1c_readout_test;
         end
         lifetime_end = fc.start_edge + fc.offset + 10 * g;
       end
+      "overwrite": begin
+        void'($value$plusargs("OVERWRITE_WAIT=%d", overwrite_wait));
+        void'($value$plusargs("OVERWRITE_SLACK=%d", overwrite_slack));
+        void'($value$plusargs("THIRD_BURST=%d", third_burst));
+        fc.l1a_mean = 100000000;
+        busy_checks = 1;
+        finished = 0;
+        plan_overwrite(g_l1a_on);
+      end
       default: fail(0, $sformatf("unknown READOUT_CASE %s", test_case));
     endcase
     if (test_case != "") $display("[readout] case %s", test_case);
     return g_l1a_on;
+  endfunction
+
+  // Place the first burst and the BC0 that moves the windows of the later bursts
+  function void plan_overwrite(longint g_l1a_on);
+    longint g;
+    if (overwrite_slack > 0) begin
+      // Young first windows, then a BC0 at lane crossing 150 that moves the next windows 150 back
+      realign_g = g_l1a_on + 100;
+      while (fc.store.crossing_of(realign_g) != 150) realign_g++;
+      third_burst = 0;
+    end else begin
+      // Windows older than the ring from a BC0 600 crossings late, then one at lane crossing zero
+      fc.bc0_crossing = 600;
+      realign_g = g_l1a_on + 800;
+      while (fc.store.crossing_of(realign_g) != 0) realign_g++;
+    end
+    g = realign_g - 5 * FirstBurst - 10;
+    for (int k = 0; k < FirstBurst; k++) fc.extra[g+5*k] = 4'b0010;
+    fc.extra[realign_g] = 4'b0001;
+    stall_start = fc.start_edge + fc.offset + 10 * g - 50;
+    if (overwrite_slack > 0) plan_second(realign_g + 5);
+    $display(
+        "[readout] overwrite case: %0d accepts from crossing index %0d, BC0 at index %0d, sink stalled from edge %0d, %s",
+        FirstBurst, g, realign_g, stall_start, overwrite_slack > 0 ? $sformatf(
+        "each slot freed 1 to %0d edges after an overwrite", overwrite_slack) : $sformatf(
+        "release %0d crossings after the last overwrite", overwrite_wait));
+  endfunction
+
+  // Accepts of the second burst from crossing index g, and of the third 150 crossings later
+  function void plan_second(longint g);
+    int spacing;
+    spacing = overwrite_slack > 0 ? 10 : 5;
+    second_g = g;
+    for (int k = 0; k < SecondBurst; k++) fc.extra[g+spacing*k] = 4'b0010;
+    for (int k = 0; k < third_burst; k++) fc.extra[g+150+5*k] = 4'b0010;
+    $display("[readout] second burst of %0d accepts from crossing index %0d, third of %0d from %0d",
+             SecondBurst, g, third_burst, g + 150);
+  endfunction
+
+  // Drive the sink and place the second burst
+  function void overwrite_step(longint e, bit busy, bit tvalid, bit [255:0] tdata);
+    longint index;
+    longint over;
+    int last_waiting;
+    if (stall_start < 0 || e + 1 < stall_start) return;
+    index = (e - fc.start_edge - fc.offset) / 10;
+
+    // Take the second burst once the windows older than the ring no longer hold busy
+    busy_low_edges = busy ? 0 : busy_low_edges + 1;
+    if (second_g < 0 && index > realign_g + 2 && busy_low_edges >= QuietEdges) plan_second(index + 3);
+    if (second_g < 0 && index > realign_g + 300) begin
+      fail(e, "busy held by the windows older than the ring, so the second burst has no slot");
+      second_g = index;
+      release_edge = e;
+    end
+
+    // Stall, then free one slot at a time after each overwrite or all after the last one
+    last_waiting = FirstBurst + SecondBurst - 1;
+    if (overwrite_slack > 0) begin
+      if (drip_event < SecondBurst) drip_step(e, tvalid, tdata);
+      else sink.ready = 1;
+    end else begin
+      if (release_edge < 0 && second_g >= 0) begin
+        over = l1c_model_window_overwrite(last_waiting);
+        if (over >= 0) begin
+          release_edge = over + 10 * longint'(overwrite_wait);
+          $display("[readout] event %0d overwritten at edge %0d, sink released at edge %0d",
+                   last_waiting, over, release_edge);
+        end
+      end
+      sink.ready = release_edge >= 0 && e + 1 >= release_edge;
+    end
+    if (release_edge >= 0 && e > release_edge + 2000 && l1c_model_pending() == 0) finished = 1;
+  endfunction
+
+  // Take every beat of event drip_event except its last, which waits for its slot's edge
+  function void drip_step(longint e, bit tvalid, bit [255:0] tdata);
+    longint over;
+    taken_beats = sink.beats_q.size();
+    if (taken_beats == 0 && tvalid)
+      event_beats = tdata[59] ? 1 : 1 + 6 * int'(tdata[58:56]);
+    if (drip_target < 0) begin
+      over = l1c_model_window_overwrite(FirstBurst + drip_event);
+      if (over >= 0) drip_target = over + 1 + drip_event % overwrite_slack;
+    end
+    if (sink.event_done) begin
+      drip_event++;
+      drip_target = -1;
+      taken_beats = 0;
+      event_beats = 0;
+      if (drip_event == SecondBurst) release_edge = e;
+      sink.ready = 0;
+      return;
+    end
+    if (event_beats == 0) sink.ready = 0;
+    else if (taken_beats < event_beats - 1) sink.ready = 1;
+    else sink.ready = drip_target >= 0 && e + 1 == drip_target;
+    if (drip_target >= 0 && e + 1 > drip_target && taken_beats == event_beats - 1) sink.ready = 1;
   endfunction
 
   // Windows older than the ring and stalled windows raise busy until they are copied
@@ -100,9 +235,43 @@ class l1c_readout_test;
   // Follow an event that the scoreboard has just compared with the model
   function void event_done(longint e, bit [255:0] header, int forms);
     int behind;
+    longint copy_from;
+    longint over;
     if (forms == 3 && header[59]) cover_bits[2] = 1;
     if (forms == 3 && !header[59]) cover_bits[1] = 1;
+    if (forms == 3) begin
+      open_forms++;
+      if (test_case == "overwrite" && l1c_model_event_copy_edges(copy_from, over))
+        fail(e, $sformatf(
+             "event %0d overwritten at edge %0d, after its earliest copy edge %0d and before its header, so its form is open",
+             header[23:0], over, copy_from));
+    end
     behind = l1c_model_event_behind();
+
+    // Windows overwritten after their accept, with the form the specification fixes
+    if (l1c_model_event_copy_edges(copy_from, over) && (behind == NoRecord || behind < RingDepth)) begin
+      if (forms == 2 && header[59] && over < copy_from) begin
+        waited_nodata++;
+        cover_bits[5] = 1;
+        if (copy_from - over <= 3) begin
+          near_slot++;
+          cover_bits[6] = 1;
+        end
+        if (e - over >= 10 * longint'(SerialWrap - RingDepth)) begin
+          past_wrap++;
+          cover_bits[7] = 1;
+        end
+        if (e - over > waits_longest) waits_longest = e - over;
+        if (cfg.verbose > 0 || test_case == "overwrite")
+          $display(
+              "[readout] event %0d without data: overwritten at edge %0d, %0d edges before its slot could free, taken at %0d",
+              header[23:0], over, copy_from - over, e);
+      end else if (forms == 1 && !header[59]) begin
+        overwritten_data++;
+      end
+    end else if (forms == 1 && !header[59]) begin
+      shown_data++;
+    end
     if (behind == NoRecord || behind < RingDepth) return;
     old_events++;
     if (behind_least < 0 || behind < behind_least) behind_least = behind;
@@ -120,12 +289,14 @@ class l1c_readout_test;
   endfunction
 
   // Compare busy_o with the ring lifetime on every edge, and stall the sink for the directed rounds
-  function void step(longint e, bit busy, bit quiet, int busy_levels);
+  function void step(longint e, bit busy, bit quiet, int busy_levels, bit tvalid,
+                     bit [255:0] tdata);
     int ring;
     int high;
     int pending;
     bit level_clear;
     foreach (stall_from[r]) if (e + 1 >= stall_from[r] && e + 1 < stall_to[r]) sink.ready = 0;
+    if (test_case == "overwrite") overwrite_step(e, busy, tvalid, tdata);
     if (lifetime_end >= 0 && e >= lifetime_end) finished = 1;
     ring = l1c_model_busy_ring(e);
     if (!busy_checks) return;
@@ -163,6 +334,17 @@ class l1c_readout_test;
           "[readout] ERROR: %0d events of windows older than the ring and %0d busy releases checked, 20 and 1 needed",
           old_events, releases);
     end
+    if (test_case == "overwrite" && (open_forms > 0 || waited_nodata < SecondBurst ||
+        (overwrite_slack > 0 && near_slot < SecondBurst) ||
+        (overwrite_wait >= SerialWrap - RingDepth && past_wrap < SecondBurst) ||
+        shown_data + overwritten_data < (overwrite_slack > 0 ? FirstBurst : third_burst) ||
+        fc_ref.accepted_busy > 0)) begin
+      total++;
+      $display(
+          "[readout] ERROR: %0d events of an open form, %0d waiting windows overwritten without data, %0d within 3 edges of their slot, %0d past the serial wrap, %0d with data, %0d accepts while busy",
+          open_forms, waited_nodata, near_slot, past_wrap, shown_data + overwritten_data,
+          fc_ref.accepted_busy);
+    end
     if (test_case == "lifetime" && (set_checks == 0 || releases < 4)) begin
       total++;
       $display(
@@ -174,6 +356,9 @@ class l1c_readout_test;
 
   function void summary();
     if (test_case == "") return;
+    $display(
+        "[readout] windows overwritten after their accept: %0d without data before their slot freed (%0d within 3 edges, %0d past the serial wrap, longest wait %0d edges), %0d with data, %0d of an open form",
+        waited_nodata, near_slot, past_wrap, waits_longest, overwritten_data, open_forms);
     $display(
         "[readout] windows older than the ring: %0d events, %0d without data, %0d to %0d serials behind",
         old_events, old_nodata, behind_least, behind_most);

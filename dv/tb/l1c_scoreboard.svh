@@ -35,7 +35,8 @@ class l1c_scoreboard extends l1c_frame_checker;
     if (beats_q[0][59]) events_nodata++;
     if (beats_q[0][60]) events_crc_flag++;
 
-    // A window overwritten between its accept and its header beat may go in either form
+    // The specification leaves the form open only for a window overwritten after its earliest
+    // copy edge and before its header beat, so only there the block's choice is followed
     last_forms = l1c_model_event_forms();
     if (last_forms == 3 && beats_q[0][59]) begin
       void'(l1c_model_event_sent_without_data());
@@ -46,9 +47,12 @@ class l1c_scoreboard extends l1c_frame_checker;
     end else if (last_forms == 1 && beats_q[0][59]) begin
       $display("[sb] ERROR edge %0d: event %0d sent without data, its records were still in the ring",
                e, seen_number);
+      form_errors++;
     end else if (last_forms == 2 && !beats_q[0][59]) begin
-      $display("[sb] ERROR edge %0d: event %0d sent with data, its window was not in the ring", e,
-               seen_number);
+      $display(
+          "[sb] ERROR edge %0d: event %0d sent with data, its window was overwritten before its copy or was not in the ring",
+          e, seen_number);
+      form_errors++;
     end
     if (beats != beats_q.size()) begin
       note(GroupEventHeader, 0, $sformatf(
@@ -96,7 +100,8 @@ class l1c_scoreboard extends l1c_frame_checker;
     end
     total += jet_ref_errors + jet_model_differ;
     return total + crc_chain_errors + valid_errors + sequence_errors + unexpected_frames + missing_frames +
-        latency_bad + seed_exclusion_errors + seed_errors + sort_errors + events_lost + events_unexpected;
+        latency_bad + seed_exclusion_errors + seed_errors + sort_errors + events_lost + events_unexpected +
+        form_errors;
   endfunction
 
   function void summary();
@@ -156,8 +161,8 @@ class l1c_scoreboard extends l1c_frame_checker;
              events, events_dropped, events_lost, events_unexpected, events_nodata,
              events_crc_flag);
     $display(
-        "[sb] events whose window was overwritten before their header beat: %0d sent with data, %0d without",
-        events_overwritten_data, events_overwritten_nodata);
+        "[sb] events of an open form, overwritten after their earliest copy edge and before their header beat: %0d sent with data, %0d without, %0d form errors",
+        events_overwritten_data, events_overwritten_nodata, form_errors);
   endfunction
 
   // Stimulus the test asked for with +REQUIRE=

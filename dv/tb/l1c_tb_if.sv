@@ -30,6 +30,6 @@ interface l1c_tb_if;
 
   // Testbench cover events
   logic [            12:0]                    tb_cover;
-  logic [             4:0]                    tb_cover_readout;
+  logic [             7:0]                    tb_cover_readout;
   logic [             2:0]                    tb_cover_rates;
 endinterface

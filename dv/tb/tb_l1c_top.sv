@@ -50,6 +50,12 @@ module tb_l1c_top;
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_readout[3]);
   busy_released_after_old_window :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_readout[4]);
+  waiting_window_overwritten_without_data :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_readout[5]);
+  waiting_window_overwritten_just_before_slot :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_readout[6]);
+  waiting_window_overwritten_past_serial_wrap :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_readout[7]);
 
   // Cover points of the rate settings written next to a closing edge
   rate_setting_written_before_close :
