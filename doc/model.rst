@@ -336,8 +336,14 @@ with ``busy_o`` only in traffic without them.
 
 A crossing record is the latest in the ring from the edge at which word 9 of its frame is sent,
 as the Latency ring section gives, and an accept at that edge sees it. The testbench reports the
-edge at which each event's header beat first appears on ``m_axis_tdata_o``, and the model judges
-the event's form from it as the Copy timing section does:
+edge at which each event's header beat first appears on ``m_axis_tdata_o``, and it fetches each
+event at the edge at which its last beat is taken, which frees a derandomizer slot. The model
+follows the slots from these fetches. An event with 16 older events pending is not copied yet,
+as the Busy and drops section states, so its earliest copy edge is the fetch that leaves it fewer.
+An event with fewer than 16 at its accept can be copied from the accept on. An accept taken
+while busy counts towards the 16 only once a later header shows that it was kept, which can only
+bring the copy edge forward. The model then judges the form of each event from the first
+overwrite of its window as the Copy timing section does:
 
 .. list-table::
    :header-rows: 1
@@ -345,13 +351,20 @@ the event's form from it as the Copy timing section does:
 
    * - Window
      - Form
-   * - A crossing never written, overwritten before the accept, or holding another crossing
+   * - A crossing never written, holding another crossing, or overwritten at or before the
+       accept
      - without data, counted in ``CNT_NODATA`` at the fetch
+   * - First overwritten before the earliest copy edge, however long the event then waits
+     - without data, counted likewise
    * - Every record still in the ring when the header beat first appears
      - with data
-   * - A record overwritten after the accept and before the header beat
-     - either. The model gives both forms, and the testbench tells it which one was sent, so the
-       event words and ``CNT_NODATA`` follow the block's choice
+   * - First overwritten at or after the earliest copy edge and before the header beat
+     - open, because the specification gives no copy edge. The testbench tells the model which
+       form was sent, so the event words and ``CNT_NODATA`` follow the block's choice
+
+An overwrite at the fetch edge itself is judged open. The ``readout_overwrite`` tests place every
+overwrite in the first or third row, so each of their events has one form, and they fail on an
+open event.
 
 The model also gives the part of busy that the ring lifetime sets. As the Busy and drops section
 does, it takes the event with 16 older events pending, which waits for a derandomizer slot. It
@@ -465,6 +478,11 @@ Self-tests
        data, and one whose window is 600 serials behind at its accept goes without data, with
        ``CNT_NODATA`` following the forms sent. Busy from the ring lifetime is open while that
        window waits and clear from the third edge after its header beat
+   * - full derandomizer
+     - Seventeen accepts into a stalled sink: the event behind the sixteen goes without data when
+       its window is overwritten one edge before the last beat of the first event is taken, and
+       its form is open when the overwrite falls on that edge. The first event goes with data and
+       the second, overwritten after its accept, is open
    * - counters
      - ``CNT_REFUSED`` and ``LANE_HEADER`` hold at 0xFFFF past 65,535 events, and a write of any
        data clears only the counter written

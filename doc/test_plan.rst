@@ -249,12 +249,28 @@ Corner cases
    * - An overloaded readout: four bursts of 20 accepts (``L1A_LATENCY`` of 370) into a sink
        stalled for 250, 120, 400 and 100 crossings, so that 16 events fill the derandomizer, the
        others wait in the descriptor queue past 384 and 512 serials, and events already copied
-       see their records overwritten before their header beat. Each event is sent in a form the
-       Copy timing section allows, busy is compared with the ring lifetime on every edge at which
-       the specification fixes it, and nothing else raises busy
+       see their records overwritten before their header beat. Each event is sent in the form the
+       Copy timing section fixes, or in either form where the section leaves it open, busy is
+       compared with the ring lifetime on every edge at which the specification fixes it, and
+       nothing else raises busy
      - ``readout_lifetime``, and the form check in every test with accepts (``readout_harsh``)
      - ``overwritten_window_sent_with_data``, ``overwritten_window_sent_without_data``,
        ``busy_held_by_old_window``, ``busy_released_after_old_window``
+   * - Windows that wait in the descriptor queue behind a full derandomizer while the sink is
+       stalled, until the ring overwrites them. Sixteen accepts fill the derandomizer, a BC0 out of
+       place moves the windows of the next eight accepts, and those eight are overwritten while 16
+       older events are pending, so each must go without data. In ``readout_overwrite`` the first
+       sixteen windows are older than the ring, the sink is released 50 crossings after the last
+       overwrite, and seven later accepts must go with data. In ``readout_overwrite_edge`` the first
+       sixteen go with data, and the last beat of each is taken 1, 2 or 3 edges after the overwrite
+       of the window waiting behind it. In ``readout_overwrite_wrap`` the sink is released 65,060
+       crossings after the last overwrite on a 1,024-crossing orbit, so each waiting window's ring
+       record again holds its crossing number and 16-bit serial when it is copied. Every event
+       must take the one form that the model fixes, and busy is compared with the ring lifetime
+     - ``readout_overwrite``, ``readout_overwrite_edge``, ``readout_overwrite_wrap``
+     - ``waiting_window_overwritten_without_data``,
+       ``waiting_window_overwritten_just_before_slot``,
+       ``waiting_window_overwritten_past_serial_wrap``, ``busy_held_by_old_window``
    * - ``RATE_INTERVAL`` and threshold writes whose ``pready_o`` is sampled three, two and one
        edges before a closing edge, at it, and one, two and three edges after it, each placement
        with both kinds of write. Lengths alternate between one and two orbits and thresholds
@@ -315,13 +331,16 @@ Error cases
      - ``readout_harsh``, ``l1c_readout``
      - ``descriptor_queue_full``, ``accept_dropped``
    * - Accept window no longer in the ring
-     - ``readout_harsh``, ``readout_old``, ``readout_lifetime``, ``l1c_readout``
+     - ``readout_harsh``, ``readout_old``, ``readout_lifetime``, ``readout_overwrite``,
+       ``l1c_readout``
      - ``event_sent_without_data``, ``accept_window_older_than_ring``,
-       ``overwritten_window_sent_without_data``
+       ``overwritten_window_sent_without_data``, ``waiting_window_overwritten_without_data``
    * - Window overwritten while it waits in the descriptor queue past the 16-bit serial, on an
        orbit that divides it
-     - ``l1c_readout`` (sink stalled for 65,636 crossings on a 256-crossing orbit)
-     - none, the testbench counts the windows lost in the queue
+     - ``l1c_readout`` (sink stalled for 65,636 crossings on a 256-crossing orbit),
+       ``readout_overwrite_wrap`` (released 65,060 crossings after the last overwrite on a
+       1,024-crossing orbit)
+     - ``waiting_window_overwritten_past_serial_wrap``
    * - APB access to an unmapped address, a read-only register, a banked register while the
        switch is pending, a locked setting, or with a value out of range
      - ``l1c_ctrl``, ``reconfig``, every top-level test at start-up, ``registers`` (every range
@@ -680,7 +699,20 @@ then showed, so they confirm a case at the ports rather than a condition inside 
    * - ``overwritten_window_sent_with_data``, ``overwritten_window_sent_without_data``
      - ``tb_l1c_top``
      - an event whose window was overwritten after its accept and before its header beat first
-       appeared is taken with data, or without
+       appeared is taken with data, where the specification leaves the form open, or without
+       data, whether open or fixed
+   * - ``waiting_window_overwritten_without_data``
+     - ``tb_l1c_top``
+     - an event whose window was overwritten after its accept while 16 older events were pending
+       is taken without data, as the model fixes it
+   * - ``waiting_window_overwritten_just_before_slot``
+     - ``tb_l1c_top``
+     - the same, with the overwrite one to three edges before the last beat that frees the
+       event's derandomizer slot
+   * - ``waiting_window_overwritten_past_serial_wrap``
+     - ``tb_l1c_top``
+     - the same, with the event taken 65,024 or more crossings after the overwrite, so its ring
+       record has been rewritten with the same 16-bit serial
    * - ``busy_held_by_old_window``
      - ``tb_l1c_top``
      - ``busy_o`` is set on an edge at which the model requires it because the event waiting

@@ -71,7 +71,8 @@ typedef struct {
 typedef struct {
   long long edge, orbit_count, last_serial, latest_serial, header_edge, copy_from;
   int local_crossing, event_number, droppable, first_crossing, length, orbit, quadrant, side;
-  int no_record, behind, dropped;
+  int no_record, behind, dropped, window_bad;
+  long long first_over;
 } accept_entry;
 
 static struct {
@@ -534,6 +535,8 @@ static void create_slot(long long beat) {
   }
 }
 
+static void readout_slot_written(const slot_entry *slot);
+
 /* Frame evaluation */
 static const lane_record *find_on_time(const lane_state *lane, int crossing, long long beat) {
   const lane_record *best = NULL;
@@ -655,6 +658,7 @@ static void evaluate_slot(slot_entry *slot) {
     }
   slot->evaluated = 1;
   m.slots_evaluated = slot->serial + 1;
+  readout_slot_written(slot);
 }
 
 /* The resync ends at the first edge after its start with STATUS.aligned set, after it was clear,
@@ -1173,10 +1177,19 @@ static const slot_entry *slot_of(long long serial) {
   return slot->serial == serial ? slot : NULL;
 }
 
-/* Edge at which the record of serial is overwritten, or -1 while that is not yet known */
-static long long overwrite_edge(long long serial) {
-  const slot_entry *slot = slot_of(serial + RING_DEPTH);
-  return slot ? record_edge(slot) : -1;
+/* Check a window's records and note its first overwrite as they are written, because a window
+ * can wait longer than the model keeps its records */
+static void window_slot(accept_entry *a, const slot_entry *slot) {
+  if (a->no_record) return;
+  long long first = a->last_serial - (a->length - 1);
+  long long i = slot->serial - first;
+  if (i >= 0 && i < a->length && slot->crossing != (a->first_crossing + (int)i) % a->orbit)
+    a->window_bad = 1;
+  if (slot->serial == first + RING_DEPTH && a->first_over < 0) a->first_over = record_edge(slot);
+}
+
+static void readout_slot_written(const slot_entry *slot) {
+  for (int i = 0; i < m.accept_count; i++) window_slot(&m.accepts[(m.accept_head + i) % ACCEPT_QUEUE], slot);
 }
 
 /* An event with 16 older events pending is not copied yet, and the first edge at which it has
@@ -1222,6 +1235,7 @@ void l1c_model_l1a(long long edge, int local_crossing, long long orbit_count, in
   a->droppable = busy;
   a->header_edge = -1;
   a->copy_from = -1;
+  a->first_over = -1;
   update_copy_from(edge);
   a->first_crossing = ((accepted - pre) % orbit + orbit) % orbit;
   a->length = length;
@@ -1239,13 +1253,20 @@ void l1c_model_l1a(long long edge, int local_crossing, long long orbit_count, in
   a->last_serial = d >= orbit - 16 ? latest->serial + (orbit - d) : latest->serial - d;
   a->latest_serial = latest->serial;
   a->behind = (int)(latest->serial - (a->last_serial - (length - 1)));
+
+  /* Records written before the accept */
+  long long first = a->last_serial - (length - 1);
+  if (first < 0) a->window_bad = 1;
+  for (long long serial = first; serial <= a->last_serial; serial++) {
+    const slot_entry *slot = slot_of(serial);
+    if (slot) window_slot(a, slot);
+  }
+  const slot_entry *over = slot_of(first + RING_DEPTH);
+  if (over) window_slot(a, over);
 }
 
 /* Edge of the first overwrite of a window, or -1 when none is known yet */
-static long long first_overwrite(const accept_entry *a) {
-  if (a->no_record) return -1;
-  return overwrite_edge(a->last_serial - (a->length - 1));
-}
+static long long first_overwrite(const accept_entry *a) { return a->no_record ? -1 : a->first_over; }
 
 /* Form of an event as the Copy timing section fixes it. It goes without data when a crossing of
  * its window was never written, holds another crossing, was overwritten before the accept or
@@ -1253,17 +1274,9 @@ static long long first_overwrite(const accept_entry *a) {
  * overwritten before its header beat first appears (edge). The section leaves the form open
  * when the first overwrite falls between these two edges. */
 static int event_forms(const accept_entry *a, long long edge) {
-  if (a->no_record) return L1C_MODEL_WITHOUT_DATA;
-  long long first_over = -1;
-  for (int i = 0; i < a->length; i++) {
-    long long serial = a->last_serial - (a->length - 1 - i);
-    const slot_entry *slot = slot_of(serial);
-    if (!slot || slot->crossing != (a->first_crossing + i) % a->orbit ||
-        serial <= a->latest_serial - RING_DEPTH)
-      return L1C_MODEL_WITHOUT_DATA;
-    long long over = overwrite_edge(serial);
-    if (over >= 0 && (first_over < 0 || over < first_over)) first_over = over;
-  }
+  if (a->no_record || a->window_bad || a->last_serial >= m.slots_evaluated) return L1C_MODEL_WITHOUT_DATA;
+  if (a->last_serial - (a->length - 1) <= a->latest_serial - RING_DEPTH) return L1C_MODEL_WITHOUT_DATA;
+  long long first_over = a->first_over;
   if (first_over < 0 || first_over >= edge) return L1C_MODEL_WITH_DATA;
   if (a->copy_from >= 0 && first_over < a->copy_from) return L1C_MODEL_WITHOUT_DATA;
   return L1C_MODEL_FORM_OPEN;
@@ -1274,6 +1287,12 @@ static void build_event(const accept_entry *a, int no_data) {
   const slot_entry *records[5];
   for (int i = 0; i < a->length && !no_data; i++) {
     records[i] = slot_of(a->last_serial - (a->length - 1 - i));
+    if (!records[i]) {
+      fprintf(stderr, "l1c_model: ERROR: records of event %d are no longer kept, so its data is unknown\n",
+              a->event_number);
+      no_data = 1;
+      break;
+    }
     if (records[i]->record[20] & 0xAAAAAAAAAAAAull) crc_flag = 1;
   }
   if (no_data) m.count_nodata = saturating_increment(m.count_nodata);

@@ -252,6 +252,7 @@ class l1c_readout_test;
     if (l1c_model_event_copy_edges(copy_from, over) && (behind == NoRecord || behind < RingDepth)) begin
       if (forms == 2 && header[59] && over < copy_from) begin
         waited_nodata++;
+        cover_bits[2] = 1;
         cover_bits[5] = 1;
         if (copy_from - over <= 3) begin
           near_slot++;
