@@ -265,8 +265,10 @@ Corner cases
        sixteen go with data, and the last beat of each is taken 1, 2 or 3 edges after the overwrite
        of the window waiting behind it. In ``readout_overwrite_wrap`` the sink is released 65,060
        crossings after the last overwrite on a 1,024-crossing orbit, so each waiting window's ring
-       record again holds its crossing number and 16-bit serial when it is copied. Every event
-       must take the one form that the model fixes, and busy is compared with the ring lifetime
+       record again holds its crossing number and 16-bit serial when it is copied. That test runs
+       67,019 crossings and took 370 s beside other jobs
+       (``make build/test/readout_overwrite_wrap/result``). Every event must take the one form
+       that the model fixes, and busy is compared with the ring lifetime
      - ``readout_overwrite``, ``readout_overwrite_edge``, ``readout_overwrite_wrap``
      - ``waiting_window_overwritten_without_data``,
        ``waiting_window_overwritten_just_before_slot``,

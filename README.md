@@ -344,4 +344,4 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | The C model's resync end counts dropped accepts as pending | An accept dropped on a full descriptor queue stays pending in the model until the next event is fetched, and the model's `STATUS.resync_active` follows that count. No test was checked for a drop during a resync. |
 | An `ORBIT_LENGTH` write at the edge at which it is taken | The Alignment section gives both timebases the value after every write whose `pready_o` is sampled at or before `P + 13 + 10k`. The C model gives that value to the read timebase but not to a strobe of the same edge. No test writes the orbit length at that edge. |
 | The testbench predicts refused accepts near a resync's end from its own decoder | It clears the resync on `busy_o`. The scenes keep accepts away from that end, so the edge at which accepts are taken again is not checked at the top. |
-| Windows overwritten while they wait are checked only in the readout's testbench | The C model and the top-level testbench accept either form for a window overwritten after its accept. The no-data outcome of a window overwritten before its copy, however long it waited, is checked by the readout's unit testbench only, for events that have 16 older events pending. |
+| An overwritten window can have an open form | The Copy timing section gives no copy edge, so an event whose window is first overwritten at or after the earliest edge at which it can be copied (its accept, or the last beat that leaves it fewer than 16 older events pending) and before its header beat first appears may be sent in either form. The C model marks such an event open, and the top-level testbench then follows the form sent and checks its words. `readout_harsh` has 117 such events and `readout_lifetime` 30. The `readout_overwrite` tests keep every overwrite outside that span and fail on an open event. |
