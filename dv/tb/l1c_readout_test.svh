@@ -78,7 +78,7 @@ class l1c_readout_test;
   function longint plan(l1c_fc_source fc, l1c_axi_sink sink, longint g_l1a_on);
     longint g;
     this.sink = sink;
-    this.fc = fc;
+    this.fc   = fc;
     void'($value$plusargs("READOUT_CASE=%s", test_case));
     case (test_case)
       "": ;
@@ -126,6 +126,7 @@ class l1c_readout_test;
   // Place the first burst and the BC0 that moves the windows of the later bursts
   function void plan_overwrite(longint g_l1a_on);
     longint g;
+    string  ending;
     if (overwrite_slack > 0) begin
       // Young first windows, then a BC0 at lane crossing 150 that moves the next windows 150 back
       realign_g = g_l1a_on + 100;
@@ -142,17 +143,18 @@ class l1c_readout_test;
     fc.extra[realign_g] = 4'b0001;
     stall_start = fc.start_edge + fc.offset + 10 * g - 50;
     if (overwrite_slack > 0) plan_second(realign_g + 5);
+    if (overwrite_slack > 0)
+      ending = $sformatf("each slot freed 1 to %0d edges after an overwrite", overwrite_slack);
+    else ending = $sformatf("release %0d crossings after the last overwrite", overwrite_wait);
     $display(
         "[readout] overwrite case: %0d accepts from crossing index %0d, BC0 at index %0d, sink stalled from edge %0d, %s",
-        FirstBurst, g, realign_g, stall_start, overwrite_slack > 0 ? $sformatf(
-        "each slot freed 1 to %0d edges after an overwrite", overwrite_slack) : $sformatf(
-        "release %0d crossings after the last overwrite", overwrite_wait));
+        FirstBurst, g, realign_g, stall_start, ending);
   endfunction
 
   // Accepts of the second burst from crossing index g, and of the third 150 crossings later
   function void plan_second(longint g);
     int spacing;
-    spacing = overwrite_slack > 0 ? 10 : 5;
+    spacing  = overwrite_slack > 0 ? 10 : 5;
     second_g = g;
     for (int k = 0; k < SecondBurst; k++) fc.extra[g+spacing*k] = 4'b0010;
     for (int k = 0; k < third_burst; k++) fc.extra[g+150+5*k] = 4'b0010;
@@ -170,7 +172,8 @@ class l1c_readout_test;
 
     // Take the second burst once the windows older than the ring no longer hold busy
     busy_low_edges = busy ? 0 : busy_low_edges + 1;
-    if (second_g < 0 && index > realign_g + 2 && busy_low_edges >= QuietEdges) plan_second(index + 3);
+    if (second_g < 0 && index > realign_g + 2 && busy_low_edges >= QuietEdges)
+      plan_second(index + 3);
     if (second_g < 0 && index > realign_g + 300) begin
       fail(e, "busy held by the windows older than the ring, so the second burst has no slot");
       second_g = index;
@@ -200,8 +203,7 @@ class l1c_readout_test;
   function void drip_step(longint e, bit tvalid, bit [255:0] tdata);
     longint over;
     taken_beats = sink.beats_q.size();
-    if (taken_beats == 0 && tvalid)
-      event_beats = tdata[59] ? 1 : 1 + 6 * int'(tdata[58:56]);
+    if (taken_beats == 0 && tvalid) event_beats = tdata[59] ? 1 : 1 + 6 * int'(tdata[58:56]);
     if (drip_target < 0) begin
       over = l1c_model_window_overwrite(FirstBurst + drip_event);
       if (over >= 0) drip_target = over + 1 + drip_event % overwrite_slack;
@@ -244,12 +246,17 @@ class l1c_readout_test;
       if (test_case == "overwrite" && l1c_model_event_copy_edges(copy_from, over))
         fail(e, $sformatf(
              "event %0d overwritten at edge %0d, after its earliest copy edge %0d and before its header, so its form is open",
-             header[23:0], over, copy_from));
+             header[23:0],
+             over,
+             copy_from
+             ));
     end
     behind = l1c_model_event_behind();
 
     // Windows overwritten after their accept, with the form the specification fixes
-    if (l1c_model_event_copy_edges(copy_from, over) && (behind == NoRecord || behind < RingDepth)) begin
+    if (l1c_model_event_copy_edges(
+            copy_from, over
+        ) && (behind == NoRecord || behind < RingDepth)) begin
       if (forms == 2 && header[59] && over < copy_from) begin
         waited_nodata++;
         cover_bits[2] = 1;
@@ -266,7 +273,11 @@ class l1c_readout_test;
         if (cfg.verbose > 0 || test_case == "overwrite")
           $display(
               "[readout] event %0d without data: overwritten at edge %0d, %0d edges before its slot could free, taken at %0d",
-              header[23:0], over, copy_from - over, e);
+              header[23:0],
+              over,
+              copy_from - over,
+              e
+          );
       end else if (forms == 1 && !header[59]) begin
         overwritten_data++;
       end
