@@ -362,9 +362,10 @@ overwrite of its window as the Copy timing section does:
      - open, because the specification gives no copy edge. The testbench tells the model which
        form was sent, so the event words and ``CNT_NODATA`` follow the block's choice
 
-An overwrite at the fetch edge itself is judged open. The ``readout_overwrite`` tests place every
-overwrite in the first or third row, so each of their events has one form, and they fail on an
-open event.
+The model keeps only the last 2,048 frames, so it checks each pending window's records and notes
+its first overwrite as the records are written, and a window can wait any number of crossings.
+The ``readout_overwrite`` tests keep every overwrite out of the open span, so each of their events
+has one form, and they fail on an open event.
 
 The model also gives the part of busy that the ring lifetime sets. As the Busy and drops section
 does, it takes the event with 16 older events pending, which waits for a derandomizer slot. It
