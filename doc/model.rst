@@ -260,11 +260,9 @@ deposits is a jet of ET ``x``.
    * - 11
      - (255, 255) on every core tower
 
-No sum can overflow its 24 bits on this geometry, so the clamp of a value that does not fit is
-never reached. A tower is at most 2 × 0xFFFF = 131,070, and the 504 core towers give at most
-66,059,280 before the shift of 7, that is an ET of 516,088. MEx and MEy are at most
-1023 × 66,059,280 / 2^17, or 515,584, in magnitude, and HT is at most 24 × 4095 = 98,280, all far
-below 2^23.
+No sum can leave its 24 bits on this geometry, as the Energy sums section shows, so the model
+does not clamp the sums. When a sum would not fit its field, the model prints an error naming the
+sum and its value and exits with status 1, which ends a testbench run without a verdict.
 
 Configuration files
 -------------------
@@ -349,8 +347,14 @@ with ``busy_o`` only in traffic without them.
 
 A crossing record is the latest in the ring from the edge at which word 9 of its frame is sent,
 as the Latency ring section gives, and an accept at that edge sees it. The testbench reports the
-edge at which each event's header beat first appears on ``m_axis_tdata_o``, and the model judges
-the event's form from it as the Copy timing section does:
+edge at which each event's header beat first appears on ``m_axis_tdata_o``, and it fetches each
+event at the edge at which its last beat is taken, which frees a derandomizer slot. The model
+follows the slots from these fetches. An event with 16 older events pending is not copied yet,
+as the Busy and drops section states, so its earliest copy edge is the fetch that leaves it fewer.
+An event with fewer than 16 at its accept can be copied from the accept on. An accept taken
+while busy counts towards the 16 only once a later header shows that it was kept, which can only
+bring the copy edge forward. The model then judges the form of each event from the first
+overwrite of its window as the Copy timing section does:
 
 .. list-table::
    :header-rows: 1
@@ -358,13 +362,21 @@ the event's form from it as the Copy timing section does:
 
    * - Window
      - Form
-   * - A crossing never written, overwritten before the accept, or holding another crossing
+   * - A crossing never written, holding another crossing, or overwritten at or before the
+       accept
      - without data, counted in ``CNT_NODATA`` at the fetch
+   * - First overwritten before the earliest copy edge, however long the event then waits
+     - without data, counted likewise
    * - Every record still in the ring when the header beat first appears
      - with data
-   * - A record overwritten after the accept and before the header beat
-     - either. The model gives both forms, and the testbench tells it which one was sent, so the
-       event words and ``CNT_NODATA`` follow the block's choice
+   * - First overwritten at or after the earliest copy edge and before the header beat
+     - open, because the specification gives no copy edge. The testbench tells the model which
+       form was sent, so the event words and ``CNT_NODATA`` follow the block's choice
+
+The model keeps only the last 2,048 frames, so it checks each pending window's records and notes
+its first overwrite as the records are written, and a window can wait any number of crossings.
+The ``readout_overwrite`` tests keep every overwrite out of the open span, so each of their events
+has one form, and they fail on an open event.
 
 The model also gives the part of busy that the ring lifetime sets. As the Busy and drops section
 does, it takes the event with 16 older events pending, which waits for a derandomizer slot. It
@@ -434,6 +446,9 @@ Self-tests
    * - saturated
      - With every tower saturated and all eight chips evaluated, exactly one seed of each
        class, at quadrant 3, side 1, row 21, column 31, with ET 0xFFF and saturated sums
+   * - sum fields
+     - A sum at either end of its field is packed, and one past either end is refused with an
+       error, which a real evaluation turns into a stop
    * - plateaus
      - Every plateau variant on five regions, all eight chips: the chip seeds equal a seed search
        written directly on the global grid, each plateau gives one seed per class at its highest
@@ -471,6 +486,11 @@ Self-tests
        data, and one whose window is 600 serials behind at its accept goes without data, with
        ``CNT_NODATA`` following the forms sent. Busy from the ring lifetime is open while that
        window waits and clear from the third edge after its header beat
+   * - full derandomizer
+     - Seventeen accepts into a stalled sink: the event behind the sixteen goes without data when
+       its window is overwritten one edge before the last beat of the first event is taken, and
+       its form is open when the overwrite falls on that edge. The first event goes with data and
+       the second, overwritten after its accept, is open
    * - counters
      - ``CNT_REFUSED`` and ``LANE_HEADER`` hold at 0xFFFF past 65,535 events, and a write of any
        data clears only the counter written

@@ -71,9 +71,10 @@ typedef struct {
 } slot_entry;
 
 typedef struct {
-  long long edge, orbit_count, last_serial, latest_serial, header_edge;
+  long long edge, orbit_count, last_serial, latest_serial, header_edge, copy_from;
   int local_crossing, event_number, droppable, first_crossing, length, orbit, quadrant, side;
-  int no_record, behind, dropped, drop_counted;
+  int no_record, behind, dropped, drop_counted, window_bad;
+  long long first_over;
 } accept_entry;
 
 static struct {
@@ -142,6 +143,7 @@ static struct {
   int event_counter;
   uint64_t event_words[1 + 6 * 5][4];
   int event_beats, event_behind, event_forms;
+  long long event_copy_from, event_over;
   accept_entry event_copy;
 
   /* busy from the ring lifetime */
@@ -548,6 +550,8 @@ static void create_slot(long long beat) {
   }
 }
 
+static void readout_slot_written(const slot_entry *slot);
+
 /* Frame evaluation */
 static const lane_record *find_on_time(const lane_state *lane, int crossing, long long beat) {
   const lane_record *best = NULL;
@@ -669,6 +673,7 @@ static void evaluate_slot(slot_entry *slot) {
     }
   slot->evaluated = 1;
   m.slots_evaluated = slot->serial + 1;
+  readout_slot_written(slot);
 }
 
 /* The resync ends at the first edge after its start with STATUS.aligned set, after it was clear,
@@ -1263,10 +1268,32 @@ static const slot_entry *slot_of(long long serial) {
   return slot->serial == serial ? slot : NULL;
 }
 
-/* Edge at which the record of serial is overwritten, or -1 while that is not yet known */
-static long long overwrite_edge(long long serial) {
-  const slot_entry *slot = slot_of(serial + RING_DEPTH);
-  return slot ? record_edge(slot) : -1;
+/* Check a window's records and note its first overwrite as they are written, because a window
+ * can wait longer than the model keeps its records */
+static void window_slot(accept_entry *a, const slot_entry *slot) {
+  if (a->no_record) return;
+  long long first = a->last_serial - (a->length - 1);
+  long long i = slot->serial - first;
+  if (i >= 0 && i < a->length && slot->crossing != (a->first_crossing + (int)i) % a->orbit)
+    a->window_bad = 1;
+  if (slot->serial == first + RING_DEPTH && a->first_over < 0) a->first_over = record_edge(slot);
+}
+
+static void readout_slot_written(const slot_entry *slot) {
+  for (int i = 0; i < m.accept_count; i++) window_slot(&m.accepts[(m.accept_head + i) % ACCEPT_QUEUE], slot);
+}
+
+/* An event with 16 older events pending is not copied yet, and the first edge at which it has
+ * fewer is the earliest edge at which it can be. An accept taken while busy counts only once its
+ * header has shown that it was kept, which can only bring that edge forward. */
+static void update_copy_from(long long edge) {
+  int position = 0;
+  for (int i = 0; i < m.accept_count; i++) {
+    accept_entry *a = &m.accepts[(m.accept_head + i) % ACCEPT_QUEUE];
+    if (position >= DERANDOMIZER) break;
+    if (a->copy_from < 0) a->copy_from = edge;
+    if (!a->dropped && (!a->droppable || a->header_edge >= 0)) position++;
+  }
 }
 
 /* An accept is refused from the resync's start edge up to the edge before its end. Judge the end at
@@ -1303,6 +1330,9 @@ int l1c_model_l1a(long long edge, int local_crossing, long long orbit_count, int
   m.event_counter = (m.event_counter + 1) & 0xFFFFFF;
   a->droppable = busy;
   a->header_edge = -1;
+  a->copy_from = -1;
+  a->first_over = -1;
+  update_copy_from(edge);
   a->first_crossing = ((accepted - pre) % orbit + orbit) % orbit;
   a->length = length;
   a->orbit = orbit;
@@ -1319,25 +1349,34 @@ int l1c_model_l1a(long long edge, int local_crossing, long long orbit_count, int
   a->last_serial = d >= orbit - 16 ? latest->serial + (orbit - d) : latest->serial - d;
   a->latest_serial = latest->serial;
   a->behind = (int)(latest->serial - (a->last_serial - (length - 1)));
+
+  /* Records written before the accept */
+  long long first = a->last_serial - (length - 1);
+  if (first < 0) a->window_bad = 1;
+  for (long long serial = first; serial <= a->last_serial; serial++) {
+    const slot_entry *slot = slot_of(serial);
+    if (slot) window_slot(a, slot);
+  }
+  const slot_entry *over = slot_of(first + RING_DEPTH);
+  if (over) window_slot(a, over);
   return 0;
 }
 
-/* Forms an event may take. It goes without data when a crossing of its window was never written,
- * was overwritten before the accept or holds another crossing, and with data when every record
- * still holds its crossing when the header beat first appears (edge). Otherwise either is sent. */
+/* Edge of the first overwrite of a window, or -1 when none is known yet */
+static long long first_overwrite(const accept_entry *a) { return a->no_record ? -1 : a->first_over; }
+
+/* Form of an event as the Copy timing section fixes it. It goes without data when a crossing of
+ * its window was never written, holds another crossing, was overwritten before the accept or
+ * before the earliest edge at which the window can be copied, and with data when no record is
+ * overwritten before its header beat first appears (edge). The section leaves the form open
+ * when the first overwrite falls between these two edges. */
 static int event_forms(const accept_entry *a, long long edge) {
-  if (a->no_record) return L1C_MODEL_WITHOUT_DATA;
-  int overwritten = 0;
-  for (int i = 0; i < a->length; i++) {
-    long long serial = a->last_serial - (a->length - 1 - i);
-    const slot_entry *slot = slot_of(serial);
-    if (!slot || slot->crossing != (a->first_crossing + i) % a->orbit ||
-        serial <= a->latest_serial - RING_DEPTH)
-      return L1C_MODEL_WITHOUT_DATA;
-    long long over = overwrite_edge(serial);
-    if (over >= 0 && over < edge) overwritten = 1;
-  }
-  return overwritten ? L1C_MODEL_WITH_DATA | L1C_MODEL_WITHOUT_DATA : L1C_MODEL_WITH_DATA;
+  if (a->no_record || a->window_bad || a->last_serial >= m.slots_evaluated) return L1C_MODEL_WITHOUT_DATA;
+  if (a->last_serial - (a->length - 1) <= a->latest_serial - RING_DEPTH) return L1C_MODEL_WITHOUT_DATA;
+  long long first_over = a->first_over;
+  if (first_over < 0 || first_over >= edge) return L1C_MODEL_WITH_DATA;
+  if (a->copy_from >= 0 && first_over < a->copy_from) return L1C_MODEL_WITHOUT_DATA;
+  return L1C_MODEL_FORM_OPEN;
 }
 
 static void build_event(const accept_entry *a, int no_data) {
@@ -1345,6 +1384,12 @@ static void build_event(const accept_entry *a, int no_data) {
   const slot_entry *records[5];
   for (int i = 0; i < a->length && !no_data; i++) {
     records[i] = slot_of(a->last_serial - (a->length - 1 - i));
+    if (!records[i]) {
+      fprintf(stderr, "l1c_model: ERROR: records of event %d are no longer kept, so its data is unknown\n",
+              a->event_number);
+      no_data = 1;
+      break;
+    }
     if (records[i]->record[20] & 0xAAAAAAAAAAAAull) crc_flag = 1;
   }
   if (no_data) m.count_nodata = saturating_increment(m.count_nodata);
@@ -1393,6 +1438,8 @@ int l1c_model_next_event(int seen_event_number, int *beats, int *event_number) {
   m.accept_head = (m.accept_head + found) % ACCEPT_QUEUE;
   m.accept_count -= found;
   const accept_entry *a = &m.accepts[m.accept_head];
+  m.event_copy_from = a->copy_from;
+  m.event_over = first_overwrite(a);
 
   /* An event that the model found dropped came out after all */
   if (a->drop_counted) {
@@ -1411,6 +1458,7 @@ int l1c_model_next_event(int seen_event_number, int *beats, int *event_number) {
   *event_number = a->event_number;
   m.accept_head = (m.accept_head + 1) % ACCEPT_QUEUE;
   m.accept_count--;
+  update_copy_from(m.done);
   return result;
 }
 
@@ -1419,10 +1467,24 @@ int l1c_model_event_behind(void) { return m.event_behind; }
 int l1c_model_event_forms(void) { return m.event_forms; }
 
 int l1c_model_event_sent_without_data(void) {
-  if (!(m.event_forms & L1C_MODEL_WITHOUT_DATA)) return 0;
-  if (m.event_forms & L1C_MODEL_WITH_DATA) build_event(&m.event_copy, 1);
+  if (m.event_forms != L1C_MODEL_FORM_OPEN) return m.event_forms == L1C_MODEL_WITHOUT_DATA;
+  build_event(&m.event_copy, 1);
   m.event_forms = L1C_MODEL_WITHOUT_DATA;
   return 1;
+}
+
+long long l1c_model_window_overwrite(int event_number) {
+  for (int i = 0; i < m.accept_count; i++) {
+    const accept_entry *a = &m.accepts[(m.accept_head + i) % ACCEPT_QUEUE];
+    if (a->event_number == (event_number & 0xFFFFFF)) return first_overwrite(a);
+  }
+  return -1;
+}
+
+int l1c_model_event_copy_edges(long long *copy_from, long long *overwritten) {
+  *copy_from = m.event_copy_from;
+  *overwritten = m.event_over;
+  return m.event_over >= 0;
 }
 
 void l1c_model_event_header(long long edge, int event_number) {
