@@ -255,6 +255,38 @@ Corner cases
      - ``readout_lifetime``, and the form check in every test with accepts (``readout_harsh``)
      - ``overwritten_window_sent_with_data``, ``overwritten_window_sent_without_data``,
        ``busy_held_by_old_window``, ``busy_released_after_old_window``
+   * - Events that wait while a setting changes. Twenty accepts whose windows start at crossings
+       1000 to 1019 of the 3564-crossing orbit go into a stalled sink, readout is disabled and
+       ``ORBIT_LENGTH`` is written to 200 before the sink is released, so the last four windows
+       are copied after the write. Each event must be sent with data and match the model, which
+       keeps the window computed at the accept. In the same way 18 events accepted on quadrant 1,
+       η side 1 wait while ``REGION`` is written to quadrant 2, η side 0, and every header must
+       carry the region of its accept. All lanes are masked while ``REGION`` changes, so that no
+       frame depends on the edge at which the trigger path takes the new region
+     - ``pending_orbit``, ``pending_region``
+     - ``window_kept_across_orbit_write``, ``region_kept_across_region_write``
+   * - Busy from the ring lifetime where the accept strobe gives the edge: 16 events fill the
+       derandomizer behind a stalled sink, ``L1A_LATENCY`` is raised to 450, and a 17th accept
+       comes with its window already about 440 serials behind. ``busy_o`` must be set from the
+       fourteenth edge after its strobe on every edge the model requires, and the accept must
+       find ``busy_o`` clear
+     - ``pending_busy_edge``
+     - ``busy_from_accept_strobe``
+   * - A sink stalled for 40,000 crossings with 20 events pending, so the four windows behind the
+       full derandomizer wait past the ring and past half the 16-bit serial. They must be sent
+       without data, busy must be set while they wait and clear from the third edge after their
+       headers, and after the release every event's header beat must appear within 1,000 edges
+       of the last beat before it (the sink is then always ready). The specification gives no
+       copy edge, so this bound is the testbench's own. It lies far below the 25,536 crossings
+       that a window judged ahead of the ring by a wrapped serial would wait
+     - ``pending_long_stall``
+     - ``waiting_window_sent_without_data``
+   * - Accepts before the first ring record: ``L1A_LATENCY`` of 0, a window of one crossing and
+       readout enabled before BC0, which comes on the fourth strobe after reset, then six accepts
+       on the strobes after it. The first two find no record in the ring and must be sent
+       without data, the others lie three crossings ahead of the ring and are sent with data
+     - ``pending_first_record``
+     - ``accept_before_first_record``
    * - ``RATE_INTERVAL`` and threshold writes whose ``pready_o`` is sampled three, two and one
        edges before a closing edge, at it, and one, two and three edges after it, each placement
        with both kinds of write. Lengths alternate between one and two orbits and thresholds
@@ -315,7 +347,8 @@ Error cases
      - ``readout_harsh``, ``l1c_readout``
      - ``descriptor_queue_full``, ``accept_dropped``
    * - Accept window no longer in the ring
-     - ``readout_harsh``, ``readout_old``, ``readout_lifetime``, ``l1c_readout``
+     - ``readout_harsh``, ``readout_old``, ``readout_lifetime``, ``pending_long_stall``,
+       ``pending_first_record``, ``l1c_readout``
      - ``event_sent_without_data``, ``accept_window_older_than_ring``,
        ``overwritten_window_sent_without_data``
    * - Window overwritten while it waits in the descriptor queue past the 16-bit serial, on an
@@ -689,6 +722,26 @@ then showed, so they confirm a case at the ports rather than a condition inside 
      - ``tb_l1c_top``
      - ``busy_o`` is clear on the first edge at which the model requires it after a window not
        yet sent was 384 or more serials behind
+   * - ``window_kept_across_orbit_write``
+     - ``tb_l1c_top``
+     - an event that waited for a derandomizer slot across an ``ORBIT_LENGTH`` write is taken
+       with data, equal to the model's
+   * - ``region_kept_across_region_write``
+     - ``tb_l1c_top``
+     - an event that waited for a derandomizer slot across a ``REGION`` write is taken with the
+       quadrant and η side of its accept, equal to the model's
+   * - ``busy_from_accept_strobe``
+     - ``tb_l1c_top``
+     - ``busy_o`` is set on the fourteenth edge after the strobe of an accept that waits behind a
+       full derandomizer with its window 384 or more serials behind from the accept on
+   * - ``waiting_window_sent_without_data``
+     - ``tb_l1c_top``
+     - an event whose window was overwritten while it waited for a derandomizer slot is taken
+       without data, equal to the model's, within 1,000 edges of a free slot
+   * - ``accept_before_first_record``
+     - ``tb_l1c_top``
+     - an event accepted before the first record was written is taken without data, equal to
+       the model's
    * - ``rate_interval_closed``
      - ``l1c_ctrl_checker``
      - a rate interval ends

@@ -9,7 +9,7 @@
 #define LANE_QUEUE 64
 #define LANE_RECORDS 16
 #define LANE_STRAYS 8
-#define SLOT_HISTORY 2048
+#define SLOT_HISTORY 65536
 #define ACCEPT_QUEUE 4096
 #define APB_LIST_MAX 1024
 #define RING_DEPTH 512
@@ -1355,7 +1355,11 @@ int l1c_model_busy_ring(long long edge) {
   if (waiting && known && latest && !waiting->no_record) {
     long long first = waiting->last_serial - (waiting->length - 1);
     const slot_entry *behind = slot_of(first + BUSY_BEHIND);
-    if (latest->serial - first >= BUSY_BEHIND && behind && edge >= record_edge(behind) + 4 &&
+
+    /* A record that has left the history was written thousands of edges ago */
+    int long_ago = !behind && first + BUSY_BEHIND >= 0 &&
+                   first + BUSY_BEHIND < m.slots_evaluated - SLOT_HISTORY;
+    if (latest->serial - first >= BUSY_BEHIND && (long_ago || (behind && edge >= record_edge(behind) + 4)) &&
         edge >= waiting->edge + 14)
       return 1;
   }

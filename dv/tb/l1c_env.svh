@@ -77,6 +77,8 @@ class l1c_env extends l1c_env_base;
     rates.plan(fc, sink, lanes, store, g_l1a_on);
     readout = new(cfg);
     g_l1a_on = readout.plan(fc, sink, g_l1a_on);
+    pending = new(cfg, apb);
+    g_l1a_on = pending.plan(fc, sink, store, g_l1a_on);
     strobes = new(apb);
     strobes.active = cfg.scene == "strobes";
     strobes.plan(fc, store, g_l1a_on + 100);
@@ -610,7 +612,7 @@ class l1c_env extends l1c_env_base;
     if (g_resync_done >= 0 && (tx_index(e) < g_resync_done || resync_state != 0)) return 0;
     return (!spy.active || spy.finished) && (!rates.active || rates.finished) &&
         (!strobes.active || strobes.finished) && (!regs.active || regs.finished) &&
-        readout.finished;
+        readout.finished && pending.finished;
   endfunction
 
   function void resync_step(bit busy);
@@ -751,6 +753,8 @@ class l1c_env extends l1c_env_base;
     cover_bits = '0;
     vif.tb_cover_readout <= readout.cover_bits;
     readout.cover_bits = '0;
+    vif.tb_cover_pending <= pending.cover_bits;
+    pending.cover_bits = '0;
     vif.tb_cover_rates <= rates.cover_bits;
     rates.cover_bits = '0;
   endfunction
@@ -843,16 +847,23 @@ class l1c_env extends l1c_env_base;
         end
         dropped_before = sb.events_dropped;
         sink.step(e, tvalid, tdata, tlast);
-        if (sink.header_new) l1c_model_event_header(e, int'(tdata[23:0]));
+        if (sink.header_new) begin
+          l1c_model_event_header(e, int'(tdata[23:0]));
+          pending.header_shown(e, int'(tdata[23:0]));
+        end
         if (sink.event_done) begin
+          int failures_before;
+          failures_before = sb.failures();
           sb.check_event(e, sink.event_q);
           readout.event_done(e, sink.event_q[0], sb.last_forms);
+          pending.event_done(e, sink.event_q[0], sb.last_forms, sb.failures() == failures_before);
           last_event_edge = e;
         end
         rates.step(e, busy, fc_ref.got_bc0, fc_ref.got_l1a, sink.event_done,
                    sb.events_dropped - dropped_before);
         if (cfg.busy_check) check_busy_level(busy);
         readout.step(e, busy, busy_quiet(), busy_levels);
+        pending.step(e, busy, busy_quiet(), busy_levels, fc_ref.got_l1a, fc_ref.accepted);
 
         // Take APB transfers after the counts of the same edge, because a write in the cycle of
         // a count clears the counter and a read takes its value at its setup edge
@@ -930,6 +941,7 @@ class l1c_env extends l1c_env_base;
     spy.summary();
     rates.summary();
     readout.summary();
+    pending.summary();
     strobes.summary();
     regs.summary();
     $display(
@@ -963,6 +975,7 @@ class l1c_env extends l1c_env_base;
     total += counter_scene_errors();
     total += busy_level_errors_at_end();
     total += readout.require_errors();
+    total += pending.require_errors();
     if (cfg.scene == "restart") begin
       $display("[tb] restart scene: first aligned frame at edge %0d, resyncs at %0d and %0d",
                first_aligned_edge, restart_at[0], restart_at[1]);

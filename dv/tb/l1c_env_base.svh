@@ -15,6 +15,7 @@ class l1c_env_base;
   l1c_spy_test spy;
   l1c_rate_test rates;
   l1c_readout_test readout;
+  l1c_pending_test pending;
   l1c_strobe_test strobes;
   l1c_reg_test regs;
 
@@ -204,6 +205,7 @@ class l1c_env_base;
     l1c_apb_txn txn;
     int control;
     control = 1;
+    pending.first_writes();
     txn = new(1, 'h0014, cfg.orbit, "orbit");
     apb.push(txn);
     foreach (list_addr[i]) begin
@@ -277,6 +279,12 @@ class l1c_env_base;
           if (txn.addr == 'h0008) fc_ref.readout_enable = txn.data[0];
           if (txn.addr == 'h0024 && txn.strb[0]) fc_ref.relearn = txn.data & 'hF;
           if (txn.addr == 'h001C) sb.lane_mask = longint'(txn.data) & 'hFF_FFFF;
+          if (txn.addr == 'h0010) begin
+            region_quadrant = txn.data & 3;
+            region_side = (txn.data >> 2) & 1;
+            sb.quadrant = region_quadrant;
+            sb.eta_side = region_side;
+          end
           if (txn.addr == 'h0008 && txn.data[1]) start_resync("CONTROL.resync");
 
           // Clear the decoder's own counts
@@ -594,7 +602,7 @@ class l1c_env_base;
     return sb.failures() + reset_errors + apb_errors + apb.protocol_errors + sink.protocol_errors +
         counter_errors + status_errors + run_errors + int'(watchdog_fired) + sums_ref.errors +
         spy.errors + rates.errors + strobes.errors + regs.errors + busy_level_errors +
-        fc_ref.model_errors + readout.errors;
+        fc_ref.model_errors + readout.errors + pending.errors;
   endfunction
 
 endclass

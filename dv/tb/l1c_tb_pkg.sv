@@ -18,6 +18,7 @@ package l1c_tb_pkg;
   `include "l1c_spy_test.svh"
   `include "l1c_rate_test.svh"
   `include "l1c_readout_test.svh"
+  `include "l1c_pending_test.svh"
   `include "l1c_strobe_test.svh"
   `include "l1c_reg_test.svh"
   `include "l1c_env_base.svh"

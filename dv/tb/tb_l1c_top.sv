@@ -51,6 +51,18 @@ module tb_l1c_top;
   busy_released_after_old_window :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_readout[4]);
 
+  // Cover points of the pending readout events
+  window_kept_across_orbit_write :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_pending[0]);
+  region_kept_across_region_write :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_pending[1]);
+  busy_from_accept_strobe :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_pending[2]);
+  waiting_window_sent_without_data :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_pending[3]);
+  accept_before_first_record :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_pending[4]);
+
   // Cover points of the rate settings written next to a closing edge
   rate_setting_written_before_close :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_rates[0]);

@@ -345,4 +345,5 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | An `ORBIT_LENGTH` write at the edge at which it is taken | The Alignment section gives both timebases the value after every write whose `pready_o` is sampled at or before `P + 13 + 10k`. The C model gives that value to the read timebase but not to a strobe of the same edge. No test writes the orbit length at that edge. |
 | The testbench predicts refused accepts near a resync's end from its own decoder | It clears the resync on `busy_o`. The scenes keep accepts away from that end, so the edge at which accepts are taken again is not checked at the top. |
 | Windows overwritten while they wait are checked only in the readout's testbench | The C model and the top-level testbench accept either form for a window overwritten after its accept. The no-data outcome of a window overwritten before its copy, however long it waited, is checked by the readout's unit testbench only, for events that have 16 older events pending. |
+| Events that wait across a setting change or a long stall, and accepts before the first record | Five top-level tests fail, each listed in `dv/known_issues.txt` with its scene, seed and edges. Windows copied after an `ORBIT_LENGTH` write lose their data (`pending_orbit`). Headers shown after a `REGION` write carry the new region instead of the region at the accept (`pending_region`). Busy from the ring lifetime rises on the sixteenth edge after the strobe of a waiting accept instead of the fourteenth (`pending_busy_edge`). A window that waited 40,000 crossings is held for another 25,382 crossings after its slot frees (`pending_long_stall`). Accepts that find no record in the ring are sent with the records written after them (`pending_first_record`). The Accept windows section does not yet say what an accept that finds no record gives, and the model sends it without data. `pending_long_stall` takes 201 s (`make build/test/pending_long_stall/result`, load average 10 on this 8-core machine), because it simulates 40,000 stalled crossings. |
 | The C model clamps the sums | The Energy sums section states that no sum can exceed its field, which an elaboration check enforces. The model still clamps a sum that would not fit, which no test reaches. |
