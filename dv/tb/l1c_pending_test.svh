@@ -15,7 +15,6 @@ class l1c_pending_test;
   localparam int DerandEvents = 16;
   localparam int NoRecord = -1000000000;
   localparam int QuietEdges = 20;
-  localparam longint LaneStart = 5;
 
   // Longest wait from a free derandomizer slot to the next header beat with the sink always ready
   localparam int HoldBound = 1000;
@@ -62,7 +61,6 @@ class l1c_pending_test;
   longint busy_seen_edge = -1;
   int set_checks = 0;
   int clear_checks = 0;
-  int ring_last = -1;
   int quiet_edges = 0;
 
   // Results
@@ -493,7 +491,6 @@ class l1c_pending_test;
       clear_checks++;
       if (busy) fail(e, "busy_o set with every window not yet shown fewer than 384 serials behind");
     end
-    ring_last = ring;
 
     // An event held back past the bound may never come, so end the case there
     if (release_edge >= 0 && !hold_failed && checked < planned && last_header_edge <= last_done_edge &&
