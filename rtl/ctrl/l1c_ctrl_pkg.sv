@@ -3,15 +3,12 @@
 package l1c_ctrl_pkg;
   import l1c_pkg::*;
 
-  // Fields shared with the readout
-  import l1c_readout_pkg::WindowLengthLsb;
-  import l1c_readout_pkg::WindowPreLsb;
-  import l1c_readout_pkg::WindowFieldWidth;
-  import l1c_readout_pkg::OrbitCountWidth;
-  import l1c_readout_pkg::QuadrantWidth;
-  export l1c_readout_pkg::WindowLengthLsb; export l1c_readout_pkg::WindowPreLsb;
-      export l1c_readout_pkg::WindowFieldWidth; export l1c_readout_pkg::OrbitCountWidth;
-      export l1c_readout_pkg::QuadrantWidth;
+  // Fields that the readout package repeats, because each unit is synthesized from its own area
+  localparam int unsigned WindowLengthLsb = 0;
+  localparam int unsigned WindowPreLsb = 4;
+  localparam int unsigned WindowFieldWidth = 3;
+  localparam int unsigned OrbitCountWidth = 32;
+  localparam int unsigned QuadrantWidth = 2;
 
   // Fast-command code word
   localparam int unsigned FcWordWidth = 8;
