@@ -208,10 +208,11 @@ Each lane has a frame lock state machine.
 
 A good header has valid and control set, the marker and the lane's own id. Its crossing number
 is recorded with it. A locked lane's header that is present (valid set) but bad, a header whose
-crossing number is not the previous one plus one (or 0 after ``ORBIT_LENGTH`` − 1), and a
-control word away from the expected cycle each increment the lane's header-error counter. This
-check uses the register value as written, because the lanes number crossings with the system's
-orbit whether or not the block has aligned to it.
+crossing number is not the expected one, and a control word away from the expected cycle each
+increment the lane's header-error counter. The expected number is the previous one plus one, or
+0 when that sum reaches ``ORBIT_LENGTH``, so a previous number at or above ``ORBIT_LENGTH`` is
+also followed by 0. This check uses the register value as written, because the lanes number
+crossings with the system's orbit whether or not the block has aligned to it.
 
 A locked lane's frames are written into a 32-word elastic buffer. Headers are recorded from
 the one that completes verification onward, with their crossing numbers. Payload words that
@@ -429,9 +430,11 @@ strobes is decoded normally.
 The local crossing counter steps on every accepted strobe and wraps to zero when it would reach
 the orbit length. A strobe with BC0 sets it to zero and increments the orbit counter. A BC0 that
 arrives when the counter was not at orbit length − 1 is counted in ``CNT_BC0``, except the first
-BC0 after reset or after a phase relearn. Until that first BC0 the counter is not trusted, busy
-stays raised and L1 accepts are refused. The local crossing of a strobe is the counter value
-after that strobe's update. The counter wraps at the orbit length that the read timebase took at
+BC0 after reset or after a phase relearn. The orbit length here is the one that the BC0's own
+strobe wraps at, so a counter that a shorter length taken at that strobe leaves above orbit
+length − 1 is counted too. Until that first BC0 the counter is not trusted, busy stays raised
+and L1 accepts are refused. The local crossing of a strobe is the counter value after that
+strobe's update. The counter wraps at the orbit length that the read timebase took at
 its latest alignment, from the strobe given in the Alignment section on.
 
 The local crossing counter, the orbit counter, ``STATUS.fc_phase_error`` and

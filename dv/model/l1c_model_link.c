@@ -347,7 +347,9 @@ static int lane_step(int index, long long edge) {
           previous->next_seq = frame.seq;
         }
         lane->miss = 0;
-        if (lane->have_last && frame.header_crossing != (lane->last_crossing + 1) % orbit)
+        /* A number at or above the orbit length is followed by 0, like orbit length - 1 */
+        int expected = lane->last_crossing + 1 >= orbit ? 0 : lane->last_crossing + 1;
+        if (lane->have_last && frame.header_crossing != expected)
           lane->count_header = saturating_increment(lane->count_header);
         lane->last_crossing = frame.header_crossing;
         lane->have_last = 1;
@@ -1133,13 +1135,14 @@ int l1c_model_fc_strobe(long long edge, int word) {
   int kind = l1c_hamming_decode(word & 0xFF, &command);
   if (kind == 1) m.count_fc_single = saturating_increment(m.count_fc_single);
   int orbit = strobe_orbit(edge);
+  int previous = m.fc_crossing;
   m.fc_crossing = m.fc_crossing + 1 >= orbit ? 0 : m.fc_crossing + 1;
   if (kind == 2) {
     m.count_fc_double = saturating_increment(m.count_fc_double);
     return -1;
   }
   if (command & 1) {
-    if (m.fc_bc0_seen && m.fc_crossing != 0) m.count_bc0 = saturating_increment(m.count_bc0);
+    if (m.fc_bc0_seen && previous != orbit - 1) m.count_bc0 = saturating_increment(m.count_bc0);
     m.fc_crossing = 0;
     m.fc_orbit_count++;
     m.fc_bc0_seen = 1;

@@ -133,6 +133,7 @@ class l1c_fc_ref;
     int ph;
     bit refuse;
     longint orbit_at_accept;
+    int previous;
     ph = int'(e % 10);
 
     // Check the phase and learn a new one
@@ -179,6 +180,7 @@ class l1c_fc_ref;
     if (kind == 1) single_errors++;
 
     // Step the local crossing counter
+    previous = crossing;
     if (crossing + 1 >= orbit) crossing = 0;
     else crossing++;
     if (kind == 2) begin
@@ -186,7 +188,7 @@ class l1c_fc_ref;
       return;
     end
     if (cmd[0]) begin
-      if (bc0_seen && crossing != 0) bc0_errors++;
+      if (bc0_seen && previous != orbit - 1) bc0_errors++;
       crossing = 0;
       orbit_count++;
       bc0_seen = 1;

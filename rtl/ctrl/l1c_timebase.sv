@@ -35,7 +35,6 @@ module l1c_timebase
 
   crossing_t                    length_last_q;
   logic                         aligned_q;
-  logic                         aligned_late_q;
   crossing_t                    crossing_q;
   logic      [CounterWidth-1:0] orbit_q;
   logic                         bc0_seen_q;
@@ -60,17 +59,16 @@ module l1c_timebase
   logic                         counter_reset;
   logic                         resync_done;
 
-  // Load the orbit length at reset and when an alignment completes. The aligned flag is taken
-  // one edge late, so that the length and the end of a resync follow STATUS.aligned as read.
+  // Load the orbit length at reset and on the edge after the aligned status rises, where the read
+  // timebase loads it too. The strobe of the take edge then wraps at the new length, and a write
+  // one edge later is not taken. The end of a resync follows STATUS.aligned as read.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      aligned_q      <= 1'b0;
-      aligned_late_q <= 1'b0;
-      length_last_q  <= crossing_t'(OrbitLengthDefault - 1);
+      aligned_q     <= 1'b0;
+      length_last_q <= crossing_t'(OrbitLengthDefault - 1);
     end else begin
-      aligned_q      <= aligned_i;
-      aligned_late_q <= aligned_q;
-      if (aligned_q && !aligned_late_q) begin
+      aligned_q <= aligned_i;
+      if (aligned_i && !aligned_q) begin
         length_last_q <= orbit_length_i - 1'b1;
       end
     end

@@ -341,6 +341,5 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | Rate results never saturate in a test | A 32-bit result cannot fill within one interval of at most 65,535 orbits, so only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
 | The testbench's own HT evaluation uses the frame's twelve jets | The C model computes HT over all 24 candidates and every sums word is compared with it. The testbench's cross-check of the model is exact only when a crossing has fewer than twelve jets, so it is skipped on the others. |
 | The C model learns some drops from the event stream | Which accepts taken while busy are dropped depends on the copy edge, which the specification leaves open. The model decides a drop at its third edge only with fewer than 32 older events pending (kept), or after 64 edges without a fetch with every older window in the ring (dropped from 48 older events on). Other accepts stay open until a later event shows, so a resync that ends with such an accept last would leave the model's `STATUS.resync_active` set. `resync_drop_status` keeps its drops in the decided case. In that test the block keeps 48 pending events and drops the others, as the model decides. |
-| `orbit_take_edges` fails on two counters | `orbit_take_edges` writes `ORBIT_LENGTH` with `pready_o` one edge after the take edge of an alignment, then at the take edge of the next, with readout disabled, and reads `CROSSING` right after each write. Both reads agree with the C model. At the end of the test `CNT_BC0` reads 3 where the model and the testbench's own decoder give 1, and every lane's `LANE_HEADER` reads 97 where the model gives 98. Whether the block's local crossing counter takes the late write, or the model counts a header error the block does not, was not analysed. |
 | Windows overwritten while they wait are checked only in the readout's testbench | The C model and the top-level testbench accept either form for a window overwritten after its accept. The no-data outcome of a window overwritten before its copy, however long it waited, is checked by the readout's unit testbench only, for events that have 16 older events pending. |
 | The C model clamps the sums | The Energy sums section states that no sum can exceed its field, which an elaboration check enforces. The model still clamps a sum that would not fit, which no test reaches. |
