@@ -815,7 +815,8 @@ Accept windows
 An L1 accept at local crossing ``t`` accepts crossing ``c0 = (t − L1A_LATENCY) mod orbit``. Its
 window covers ``WINDOW.length`` crossings (1 to 5) starting at ``c0 − WINDOW.pre``, modulo the
 orbit length. The crossing numbers are turned into serials from the latest record in the ring
-at the time of the accept, ``(s_L, c_L)``. With ``d = (c_L − c_last) mod orbit`` for the last
+at the time of the accept, ``(s_L, c_L)``, which is the latest record at the second edge after
+the edge at which the accept's strobe is sampled at the ports. With ``d = (c_L − c_last) mod orbit`` for the last
 crossing of the window, the window lies ``orbit − d`` crossings ahead when ``d ≥ orbit − 16`` and
 is copied once those crossings are written. Otherwise its last serial is ``s_L − d``.
 

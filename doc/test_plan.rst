@@ -323,7 +323,7 @@ Corner cases
        on the strobes after it. The first two find no record in the ring and must be sent
        without data, the others lie three crossings ahead of the ring and are sent with data
      - ``pending_first_record``
-     - ``accept_before_first_record``
+     - ``event_without_record_sent_without_data``
    * - ``RATE_INTERVAL`` and threshold writes whose ``pready_o`` is sampled three, two and one
        edges before a closing edge, at it, and one, two and three edges after it, each placement
        with both kinds of write. Lengths alternate between one and two orbits and thresholds
@@ -861,7 +861,7 @@ then showed, so they confirm a case at the ports rather than a condition inside 
      - ``tb_l1c_top``
      - an event whose window was overwritten while it waited for a derandomizer slot is taken
        without data, equal to the model's, within 1,000 edges of a free slot
-   * - ``accept_before_first_record``
+   * - ``event_without_record_sent_without_data``
      - ``tb_l1c_top``
      - an event accepted before the first record was written is taken without data, equal to
        the model's

@@ -17,6 +17,7 @@
 #define BUSY_SETTLE 16
 #define REALIGN_QUEUE 4
 #define RECORD_WORD9 9
+#define ACCEPT_RECORD 2
 #define BUSY_BEHIND 384
 #define DERANDOMIZER 16
 #define DESCRIPTORS 32
@@ -1341,7 +1342,8 @@ int l1c_model_l1a(long long edge, int local_crossing, long long orbit_count, int
   a->orbit = orbit;
   a->quadrant = (int)(m.global[L1C_G_REGION] & 3u);
   a->side = (int)((m.global[L1C_G_REGION] >> 2) & 1u);
-  const slot_entry *latest = latest_record(edge);
+  /* The latest record at the accept is the one written by the second edge after its strobe */
+  const slot_entry *latest = latest_record(edge + ACCEPT_RECORD);
   if (!latest) {
     a->no_record = 1;
     a->behind = L1C_MODEL_NO_RECORD;

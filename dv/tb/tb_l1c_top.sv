@@ -76,7 +76,7 @@ module tb_l1c_top;
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_pending[2]);
   waiting_window_sent_without_data :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_pending[3]);
-  accept_before_first_record :
+  event_without_record_sent_without_data :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_pending[4]);
 
   // Cover points of the rate settings written next to a closing edge

@@ -342,4 +342,3 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | The testbench's own HT evaluation uses the frame's twelve jets | The C model computes HT over all 24 candidates and every sums word is compared with it. The testbench's cross-check of the model is exact only when a crossing has fewer than twelve jets, so it is skipped on the others. |
 | The C model learns some drops from the event stream | Which accepts taken while busy are dropped depends on the copy edge, which the specification leaves open. The model decides a drop at its third edge only with fewer than 32 older events pending (kept), or after 64 edges without a fetch with every older window in the ring (dropped from 48 older events on). Other accepts stay open until a later event shows, so a resync that ends with such an accept last would leave the model's `STATUS.resync_active` set. `resync_drop_status` keeps its drops in the decided case. In that test the block keeps 48 pending events and drops the others, as the model decides. |
 | An overwritten window can have an open form | The Copy timing section gives no copy edge, so an event whose window is first overwritten at or after the earliest edge at which it can be copied (its accept, or the last beat that leaves it fewer than 16 older events pending) and before its header beat first appears may be sent in either form. The C model marks such an event open, and the top-level testbench then follows the form sent and checks its words. `readout_harsh` has 117 such events and `readout_lifetime` 30. The `readout_overwrite` tests keep every overwrite outside that span and fail on an open event. |
-| Events that wait across a setting change or a long stall, and accepts before the first record | Five top-level tests fail, each listed in `dv/known_issues.txt` with its scene, seed and edges. Windows copied after an `ORBIT_LENGTH` write lose their data (`pending_orbit`). Headers shown after a `REGION` write carry the new region instead of the region at the accept (`pending_region`). Busy from the ring lifetime rises on the sixteenth edge after the strobe of a waiting accept instead of the fourteenth (`pending_busy_edge`). A window that waited 40,000 crossings is held for another 25,382 crossings after its slot frees (`pending_long_stall`). Accepts that find no record in the ring are sent with the records written after them (`pending_first_record`). The Accept windows section does not yet say what an accept that finds no record gives, and the model sends it without data. `pending_long_stall` takes 201 s (`make build/test/pending_long_stall/result`, load average 10 on this 8-core machine), because it simulates 40,000 stalled crossings. |
