@@ -364,6 +364,12 @@ Each lane gets two status bits per crossing, ``missing`` and ``crc_error``.
      - none
      - no
 
+A crossing whose header beat leaves the receiver at edge ``B`` is read with ``LANE_MASK`` as it
+stands after every write whose ``pready_o`` is sampled at ``B − 3`` or earlier. A write whose
+``pready_o`` is sampled at edge ``W`` therefore applies, for masking and unmasking alike, from the
+first crossing whose header beat leaves at ``W + 3`` or later. The alignment takes ``LANE_MASK``
+at its own edges (see Alignment).
+
 ``crc_error`` is never set together with ``missing``. A lane that relocks rejoins by itself as
 soon as its frames are on time. When an unmasked lane is missing for 16 consecutive crossings
 after alignment, ``STATUS.realign_needed`` is set until the next alignment, because only a
@@ -1494,7 +1500,8 @@ Requests that meet
    * - APB access in the first cycle after reset
      - accepted
    * - ``LANE_MASK`` change
-     - applies from the next crossing read
+     - applies from the first crossing whose header beat leaves the receiver three or more edges
+       after the edge at which ``pready_o`` is sampled (see Link status)
    * - register read set up at the edge of a fast-command strobe
      - the read includes that strobe's effect on ``CROSSING``, ``ORBIT_COUNT``, ``STATUS``,
        ``EVENT_COUNT`` and the counters, except a resync, which starts at the next edge

@@ -409,7 +409,8 @@ there: the end of the lock wait, the quiet rule, the window, the read beats that
 previous alignment's reading, a window dropped by a realignment that starts as it closes, a
 cancelled switch, and the edge at which a new orbit length is taken. A strobe at that edge
 wraps at the value that an ``ORBIT_LENGTH`` write ending at the same edge leaves. The bank flips at the first crossing 0 whose read beat is at least three edges after the
-request's ``pready_o``.
+request's ``pready_o``. In the same way a crossing is read with the ``LANE_MASK`` of the last write
+whose ``pready_o`` is at least three edges before its read beat, as the Link status section gives.
 
 Where the specification leaves an edge open, the model fixes it as below. Stimulus should
 stay a few edges clear of each of these points.
@@ -420,8 +421,6 @@ stay a few edges clear of each of these points.
 
    * - Point
      - Model choice
-   * - ``LANE_MASK`` write
-     - Applies to crossings whose read beat is later
    * - Record in the ring
      - From the edge at which word 9 of its frame is sent (output header edge + 9), and an
        accept at that edge sees it
@@ -491,6 +490,11 @@ Self-tests
        its window is overwritten one edge before the last beat of the first event is taken, and
        its form is open when the overwrite falls on that edge. The first event goes with data and
        the second, overwritten after its accept, is open
+   * - full descriptor queue
+     - Forty-eight accepts into a stalled sink, then one taken while busy after more than 64 edges
+       without a fetch: it is dropped and counted in ``CNT_DROPPED`` at its third edge, 48 events
+       stay pending, and once the sink drains the 48 events and the accept after the drop come out
+       with data, the drop skipped once
    * - counters
      - ``CNT_REFUSED`` and ``LANE_HEADER`` hold at 0xFFFF past 65,535 events, and a write of any
        data clears only the counter written

@@ -87,6 +87,13 @@ Features and targets
      - ``l1c_link_rx``, ``links``, ``spy_mask``
      - ``lane_lost_and_relocked``, ``lane_lost_then_masked``, ``lane_masked_while_locked``,
        ``lane_late_counted``, ``realign_needed_raised``
+   * - Crossing from which a ``LANE_MASK`` write applies
+     - ``lane_mask_edges`` (one lane off the latency masked and unmasked by writes whose
+       ``pready_o`` falls four, three, two and one edges before a read beat, at it and one edge
+       after it, each followed by a read of ``LANE_MASK``. The frames of that read beat and the
+       next are compared with the model, and every write must show its change in the lane's
+       status of one of them)
+     - ``lane_mask_taken_three_before_beat``, ``lane_mask_left_two_before_beat``
    * - CRC-32 check and lane counters
      - ``l1c_link_rx``, ``links``, ``rates_saturate``, ``rates_clear``
      - ``lane_crc_error_counted``, ``lane_counter_saturated``,
@@ -514,7 +521,11 @@ and they are tested in the same way: alone, in mid-traffic, followed by an acces
      - ``orbit_take_edges`` (with readout disabled, a realignment whose ``ORBIT_LENGTH`` write has
        its ``pready_o`` one edge after the take edge ``P + 13 + 10 k``, then one whose write ends
        at that edge, each with the value that the local crossing counter reaches at the strobe of
-       that edge, followed by a read of ``CROSSING``)
+       that edge, followed by a read of ``CROSSING``. The register is set back to the run's
+       length of 200 before each realignment, so each write changes it to a shorter length and
+       the counter wraps at the strobe of the take edge only if the write itself is taken there.
+       A block that takes the length one edge early or late leaves the counter unwrapped in the
+       second case)
      - ``orbit_length_taken_at_strobe``, ``orbit_length_after_take_edge``
    * - Realignment that starts as a window closes
      - ``window_close_edges`` (``CONTROL.resync`` so that realignments start at ``w0 + 15``,
@@ -816,6 +827,16 @@ then showed, so they confirm a case at the ports rather than a condition inside 
    * - ``realign_at_window_close``
      - ``tb_l1c_top``
      - a realignment starts at ``w0 + 16``, the edge at which its window would close
+   * - ``lane_mask_taken_three_before_beat``
+     - ``tb_l1c_top``
+     - a ``LANE_MASK`` write whose ``pready_o`` is sampled three edges before a read beat shows in
+       the lane's status from that crossing on, and the frames of that crossing and the next
+       equal the model's
+   * - ``lane_mask_left_two_before_beat``
+     - ``tb_l1c_top``
+     - a ``LANE_MASK`` write whose ``pready_o`` is sampled two edges before a read beat leaves that
+       crossing with the previous mask and shows from the next crossing on, and both frames equal
+       the model's
    * - ``accept_window_older_than_ring``
      - ``tb_l1c_top``
      - an event whose first crossing was 512 or more serials behind the latest record at its

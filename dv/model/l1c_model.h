@@ -40,13 +40,13 @@ extern "C" {
  *
  * Edges the specification leaves open are fixed as below. Keep stimulus a
  * few edges clear of them.
- *  - A LANE_MASK write applies to crossings whose read beat is later.
  *  - The crossing record is in the ring, and is the latest record, from the
  *    edge at which word 9 of its frame is sent (output header edge + 9), as
  *    the specification gives. An accept at that edge sees it.
  *  - Drops of accepts taken while busy: see l1c_model_busy_ring.
  * The alignment, the read beats of a realignment and of a cancelled switch,
- * the bank flip and the register read edges follow the specification.
+ * the bank flip, the LANE_MASK edge and the register read edges follow the
+ * specification.
  *  - A frame is read when its header was recorded (lane locked at arrival)
  *    and on time, even if the lane lost lock before the read. This matters
  *    only with LOCK_CONFIG.loss below 3.
@@ -99,7 +99,7 @@ void l1c_model_reset(long long edge_r0);
 /* Reports an APB write at edge (the access phase edge at which pready_o is
  * sampled high), after the strobe of that edge. Returns the expected pslverr (0 or 1). An accepted write
  * updates the model registers, as the block does: shadow bank, LANE_MASK
- * (from the next crossing read), BANK_SWITCH request, CONTROL.resync,
+ * (from the first read beat at edge + 3 or later), BANK_SWITCH request, CONTROL.resync,
  * CONTROL.counter_reset, counter clears. strb is the 4-bit pstrb_i. */
 int l1c_model_apb_write(long long edge, int addr, int data, int strb);
 

@@ -159,6 +159,10 @@ static struct {
   long long resync_start, accept_edge, resync_end;
   int accepts_at_edge;
 
+  /* LANE_MASK as the read takes it, and the last write, which reaches it three edges on */
+  uint32_t read_mask, mask_due_value;
+  long long mask_due_edge;
+
   /* write whose pready_o is sampled at the current edge, reported before the strobe */
   long long due_edge;
   int due_addr;
@@ -243,6 +247,8 @@ static void registers_reset(void) {
   m.count_fc_single = m.count_fc_double = m.count_fc_phase = m.count_bc0 = 0;
   m.align_mask = m.global[L1C_G_LANE_MASK] & 0xFFFFFFu;
   m.align_timeout = (int)(m.global[L1C_G_LOCK] >> 16);
+  m.read_mask = m.align_mask;
+  m.mask_due_edge = -1;
 }
 
 static int switch_pending(long long edge) {
@@ -524,7 +530,11 @@ static void create_slot(long long beat) {
   slot->aligned = m.epoch_aligned && !(m.realign_active && beat >= m.unaligned_from);
   slot->epoch_first = m.epoch_first_pending;
   m.epoch_first_pending = 0;
-  slot->mask = m.global[L1C_G_LANE_MASK] & 0xFFFFFFu;
+  if (m.mask_due_edge >= 0 && beat >= m.mask_due_edge + 3) {
+    m.read_mask = m.mask_due_value;
+    m.mask_due_edge = -1;
+  }
+  slot->mask = m.read_mask;
   slot->quadrant = (int)(m.global[L1C_G_REGION] & 3u);
   slot->side = (int)((m.global[L1C_G_REGION] >> 2) & 1u);
   if (m.switch_requested && slot->crossing == 0 && beat >= m.switch_request_edge + 3) {
@@ -955,6 +965,13 @@ int l1c_model_apb_write(long long edge, int addr, int data, int strb) {
       if (a == 0x0030 && ((merged & 0x3Fu) > 32 || ((merged >> 8) & 0x3Fu) >= (merged & 0x3Fu)))
         return 1;
       m.global[g] = merged;
+
+      /* The read takes a LANE_MASK write from the first header beat three edges after it */
+      if (a == 0x001C) {
+        if (m.mask_due_edge >= 0) m.read_mask = m.mask_due_value;
+        m.mask_due_edge = edge;
+        m.mask_due_value = merged & 0xFFFFFFu;
+      }
       return 0;
     }
   }

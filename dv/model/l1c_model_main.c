@@ -1059,6 +1059,90 @@ static void test_full_derandomizer(const char *cfg) {
   check(at == L1C_MODEL_FORM_OPEN, "overwrite at the edge a slot frees leaves the form open");
 }
 
+/* Forty-eight accepts into a stalled sink fill the derandomizer and the descriptor queue. One more,
+ * taken while busy after more than 64 edges without a fetch, is dropped at its third edge, and the
+ * accept after it keeps the next event number. */
+static void test_full_queue(const char *cfg) {
+  printf("full descriptor queue\n");
+  if (l1c_model_init(cfg, "readout", 9, -1, -1, -1, 0, 0)) {
+    check(0, "init");
+    return;
+  }
+  const long long r0 = 500, base = 700, accept_edge = base + 10 * 700 + 5;
+  const int orbit = 1000, start = orbit - 100, crossings = 900, latency = 128, held = 48;
+  const long long busy_accept = accept_edge + 10 * held + 200, release = busy_accept + 100;
+  l1c_model_reset(r0);
+  int apb_errors = l1c_model_apb_write(r0 + 2, 0x0014, orbit, 0xF);
+  apb_errors += l1c_model_apb_write(r0 + 5, 0x0008, 1, 0xF);
+
+  int count = 0, fetched = 0, number = 0, skipped_total = 0, order_good = 1;
+  int dropped_before = -1, dropped_after = -1, counted_after = -1, pending_after = -1;
+  long long made = -1, next_fetch = release;
+  long long end = base + 10LL * (crossings - 10);
+  for (long long edge = r0; edge < end; edge++) {
+    long long seq = (edge - base) / 10;
+    if (seq >= 0 && seq < crossings && edge == base + 10 * seq) {
+      if (seq > made) {
+        made = seq;
+        l1c_model_make_crossing(seq, (int)((seq + start) % orbit));
+      }
+      for (int l = 0; l < L1C_LANES; l++)
+        l1c_model_lane_frame(seq, l, edge, 0x3FF, 1, (int)((seq + start) % orbit), -1, -1);
+    }
+
+    /* One accept per crossing, then one while busy and one after it, each five crossings behind */
+    long long k = (edge - accept_edge) / 10;
+    int accept = edge >= accept_edge && (edge - accept_edge) % 10 == 0 && k < held;
+    if (accept || edge == busy_accept || edge == busy_accept + 10) {
+      const kept_frame *latest = NULL;
+      for (int i = count - 1; i >= 0 && !latest; i--)
+        if (kept[i].edge + 9 <= edge) latest = &kept[i];
+      if (!latest) {
+        check(0, "a record in the ring before the accepts");
+        return;
+      }
+      l1c_model_l1a(edge, ((latest->crossing - 7 + latency) % orbit + orbit) % orbit, 1, 0,
+                    edge == busy_accept);
+    }
+    l1c_model_advance(edge);
+    long long frame_edge;
+    int crossing, serial;
+    while (l1c_model_frames_due(edge) > 0 && l1c_model_next_frame(&frame_edge, &crossing, &serial) &&
+           count < 4096) {
+      kept_frame *f = &kept[count++];
+      f->edge = frame_edge;
+      f->crossing = crossing;
+      f->serial = serial;
+    }
+    if (edge == busy_accept + 3) dropped_before = l1c_model_accepts_dropped();
+    if (edge == busy_accept + 4) {
+      dropped_after = l1c_model_accepts_dropped();
+      counted_after = l1c_model_counter(0x0064);
+      pending_after = l1c_model_pending();
+    }
+
+    /* Release the sink and take every event one edge after its header */
+    if (edge == next_fetch && number <= held + 1) {
+      int beats, expected;
+      l1c_model_event_header(edge - 1, number);
+      int skipped = l1c_model_next_event(number, &beats, &expected);
+      if (skipped < 0 || expected != number || beats != 31) order_good = 0;
+      skipped_total += skipped > 0 ? skipped : 0;
+      fetched++;
+      number += number == held - 1 ? 2 : 1;
+      next_fetch = edge + 2;
+    }
+  }
+  printf("    drops %d with edges up to the third reported, %d with the fourth, CNT_DROPPED %d, %d pending, %d events taken\n",
+         dropped_before, dropped_after, counted_after, pending_after, fetched);
+  check(apb_errors == 0, "configuration writes accepted");
+  check(dropped_before == 0 && dropped_after == 1 && counted_after == 1 && pending_after == 48,
+        "busy accept behind 48 pending events dropped and counted at its third edge");
+  check(fetched == held + 1 && order_good && skipped_total == 1 && l1c_model_counter(0x0064) == 1 &&
+            l1c_model_pending() == 0,
+        "the 48 events and the one after the drop taken with data, the drop skipped once");
+}
+
 /* Counter width and clearing */
 static void test_counters(const char *cfg) {
   printf("counters\n");
@@ -1153,6 +1237,7 @@ int main(int argc, char **argv) {
     test_cancel(cfg);
     test_copy_forms(cfg);
     test_full_derandomizer(cfg);
+    test_full_queue(cfg);
     test_counters(cfg);
     printf("%s: %d failure%s\n", failures ? "FAIL" : "PASS", failures, failures == 1 ? "" : "s");
     return failures ? 1 : 0;

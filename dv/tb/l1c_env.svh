@@ -273,6 +273,16 @@ class l1c_env extends l1c_env_base;
       orbit_take_next = g_l1a_on + 60;
       g_resync_done = g_l1a_on + 60 + 6 * cfg.orbit;
     end
+    // Mask and unmask a lane that does not set the latency, once the accepts have started
+    if (cfg.scene == "mask_edge") begin
+      mask_edges = 1;
+      for (int l = 23; l >= 0; l--) if (lanes[l].skew < cfg.skew) mask_edge_lane = l;
+      mask_edge_next = g_l1a_on + 50;
+      g_resync_done = g_l1a_on + 50 + 30 * MaskEdgeCases + 20;
+      $display("[tb] mask edges: lane %0d (skew %0d) masked and unmasked from index %0d",
+               mask_edge_lane, mask_edge_lane >= 0 ? lanes[mask_edge_lane].skew : -1,
+               mask_edge_next);
+    end
     if (cfg.scene == "window_edge") begin
       window_case = 0;
       g_resync_done = g_l1a_on + 50 + 6 * cfg.orbit;
@@ -597,10 +607,12 @@ class l1c_env extends l1c_env_base;
     end
   endfunction
 
-  // Disable readout and realign twice, then restore the orbit length and realign with readout on
+  // Disable readout and realign twice, then realign with readout on. Restore the orbit length
+  // before the second and third realignments, so that the second case writes a value other than
+  // the one the register holds and its CROSSING read shows whether the write itself was taken.
   function void orbit_take_control();
     l1c_apb_txn txn;
-    if (orbit_take_state == 2) begin
+    if (orbit_take_state >= 1) begin
       txn = new(1, 'h0014, cfg.orbit, "orbit restored");
       apb.push(txn);
     end
@@ -612,8 +624,8 @@ class l1c_env extends l1c_env_base;
 
   // Write ORBIT_LENGTH with pready_o one edge after the take edge of the first alignment and at
   // the take edge of the second, at the value the local crossing counter reaches at the strobe of
-  // that edge, and read CROSSING right after. The late write is not taken, so the timebase still
-  // counts with the old length up to the second take edge.
+  // that edge, and read CROSSING right after. The register holds the longer length of the run
+  // before each write, so the counter wraps at that strobe only when the write is taken there.
   function void orbit_take_step();
     longint window_close;
     longint last_old;
@@ -652,6 +664,13 @@ class l1c_env extends l1c_env_base;
       return;
     end
     value = fc_ref.crossing + int'((orbit_take_edge - last_strobe_edge) / 10);
+    if (value >= cfg.orbit || value < 16) begin
+      run_errors++;
+      $display(
+          "[tb] ERROR: the counter reaches %0d at the take edge, outside 16 to ORBIT_LENGTH %0d - 1, so the write cannot show its edge",
+          value, cfg.orbit);
+      return;
+    end
     txn = new(1, 'h0014, value, $sformatf("orbit take %0d", orbit_take_state));
     orbit_take_txn.push_back(txn);
     orbit_take_read[2-orbit_take_state] = new(0, 'h0048, 0, "orbit take");
@@ -661,6 +680,85 @@ class l1c_env extends l1c_env_base;
     $display(
         "[tb] orbit take case %0d: ORBIT_LENGTH %0d with pready_o at edge %0d, take edge %0d",
         orbit_take_state, value, orbit_take_push + 4, orbit_take_edge);
+  endfunction
+
+  // Write LANE_MASK with pready_o at offsets -4 to +1 from a read beat, two cases per offset (mask
+  // the lane, then unmask it), each followed by a read of LANE_MASK
+  function void mask_edge_step();
+    int offset;
+    longint beat;
+    l1c_apb_txn txn;
+    if (mask_edge_push >= 0 && e == mask_edge_push) begin
+      if (!apb.idle()) begin
+        run_errors++;
+        $display("[tb] ERROR edge %0d: APB busy, the LANE_MASK write cannot be placed", e);
+      end
+      apb.push(mask_edge_txn[mask_edge_case-1]);
+      txn = new(0, 'h001C, 0, "mask edge");
+      apb.push(txn);
+      mask_edge_push = -1;
+    end
+    if (mask_edge_case >= MaskEdgeCases || mask_edge_push >= 0 || tx_index(e) < mask_edge_next ||
+        last_frame_header < 0 || mask_edge_lane < 0)
+      return;
+
+    // Plan on the read beats of the frames sent, 37 edges before each output header
+    offset = mask_edge_case / 2 - 4;
+    beat = last_frame_header - 37;
+    while (beat + offset - 4 <= e) beat += 10;
+    mask_edge_beat[mask_edge_case] = beat;
+    mask_edge_txn[mask_edge_case] = new(1, 'h001C, mask_edge_case % 2 == 0 ? 1 << mask_edge_lane : 0,
+                                        $sformatf("mask edge %0d", offset));
+    mask_edge_push = beat + offset - 4;
+    mask_edge_next = tx_index(e) + 30;
+    $display("[tb] mask edge case %0d: LANE_MASK 0x%06x with pready_o at edge %0d, read beat %0d %s %0d",
+             mask_edge_case, mask_edge_txn[mask_edge_case].data, beat + offset, beat,
+             offset < 0 ? "-" : "+", offset < 0 ? -offset : offset);
+    mask_edge_case++;
+  endfunction
+
+  // Note the lane's status in the frames of the planned read beat and the one after, as sent and
+  // as the model gives
+  function void mask_edge_frame();
+    longint beat;
+    bit masked;
+    bit shown;
+    bit model;
+    int offset;
+    int index;
+    string change;
+    string port_from;
+    string model_from;
+    beat = sb.capture_edge - 37;
+    for (int c = 0; c < mask_edge_case; c++) begin
+      if (beat != mask_edge_beat[c] && beat != mask_edge_beat[c] + 10) continue;
+      index  = beat == mask_edge_beat[c] ? 0 : 1;
+      masked = c % 2 == 0;
+      shown  = sb.actual_words[0][9][2*mask_edge_lane] == masked;
+      model  = sb.expected_words[0][9][2*mask_edge_lane] == masked;
+      mask_edge_shown[c][index] = shown;
+      mask_edge_model[c][index] = model;
+      if (shown == model) mask_edge_frames[c]++;
+      if (index == 0) continue;
+      offset = c / 2 - 4;
+      if (mask_edge_txn[c].done_edge != mask_edge_beat[c] + offset) begin
+        run_errors++;
+        $display("[tb] ERROR: LANE_MASK write of case %0d ended at edge %0d, planned for %0d", c,
+                 mask_edge_txn[c].done_edge, mask_edge_beat[c] + offset);
+        continue;
+      end
+      change = masked ? "masked" : "unmasked";
+      port_from = mask_edge_shown[c] == 2'b11 ? "at" : mask_edge_shown[c] == 2'b10 ? "after" : "neither at nor after";
+      model_from = mask_edge_model[c] == 2'b11 ? "at" : mask_edge_model[c] == 2'b10 ? "after" : "neither at nor after";
+      $display(
+          "[tb] mask edge case %0d, pready_o at read beat %0d %s %0d: lane %0d %s from the crossing %s the beat, model %s",
+          c, mask_edge_beat[c], offset < 0 ? "-" : "+", offset < 0 ? -offset : offset,
+          mask_edge_lane, change, port_from, model_from);
+      if (mask_edge_frames[c] != 2) continue;
+      mask_edge_checked++;
+      if (offset == -3 && mask_edge_shown[c] == 2'b11) cover_bits[18] = 1;
+      if (offset == -2 && mask_edge_shown[c] == 2'b10) cover_bits[19] = 1;
+    end
   endfunction
 
   // Start a realignment at w0 + 15, w0 + 16 and w0 + 17 of three successive windows with a
@@ -760,6 +858,8 @@ class l1c_env extends l1c_env_base;
     if (had_expected) rates.frame(e, sb.expected_words);
     else rates.frame(e, sb.actual_words);
     if (!had_expected) return;
+    last_frame_header = sb.capture_edge;
+    if (mask_edges) mask_edge_frame();
     link = sb.expected_words[0][9];
     if (link[48] && first_aligned_edge < 0) first_aligned_edge = sb.capture_edge;
     if (link[48] && sb.actual_words[0][0][27:16] >= 12'(cfg.orbit)) long_orbit_frames++;
@@ -1053,6 +1153,7 @@ class l1c_env extends l1c_env_base;
         if (cancels_wanted > 0) cancel_step();
         if (status_edges) status_edge_step();
         if (cfg.scene == "orbit_take") orbit_take_step();
+        if (mask_edges) mask_edge_step();
         if (window_case >= 0) window_edge_step();
         restart_step();
         spy.step(e, LaneStart + 10 * (g_l1a_on + 20));
@@ -1184,6 +1285,15 @@ class l1c_env extends l1c_env_base;
       total++;
       $display("[tb] ERROR: %0d of the two CROSSING reads after an ORBIT_LENGTH write at the take edge matched the model",
                orbit_take_hits);
+    end
+    if (mask_edges) begin
+      $display("[tb] mask edges: %0d of %0d LANE_MASK writes checked in the frames of their read beat and the next",
+               mask_edge_checked, MaskEdgeCases);
+      if (mask_edge_checked != MaskEdgeCases) begin
+        total++;
+        $display("[tb] ERROR: %0d LANE_MASK writes next to a read beat were not checked, or the lane's status differed from the model",
+                 MaskEdgeCases - mask_edge_checked);
+      end
     end
     if (window_case >= 0 && (window_case < 3 || window_txn[2] != null)) begin
       total++;

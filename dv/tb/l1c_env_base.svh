@@ -123,6 +123,22 @@ class l1c_env_base;
   int orbit_take_hits = 0;
   longint last_strobe_edge = -1;
 
+  // LANE_MASK written with pready_o from four edges before to one edge after a read beat, each
+  // offset once masking and once unmasking one lane
+  localparam int MaskEdgeCases = 12;
+  bit mask_edges = 0;
+  int mask_edge_lane = -1;
+  int mask_edge_case = 0;
+  longint mask_edge_next = -1;
+  longint mask_edge_push = -1;
+  longint mask_edge_beat[MaskEdgeCases];
+  l1c_apb_txn mask_edge_txn[MaskEdgeCases];
+  bit [1:0] mask_edge_shown[MaskEdgeCases];
+  bit [1:0] mask_edge_model[MaskEdgeCases];
+  int mask_edge_frames[MaskEdgeCases];
+  int mask_edge_checked = 0;
+  longint last_frame_header = -1;
+
   // Realignments that start at w0 + 15, w0 + 16 and w0 + 17 of successive windows
   int window_case = -1;
   longint window_seen = -1;
@@ -131,7 +147,7 @@ class l1c_env_base;
   l1c_apb_txn window_txn[3];
 
   // Testbench cover events for the next edge
-  bit [17:0] cover_bits = '0;
+  bit [19:0] cover_bits = '0;
 
   // Alignments and cancelled switches of the model seen so far, and the cases they reached
   int windows_seen = 0;
@@ -178,7 +194,7 @@ class l1c_env_base;
         cfg.scene == "rates" || cfg.scene == "resync" || cfg.scene == "orbit" ||
         cfg.scene == "counters" || cfg.scene == "strobes" || cfg.scene == "registers" ||
         cfg.scene == "cancel" || cfg.scene == "restart" || cfg.scene == "orbit_take" ||
-        cfg.scene == "window_edge")
+        cfg.scene == "window_edge" || cfg.scene == "mask_edge")
       return "pileup";
     return cfg.scene;
   endfunction

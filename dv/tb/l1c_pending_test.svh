@@ -354,8 +354,8 @@ class l1c_pending_test;
     return change_txn.done_edge > 0 && e >= change_txn.done_edge + 100;
   endfunction
 
-  // A write pushed now ends on a strobe edge, five edges away from the read beats, because the
-  // specification gives no edge for the crossing from which a LANE_MASK write applies
+  // A write pushed now ends on a strobe edge, five edges before a read beat, so that every
+  // LANE_MASK write applies from that crossing with two edges to spare
   function bit write_on_strobe(longint e);
     return apb.idle() && (e + 4 - fc.start_edge - fc.offset) % 10 == 0;
   endfunction

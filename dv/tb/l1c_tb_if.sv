@@ -29,7 +29,7 @@ interface l1c_tb_if;
   logic                                       pslverr_o;
 
   // Testbench cover events
-  logic [            17:0]                    tb_cover;
+  logic [            19:0]                    tb_cover;
   logic [             7:0]                    tb_cover_readout;
   logic [             2:0]                    tb_cover_rates;
   logic [             4:0]                    tb_cover_pending;

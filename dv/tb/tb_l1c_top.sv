@@ -48,6 +48,10 @@ module tb_l1c_top;
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[16]);
   realign_at_window_close :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[17]);
+  lane_mask_taken_three_before_beat :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[18]);
+  lane_mask_left_two_before_beat :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[19]);
 
   // Cover points of the readout cases
   accept_window_older_than_ring :
