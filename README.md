@@ -126,86 +126,59 @@ units kept as modules, links the unit netlists under it and times the whole in O
 path between units is timed against its real driver and load. A flat run of the whole top was
 not made.
 
-Unit figures (`make synth DESIGN=<unit>`). The units marked with an asterisk were synthesized at
-commit 261c324 and the unmarked ones at commit 1f2e453. Later changes to their sources leave the
-full-size logic as it was. The jet sorter's padded network and the link registers' part group of
-lanes and the calibration's unmapped columns take effect only at the reduced geometry, the
-presort's wider rank comparison was proved equivalent at full size with Yosys. The framer's input
-stores later moved into `l1c_serial_store`, which took the framer's reduced-geometry synthesis
-from 36,386 cells (+1475 ps) to 36,187 cells (+1463 ps) with the same 7,643 registers. The window (†) was
-synthesized from its shared-partials change, before the sharing change described below, which was
-measured at the reduced geometry only.
-The calibration and the spy (‡) were synthesized at commit 959d5e6. The units marked § were
-synthesized at commit 9d3fb54, this release's RTL, four at a time with `NUM_CORES=1`: the link
-receiver (the lock wait counted in edges), the control unit (every register read at its setup
-edge and the one event counter), the readout (the bank read registers and the overwritten flag of
-each queued window) and the framer (its stores in `l1c_serial_store`). Run times exclude the
-timing step.
+Every figure below comes from one `make synth` of the RTL of commit ab7c9c0, which is the RTL of
+this release. Before linking, `make synth` checked each unit's netlist against the hash of that
+commit's inputs. The link receiver and the framer were taken, with `SYN_REUSE_FROM`, from a
+checkout of commit 9d3fb54 whose inputs for them hash the same, and the other units were
+synthesized for this run. Run times are wall clock on this 8-core machine, three syntheses side by
+side beside a layout and test builds. Some runs were stopped for minutes while memory was short
+(the window for about 33 minutes), and their times include those pauses, so they are only a guide.
 
 | Unit | Worst setup slack | Cells | Registers | Macros | Run time | Peak memory |
 |---|---|---|---|---|---|---|
-| `l1c_link_rx` § | +1189 ps | 88,880 | 14,438 | 48 | 7:13 | 0.6 GB |
-| `l1c_tower_cal` ‡ | +907 ps | 181,844 | 26,359 | 0 | 17:18 | 1.1 GB |
-| `l1c_pileup` * | +653 ps (ρ stage +711 ps) | 118,614 | 4,475 | 0 | 12:09 | 0.8 GB |
-| `l1c_window` † | +811 ps | 666,836 | 84,763 | 0 | about 88 min, on a heavily loaded machine | about 6 GB |
-| `l1c_jet_finder` | +526 ps | 86,985 | 6,333 | 0 | 6:38 | 0.7 GB |
-| `l1c_jet_sort` | +1197 ps | 41,009 | 4,348 | 0 | 2:10 | 0.5 GB |
-| `l1c_cluster` * | +1043 ps | 116,005 | 7,188 | 0 | 13:11 | 0.9 GB |
-| `l1c_merge_sort` (each of two) | +961 ps | 99,783 | 7,297 | 0 | 11:57 | 0.9 GB |
-| `l1c_energy_sums` | +1006 ps | 37,019 | 4,415 | 0 | 3:06 | 0.5 GB |
-| `l1c_out_framer` § | +1436 ps | 36,902 | 7,787 | 0 | 2:15 | 0.4 GB |
-| `l1c_readout` § | +944 ps | 59,559 | 13,597 | 24 | 2:34 | 0.5 GB |
-| `l1c_spy` ‡ | +545 ps | 19,325 | 1,714 | 18 | 0:39 | 0.4 GB |
-| `l1c_ctrl` § | +951 ps | 6,827 | 1,444 | 0 | 1:03 | 0.3 GB |
+| `l1c_link_rx` | +1189 ps | 88,880 | 14,438 | 48 | 7:13 | 0.6 GB |
+| `l1c_tower_cal` | +907 ps | 181,844 | 26,359 | 0 | 19:26 | 1.1 GB |
+| `l1c_pileup` | +653 ps | 118,614 | 4,475 | 0 | 15:55 | 0.7 GB |
+| `l1c_window` | +400 ps | 426,949 | 81,814 | 0 | 79:24 | 2.8 GB |
+| `l1c_jet_finder` | +540 ps | 86,894 | 6,333 | 0 | 12:08 | 0.6 GB |
+| `l1c_jet_sort` | +1197 ps | 41,009 | 4,348 | 0 | 16:23 | 0.4 GB |
+| `l1c_cluster` | +1043 ps | 116,005 | 7,188 | 0 | 10:52 | 0.9 GB |
+| `l1c_merge_sort` (each of two) | +906 ps | 97,496 | 7,297 | 0 | 35:38 | 0.9 GB |
+| `l1c_energy_sums` | +989 ps | 37,099 | 4,415 | 0 | 4:03 | 0.4 GB |
+| `l1c_out_framer` | +1436 ps | 36,902 | 7,787 | 0 | 2:15 | 0.4 GB |
+| `l1c_readout` | +976 ps | 63,154 | 14,233 | 24 | 2:06 | 0.5 GB |
+| `l1c_spy` | +545 ps | 19,325 | 1,714 | 18 | 2:03 | 0.4 GB |
+| `l1c_ctrl` | +945 ps | 6,809 | 1,444 | 0 | 0:54 | 0.3 GB |
 
-Run times are wall clock on this 8-core machine with up to three syntheses side by side
-(`NUM_CORES=2` or 3), so they are only a guide.
+The window forms each row partial once and shares it between the three centre rows that read it,
+takes the centre-row halves and the three-wide maxima and sums from the row stages, groups the
+9 × 9 row maxima into runs of rows that the quadrant seam never splits, and takes the 3 × 3 HCAL
+sum as the T sum less the ECAL sum. These changes took it from 783,348 cells (92,056 registers,
++673 ps) to the 426,949 cells of the table.
 
-The window forms each row partial once and shares it between the three centre rows that read it
-(3 × 3 column pair sums, 9 × 9 and 5 × 5 row sums over the rows common to several centres, and the
-9 × 9 maxima of row sets whose class is the same for every centre that shares them, with one swap
-bit per centre at the quadrant seam). This took `make synth DESIGN=l1c_window` from 783,348 cells
-(92,056 registers, +673 ps) to 666,836 cells (84,763 registers, +811 ps). By submodule, counted as
-Yosys generic gates with each module synthesized on its own, the three centre rows went from
-279,299, 286,803 and 298,591 gates to 166,912, 158,344 and 174,528, and the new shared stage has
-120,958. The three row stages (34,107 gates each) did not change.
+The linked top has 1,418,476 cells (189,142 registers, 202,698 µm²) and 90 macros (104,721 µm²).
+The worst setup slack at WC is +400 ps, from a row stage of the window into the partial registers
+of centre row 1, and no path has negative slack, so no stage had to be added and the fixed latency
+stays 32 cycles. The worst paths that cross a unit boundary are `paddr_i` into the control unit's
+APB slave (+945 ps) and the window's site tag into the jet finder's ρ stage (+954 ps). Hold at the
+fast corner (BC) with an ideal clock is −1.9 ps. The link receiver's own run shows the same
+−1.9 ps, on `cfg.orbit_length` into a lane's crossing check, a register-to-register path with no
+logic. Synthesis does not repair hold, and the layout flow repairs it to 20 ps. The elaboration of
+the glue took 54 s at 0.4 GB and the timing of the linked top 911 s at 6.7 GB. The ten worst
+paths, all inside the window:
 
-The window now also takes the centre-row halves and the three-wide maxima and sums from the row
-stages, and groups the 9 × 9 row maxima into runs of rows that the quadrant seam never splits. It
-clears the rows outside the crossing as they arrive and takes the 3 × 3 HCAL sum as the T sum less
-the ECAL sum. This took `make synth DESIGN=l1c_window GEOMETRY=reduced` from 99,261 cells (13,651
-registers, +863 ps) to 63,330 cells (12,239 registers, +602 ps). The full-size figures in the table
-above were measured before this change and were not measured again.
-
-The line buffer and the row masks then moved out of `l1c_window` into `l1c_window_buffer`, so
-that the window can be laid out in parts. At the reduced geometry this left the 12,239 registers
-as they were and gave 63,159 cells and +558 ps, on the same kind of path from a row stage into
-centre row 1 (`make synth DESIGN=l1c_window GEOMETRY=reduced`).
-
-The linked top (`make synth` at commit 1f2e453, before the spy and readout registered their
-macro writes) has 2,007,762 cells (241,342 registers,
-269,184 µm²) and 42 SRAM macros (100,765 µm²). Its unit netlists are those of the table above,
-placed in the build folder and marked current by hand, because `make synth` would otherwise
-synthesize every unit again after the text change of `l1c_pkg.sv`. The worst setup slack at WC
-is +711 ps, in the pileup estimator's ρ multiply stage, and no path has negative slack, so no
-stage had to be added and the fixed latency stays 32 cycles. The worst paths that cross a unit
-boundary are the window's site tag into the jet finder's ρ stage (+939 ps) and `m_axis_tready_i`
-into the readout's busy logic (+943 ps). Hold at BC with an ideal clock is +1.4 ps.
-The elaboration of the glue took 38 s at 0.8 GB and the timing of the linked top 924 s at
-8.9 GB. The ten worst paths:
-
-| Rank | Slack | From | To | Startpoint | Endpoint |
-|---|---|---|---|---|---|
-| 1 | +711.4 ps | `u_pileup` | `u_pileup` | `final_recip_q[443]` | `rho.rho[339]` |
-| 2 | +740.4 ps | `u_pileup` | `u_pileup` | `clear_q` | `final_sum_q[559]` |
-| 3 | +740.6 ps | `u_pileup` | `u_pileup` | `clear_q` | `final_sum_q[159]` |
-| 4 | +742.5 ps | `u_pileup` | `u_pileup` | `clear_q` | `final_sum_q[219]` |
-| 5 | +744.0 ps | `u_pileup` | `u_pileup` | `clear_q` | `final_sum_q[339]` |
-| 6 | +744.6 ps | `u_pileup` | `u_pileup` | `clear_q` | `final_sum_q[299]` |
-| 7 | +746.2 ps | `u_pileup` | `u_pileup` | `clear_q` | `final_recip_q[399]` |
-| 8 | +746.6 ps | `u_pileup` | `u_pileup` | `clear_q` | `final_sum_q[198]` |
-| 9 | +747.1 ps | `u_pileup` | `u_pileup` | `final_recip_q[443]` | `rho.rho[337]` |
-| 10 | +749.8 ps | `u_pileup` | `u_pileup` | `clear_q` | `final_sum_q[619]` |
+| Rank | Slack | Startpoint | Endpoint |
+|---|---|---|---|
+| 1 | +399.7 ps | `g_row[0].u_row.site_o[2958]` | `g_centre[1].u_centre.partial_q[2114]` |
+| 2 | +399.8 ps | `g_row[0].u_row.site_o[2958]` | `g_centre[1].u_centre.partial_q[2110]` |
+| 3 | +399.8 ps | `g_row[0].u_row.site_o[2958]` | `g_centre[1].u_centre.partial_q[2111]` |
+| 4 | +402.7 ps | `g_row[0].u_row.site_o[2958]` | `g_centre[1].u_centre.partial_q[2121]` |
+| 5 | +402.7 ps | `g_row[0].u_row.site_o[2958]` | `g_centre[1].u_centre.partial_q[2112]` |
+| 6 | +402.7 ps | `g_row[0].u_row.site_o[2958]` | `g_centre[1].u_centre.partial_q[2108]` |
+| 7 | +402.7 ps | `g_row[0].u_row.site_o[2958]` | `g_centre[1].u_centre.partial_q[2117]` |
+| 8 | +402.7 ps | `g_row[0].u_row.site_o[2958]` | `g_centre[1].u_centre.partial_q[2118]` |
+| 9 | +402.7 ps | `g_row[0].u_row.site_o[2958]` | `g_centre[1].u_centre.partial_q[2119]` |
+| 10 | +428.1 ps | `g_row[0].u_row.site_o[2958]` | `g_centre[1].u_centre.partial_q[2120]` |
 
 ## Layout
 
