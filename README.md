@@ -303,9 +303,12 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 
 | Issue | Reason |
 |---|---|
-| Units without a layout | `make pnr` is met by the units in the layout table only, and `make pnr-table` fails on this machine, where only the window's row stage has a layout. The readout registers each macro bank's read data before the bank select, and `syn/readout_macros.tcl` places its 18 macros in six column stacks with 41 µm channels. Its global placement at 35% utilization reached a routing congestion of 1.08 in the top 0.5% of tiles (0.53% of tiles overflowing), and was stopped there because the readout's RTL changed. At 28% the congestion was worse (1.60 to 1.80 after 8 routability iterations, 0.84% of tiles overflowing), and that run was stopped too. With the two earlier attempts (hold in clock tree synthesis, then global-routing overflow around the ring's read data) the readout has no layout. The congestion lies at the macros' pin edges, where the record ports reach all six channels and the stream gathers its beats from them, so a layout of the ring as a unit of its own is the next step. The calibration (45,931 cells) was laid out whole. Placement, clock tree synthesis and global routing finished with no routing overflow and a worst setup slack of +631 ps at WC after global routing, and detailed routing was stopped in its first iteration at 5.1 GB when the machine ran short of memory beside the framer's detailed routing and a CI run. The framer was laid out at 30% utilization and a density of 0.50, its third attempt. Placement, clock tree synthesis and global routing finished with no routing overflow and a worst setup slack of +565 ps at WC after global routing, but detailed routing left 6,747 violations after its first iteration (2,994 of them M2 end-of-line keep-out, 1,183 M2 rechecks) and about 5,000 during its second, at 12.2 GB, when the work's time ran out (its second attempt, at 40%, had 5,686 after 45 minutes). The looser placement did not lower the count, so utilization is not the cure. The window's shared stage, line buffer and centre rows have no layout. Each part took more than an hour, and the shared stage could read the SDC only after its last change. |
-| The synthesis table does not come from one commit | The link receiver, the control unit, the readout and the framer were synthesized from this release's RTL, the calibration and the spy at commit 959d5e6 and the other units at commits 1f2e453 and 261c324 (the same full-size logic, see Synthesis). The window's full-size figures predate its latest sharing change. Re-synthesizing every unit at one commit takes about two hours of machine time, which did not fit beside the layouts. The linked top is that of commit 1f2e453, before the elastic buffers moved into macros, the spy and the readout registered their macro writes, and this release's changes to the link receiver, the control unit, the readout and the framer. |
+| Units without a layout | `make pnr-table` fails on this machine, where only the window's row stage of the layout table has its layout. The first nine rows were made under the constraints before the SDC's last change, and their layouts are not on this machine, so they must be made again; the control unit's RTL has also changed since its layout. The readout has no layout after three attempts: hold in clock tree synthesis, then global-routing overflow around the ring's read data, then, with the read data registered per macro bank and the 18 macros placed by `syn/readout_macros.tcl`, a placement congestion of 1.08 in the top 0.5% of routing tiles at the macros' pin edges (worse, 1.60 to 1.80, at 28% utilization). A layout of the ring as a unit of its own is the next step. The framer has no layout after three attempts. The best, at 30% utilization and a density of 0.50, finished global routing with no overflow and +565 ps at WC, but detailed routing left 6,747 violations after its first iteration (2,994 of them M2 end-of-line keep-out, 1,183 M2 rechecks) and about 5,000 during its second, at 12.2 GB. Utilization is not the cure, and cell padding or another pin-access setting is the next step. The calibration (45,931 cells) has no layout after two attempts. Placement, clock tree synthesis and global routing finish with no overflow and +631 ps at WC after global routing. Detailed routing left 17,255 violations after its first iteration, at a peak of 15.8 GB, and was stopped in its second iteration to free memory for the synthesis of this release (the first attempt was stopped in its first iteration at 5.1 GB). A layout in parts, as for the window, is the next step. The window's shared stage has no layout after two attempts. In the second, detailed routing was down to 2 M5 metal-spacing violations (the clock net against `run_max_o`) by its sixth iteration and kept them for 40 more, at 9.2 GB, and was stopped. Its worst setup slack after global routing is −276 ps at WC, on paths that cross the part without a register and so carry both the input and the output delay of the part's ports (see Window in parts). The window's line buffer and three centre rows have no layout yet. |
 | Full-size gate-level runs not made | The linked top has 2,007,762 cells. A probe of `l1c_link_rx` alone (360,703 cells, before its elastic buffers moved into macros) grew past 3.5 GB in Verilator after 13 minutes and past 3 GB in Icarus within 21 s, so the whole netlist does not fit in this machine's memory beside other work. `make gls GLS_RTL_UNITS="l1c_link_rx l1c_tower_cal l1c_pileup l1c_window l1c_jet_finder l1c_jet_sort l1c_cluster l1c_merge_sort l1c_energy_sums"` passed in an earlier run, on netlists older than this release's RTL, and was not run for this release: `jet_single` in Verilator (613 crossings, latency 32, every frame and event checked) and the Icarus reset from X with every control output known, with `l1c_ctrl`, `l1c_spy`, `l1c_out_framer` and `l1c_readout` at gate level. These four units drive every checked control output. |
+| Review findings left in the window | The window takes the quadrant and the η side as two flat ports instead of through the configuration interface, its quadrant fields are written `[1:0]` without a named width, and the arrival clear, the row mask and the run mask change halo sites only, which the jet and cluster finders never read (the window's unit testbench checks halo sites). A change to the window means a full-size synthesis of about 80 minutes, so these wait for its next change. |
+| Review findings left in the shared definitions | The readout modport of `l1c_fc_if` still carries `counter_reset` and `resync`, which the readout no longer uses, busy for a disabled readout is set both in the readout and in the control unit, the window field positions, orbit count width and quadrant width are defined in both the control and the readout packages (each unit is synthesized from its own area), and `fc_word_i`, `pstrb_i` and the orbit count of `l1c_fc_if` have no named widths. A change to an interface or to `l1c_pkg.sv` re-synthesizes every unit, so these wait for the next change of the shared definitions. |
+| Busy from the ring lifetime watches the oldest window only | It watches the oldest event not yet copied and the last two stages of the accept pipeline. The case that the Busy and drops section fixes (16 older events pending) is covered, but a later window past the lifetime behind an older event that still waits for its own records holds busy for those two stages only. No test builds that case. |
+| The readout's unit test checks busy in its long stall from 512 serials | The Busy and drops section sets busy from 384 serials behind. The top-level `readout_lifetime` and `pending_busy_edge` tests check the 384 rule against the C model. |
 | The reduced build differs in its registers | The lane and crossing fields of `SPY_ADDR` take the widths of the reduced build (3 and 4 bits), and the reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8), so that build does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
 | The sink service proof is bounded | `dv/formal/readout_serve.sby` is a bounded proof of 50 cycles. The other eight proofs are unbounded. |
 | The lane alignment proof's skew properties have no simulation form | They rest on the proof's lane model (offsets, lock and mask held, orbits at least 160 cycles apart). In simulation the checker tests the window membership, the 16 quiet cycles before the window and the start of the first aligned crossing instead. |
