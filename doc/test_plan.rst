@@ -1022,9 +1022,8 @@ with its key, so an object word never receives a padding bit. No row is waived.
 Results
 -------
 
-The figures below come from one ``.ci/run`` of commit 26ed4b0 on a clean clone, the run that
-also gives the project's measured results. The commits after it change layout settings and
-documents only.
+The figures below come from one ``.ci/run`` of commit fc51a9c on a clean clone, the run that
+also gives the project's measured results. The commits after it change documents only.
 
 .. list-table::
    :header-rows: 1
@@ -1034,16 +1033,16 @@ documents only.
      - Figure
      - Measured by
    * - Line coverage of the RTL
-     - 97.1% (695 of 716 points)
+     - 97.1% (696 of 717 points)
      - ``make coverage``
    * - Branch coverage of the RTL
-     - 97.9% (912 of 932 arms)
+     - 97.9% (914 of 934 arms)
      - ``make coverage``
    * - Cover points
-     - 117 of 117 hit, none waived
+     - 133 of 133 hit, none waived
      - ``make coverage``
    * - Runs
-     - 105 unit and top-level runs passed
+     - 118 unit and top-level runs passed
      - ``make coverage``
    * - Formal proofs
      - nine of nine pass, eight of them unbounded

@@ -96,9 +96,9 @@ CI runs `.ci/run`, which calls `make formal`, `make lint`, `make elab`, `make te
 ## Measured results
 
 Every figure below was measured on this repository with the command in its row. The `make run`
-figures come from commit 26ed4b0. The `make test`, `make mutants`, `make formal` and
-`make coverage` figures come from one `.ci/run` of commit 26ed4b0 on a clean clone with an empty
-HOME. The commits after it change the layout settings and the documents only.
+figures and the `make test`, `make mutants`, `make formal` and `make coverage` figures come from
+commit fc51a9c, the last four from one `.ci/run` on a clean clone with an empty HOME. The commits
+after it change documents only.
 
 | Target | Requirement | Result | Measured by |
 |---|---|---|---|
@@ -108,12 +108,12 @@ HOME. The commits after it change the layout settings and the documents only.
 | e/γ ET residual | same, with exact positions | 7,631 of 7,631 candidates (100%), 11,913 e/γ and 226,952 τ objects with no field mismatch | `make run SCENE=pileup N=20000 SEED=11` |
 | Readout | nothing lost, busy never raised at one accept per 40 crossings | 400 events, nothing lost, busy never rose in traffic | `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50` |
 | Readout, three bursts within 39 crossings | busy never raised | 14 events pending, busy low | `make unit` (`l1c_readout`) |
-| Tests | every test passes | 106 of 106 (model self-test, 14 unit testbenches, 91 top-level tests) | `make test` |
+| Tests | every test passes | 119 of 119 (model self-test, 14 unit testbenches, 104 top-level tests) | `make test` |
 | Mutants | every one killed or proved equivalent, at most two waived | 45 rows: 44 killed, row 19 proved equivalent, none waived, none surviving | `make mutants` |
-| Line and branch coverage | 90% each | 97.1% of 716 line points and 97.9% of 932 branch arms in the RTL | `make coverage` |
-| Cover points | every one hit or waived with a reason | 117 of 117 hit, none waived | `make coverage` |
+| Line and branch coverage | 90% each | 97.1% of 717 line points and 97.9% of 934 branch arms in the RTL | `make coverage` |
+| Cover points | every one hit or waived with a reason | 133 of 133 hit, none waived | `make coverage` |
 | Formal | ordering, nothing lost, progress, at small sizes | nine proofs pass, eight unbounded: readout event order and drops only under busy, output frame order, the frame at its fixed slot and header spacing, lane alignment against skew, bank switch at crossing zero, merge sorter rank placement; sink service is bounded at 50 cycles | `make formal` |
-| CI time | half an hour on 8 cores, under 180 CPU-minutes | 35 minutes 52 seconds on this 8-core machine beside two or three layouts and, in its last twenty minutes, four syntheses, 118 CPU-minutes (6,762 s user, 316 s system), peak 1.4 GB. The readout's unit test grew from about 11 s to 38 s with its long-stall case, which every readout mutant runs again. An earlier run of commit 504248d with nothing else running took 12 minutes 1 second and 59.6 CPU-minutes | `.ci/run` on a clean clone with an empty HOME |
+| CI time | half an hour on 8 cores, under 180 CPU-minutes | 24 minutes 51 seconds on this 8-core machine beside one to three gate-level Verilator builds and, in its first twenty minutes, a layout, 118 CPU-minutes (6,801 s user, 293 s system), peak 1.4 GB. The longest top-level tests took 472 s (`readout_overwrite_wrap`, 67,019 crossings) and 294 s (`pending_long_stall`, 40,570 crossings) in this run. An earlier run of commit 504248d with nothing else running took 12 minutes 1 second and 59.6 CPU-minutes | `.ci/run` on a clean clone with an empty HOME |
 
 Every proof runs at a reduced size, which its `dv/formal/*.sby` file states.
 
