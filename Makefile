@@ -78,6 +78,9 @@ COVERAGE ?= 1
 VFLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique --threads 1 \
 	--output-split 5000 -Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR -Werror-USERFATAL \
 	$(GEOMETRY_DEFINES)
+
+# Gate-level runs count nothing, because line counters in every cell instance slow the build
+GLS_VFLAGS_BASE := $(VFLAGS)
 ifneq ($(COVERAGE),)
 VFLAGS += --coverage-line --coverage-user dv/coverage.vlt
 endif

@@ -6,7 +6,7 @@
 # GLS_RTL_UNITS names units to take from the top's elaboration instead of
 # their netlists, for runs that do not fit in memory at full size. The
 # Verilator flags and model sources come from the environment, as set by the
-# make target.
+# make target. GLS_BUILD_JOBS sets the compile jobs of the Verilator build.
 
 set -euo pipefail
 
@@ -105,7 +105,8 @@ if [[ $mode == verilator || $mode == all ]]; then
   read -r -a verilator_flags <<<"${GLS_VFLAGS:?GLS_VFLAGS not set}"
   read -r -a model_sources <<<"${GLS_MODEL_SRC:?GLS_MODEL_SRC not set}"
   read -r -a runtime_flags <<<"${GLS_RUNTIME_FLAGS:-}"
-  if measured verilator_build verilator "${verilator_flags[@]}" --timescale 1ns/1ps \
+  if measured verilator_build verilator "${verilator_flags[@]}" --build-jobs "${GLS_BUILD_JOBS:-4}" \
+    --timescale 1ns/1ps \
     "${sources[@]}" -F dv/tb/tb.f --top-module tb_l1c_top -CFLAGS "-I$root/dv/model" \
     "${model_sources[@]/#/$root/}" -Mdir "$work/obj" -o ../tb_gls; then
     echo "[gls] $test_name start:$args"
