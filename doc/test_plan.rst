@@ -1023,7 +1023,8 @@ Results
 -------
 
 The figures below come from one ``.ci/run`` of commit fc51a9c on a clean clone, the run that
-also gives the project's measured results. The commits after it change documents only.
+also gives the project's measured results. The commits after it change documents and the
+gate-level target only.
 
 .. list-table::
    :header-rows: 1

@@ -98,7 +98,7 @@ CI runs `.ci/run`, which calls `make formal`, `make lint`, `make elab`, `make te
 Every figure below was measured on this repository with the command in its row. The `make run`
 figures and the `make test`, `make mutants`, `make formal` and `make coverage` figures come from
 commit fc51a9c, the last four from one `.ci/run` on a clean clone with an empty HOME. The commits
-after it change documents only.
+after it change documents and the gate-level target only.
 
 | Target | Requirement | Result | Measured by |
 |---|---|---|---|
