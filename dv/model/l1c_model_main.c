@@ -555,6 +555,26 @@ typedef struct {
 
 static kept_frame kept[4096];
 
+/* Send the lane frames of a crossing at its header edge, making each crossing once */
+static void send_crossing(long long edge, long long base, int crossings, int start, int orbit,
+                          long long *made) {
+  long long seq = (edge - base) / 10;
+  if (seq < 0 || seq >= crossings || edge != base + 10 * seq) return;
+  if (seq > *made) {
+    *made = seq;
+    l1c_model_make_crossing(seq, (int)((seq + start) % orbit));
+  }
+  for (int l = 0; l < L1C_LANES; l++)
+    l1c_model_lane_frame(seq, l, edge, 0x3FF, 1, (int)((seq + start) % orbit), -1, -1);
+}
+
+/* Latest kept frame whose record is written by this edge */
+static const kept_frame *latest_record_kept(int count, long long edge) {
+  for (int i = count - 1; i >= 0; i--)
+    if (kept[i].edge + 9 <= edge) return &kept[i];
+  return NULL;
+}
+
 static void test_alignment(const char *cfg) {
   printf("alignment and readout\n");
   if (l1c_model_init(cfg, "readout", 3, -1, -1, -1, 1, 1)) {
@@ -904,15 +924,7 @@ static void test_copy_forms(const char *cfg) {
   int ring_before = 2, ring_after[4] = {2, 2, 2, 2};
   long long end = base + 10LL * (crossings - 10);
   for (long long edge = r0; edge < end; edge++) {
-    long long seq = (edge - base) / 10;
-    if (seq >= 0 && seq < crossings && edge == base + 10 * seq) {
-      if (seq > made) {
-        made = seq;
-        l1c_model_make_crossing(seq, (int)((seq + start) % orbit));
-      }
-      for (int l = 0; l < L1C_LANES; l++)
-        l1c_model_lane_frame(seq, l, edge, 0x3FF, 1, (int)((seq + start) % orbit), -1, -1);
-    }
+    send_crossing(edge, base, crossings, start, orbit, &made);
 
     /* Two accepts of a window five crossings behind the latest record, one of a window 600 behind */
     if (edge == accept_edge || edge == accept_edge + 10 || edge == accept_edge + 20) {
@@ -996,22 +1008,12 @@ static int full_derandomizer_form(const char *cfg, int slack, int *first, int *s
   long long made = -1, next_fetch = -1, overwrite = -1, first_serial = -1;
   long long end = base + 10LL * (crossings - 10);
   for (long long edge = r0; edge < end && fetched < events; edge++) {
-    long long seq = (edge - base) / 10;
-    if (seq >= 0 && seq < crossings && edge == base + 10 * seq) {
-      if (seq > made) {
-        made = seq;
-        l1c_model_make_crossing(seq, (int)((seq + start) % orbit));
-      }
-      for (int l = 0; l < L1C_LANES; l++)
-        l1c_model_lane_frame(seq, l, edge, 0x3FF, 1, (int)((seq + start) % orbit), -1, -1);
-    }
+    send_crossing(edge, base, crossings, start, orbit, &made);
 
     /* Accept every crossing, each window five crossings behind the latest record */
     long long k = (edge - accept_edge) / 10;
     if (edge >= accept_edge && (edge - accept_edge) % 10 == 0 && k < events) {
-      const kept_frame *latest = NULL;
-      for (int i = count - 1; i >= 0 && !latest; i--)
-        if (kept[i].edge + 9 <= edge) latest = &kept[i];
+      const kept_frame *latest = latest_record_kept(count, edge);
       if (!latest) return -1;
       if (k == events - 1) first_serial = latest->serial - 9;
       l1c_model_l1a(edge, ((latest->crossing - 7 + latency) % orbit + orbit) % orbit, 1, 0, 0);
@@ -1080,23 +1082,13 @@ static void test_full_queue(const char *cfg) {
   long long made = -1, next_fetch = release;
   long long end = base + 10LL * (crossings - 10);
   for (long long edge = r0; edge < end; edge++) {
-    long long seq = (edge - base) / 10;
-    if (seq >= 0 && seq < crossings && edge == base + 10 * seq) {
-      if (seq > made) {
-        made = seq;
-        l1c_model_make_crossing(seq, (int)((seq + start) % orbit));
-      }
-      for (int l = 0; l < L1C_LANES; l++)
-        l1c_model_lane_frame(seq, l, edge, 0x3FF, 1, (int)((seq + start) % orbit), -1, -1);
-    }
+    send_crossing(edge, base, crossings, start, orbit, &made);
 
     /* One accept per crossing, then one while busy and one after it, each five crossings behind */
     long long k = (edge - accept_edge) / 10;
     int accept = edge >= accept_edge && (edge - accept_edge) % 10 == 0 && k < held;
     if (accept || edge == busy_accept || edge == busy_accept + 10) {
-      const kept_frame *latest = NULL;
-      for (int i = count - 1; i >= 0 && !latest; i--)
-        if (kept[i].edge + 9 <= edge) latest = &kept[i];
+      const kept_frame *latest = latest_record_kept(count, edge);
       if (!latest) {
         check(0, "a record in the ring before the accepts");
         return;
