@@ -1022,9 +1022,8 @@ with its key, so an object word never receives a padding bit. No row is waived.
 Results
 -------
 
-The figures below come from one ``.ci/run`` of commit fc51a9c on a clean clone, the run that
-also gives the project's measured results. The commits after it change documents and the
-gate-level target only.
+The figures below come from one ``.ci/run`` of commit 55749c4 on a clean clone, the run that
+also gives the project's measured results.
 
 .. list-table::
    :header-rows: 1

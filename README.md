@@ -96,9 +96,9 @@ CI runs `.ci/run`, which calls `make formal`, `make lint`, `make elab`, `make te
 ## Measured results
 
 Every figure below was measured on this repository with the command in its row. The `make run`
-figures and the `make test`, `make mutants`, `make formal` and `make coverage` figures come from
-commit fc51a9c, the last four from one `.ci/run` on a clean clone with an empty HOME. The commits
-after it change documents and the gate-level target only.
+figures come from commit fc51a9c, whose RTL, model and testbench are those of commit 55749c4 apart
+from the model self-test. The `make test`, `make mutants`, `make formal` and `make coverage` figures
+come from one `.ci/run` of commit 55749c4 on a clean clone with an empty HOME.
 
 | Target | Requirement | Result | Measured by |
 |---|---|---|---|
@@ -113,7 +113,7 @@ after it change documents and the gate-level target only.
 | Line and branch coverage | 90% each | 97.1% of 717 line points and 97.9% of 934 branch arms in the RTL | `make coverage` |
 | Cover points | every one hit or waived with a reason | 133 of 133 hit, none waived | `make coverage` |
 | Formal | ordering, nothing lost, progress, at small sizes | nine proofs pass, eight unbounded: readout event order and drops only under busy, output frame order, the frame at its fixed slot and header spacing, lane alignment against skew, bank switch at crossing zero, merge sorter rank placement; sink service is bounded at 50 cycles | `make formal` |
-| CI time | half an hour on 8 cores, under 180 CPU-minutes | 24 minutes 51 seconds on this 8-core machine beside one to three gate-level Verilator builds and, in its first twenty minutes, a layout, 118 CPU-minutes (6,801 s user, 293 s system), peak 1.4 GB. The longest top-level tests took 472 s (`readout_overwrite_wrap`, 67,019 crossings) and 294 s (`pending_long_stall`, 40,570 crossings) in this run. An earlier run of commit 504248d with nothing else running took 12 minutes 1 second and 59.6 CPU-minutes | `.ci/run` on a clean clone with an empty HOME |
+| CI time | half an hour on 8 cores, under 180 CPU-minutes | 34 minutes 57 seconds on this 8-core machine beside a layout in detailed routing, two gate-level Verilator builds and the top-level tests of another branch, 138 CPU-minutes (7,926 s user, 342 s system), peak 1.4 GB. The longest top-level tests took 651 s (`readout_overwrite_wrap`), 611 s (`counters_saturate`) and 605 s (`rates_saturate`) in this run. An earlier run of commit 504248d with nothing else running took 12 minutes 1 second and 59.6 CPU-minutes | `.ci/run` on a clean clone with an empty HOME |
 
 Every proof runs at a reduced size, which its `dv/formal/*.sby` file states.
 
@@ -193,35 +193,40 @@ report or section, an unparsed line, any violation, or a layout whose constraint
 
 | unit | size laid out and why | cells | area µm² | WC setup ps | WC hold ps | BC setup ps | BC hold ps | DRC | routing | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
-| l1c_ctrl | Full size, 6,876 cells after synthesis | 6,922 | 1,090 | +853 | +64 | +1211 | +43 | 0 | routed | `make pnr DESIGN=l1c_ctrl` |
+| l1c_ctrl | Full size, 6,809 cells after synthesis | 6,913 | 1,099 | +886 | +63 | +1214 | +42 | 0 | routed | `make pnr DESIGN=l1c_ctrl` |
 | l1c_spy | Reduced geometry (6 lanes, 16 crossings), 3,803 cells and 2 SRAM macros after synthesis against 19,325 cells and 18 macros at full size | 5,128 | 610 + 2 macros 5,586 | +1016 | +68 | +1509 | +11 | 0 | routed | `make pnr DESIGN=l1c_spy GEOMETRY=reduced` |
 | l1c_jet_sort | Reduced geometry (4 jet slots, network padded to 16 inputs), 9,461 cells after synthesis against 41,009 at full size | 9,468 | 1,364 | +1018 | +41 | +1621 | +31 | 0 | routed | `make pnr DESIGN=l1c_jet_sort GEOMETRY=reduced` |
-| l1c_jet_finder | Reduced geometry (4 core columns, 4 jet slots), 14,332 cells after synthesis against 86,985 at full size | 15,118 | 2,021 | +469 | +42 | +1285 | +30 | 0 | routed | `make pnr DESIGN=l1c_jet_finder GEOMETRY=reduced` |
-| l1c_energy_sums | Reduced geometry (4 core columns, 4 jet slots), 17,104 cells after synthesis against 37,019 at full size | 17,162 | 2,486 | +928 | +43 | +1502 | +29 | 0 | routed | `make pnr DESIGN=l1c_energy_sums GEOMETRY=reduced` |
+| l1c_jet_finder | Reduced geometry (4 core columns, 4 jet slots), 14,677 cells after synthesis against 86,894 at full size | 15,448 | 2,050 | +464 | +41 | +1312 | +28 | 0 | routed | `make pnr DESIGN=l1c_jet_finder GEOMETRY=reduced` |
+| l1c_energy_sums | Reduced geometry (4 core columns, 4 jet slots), 16,966 cells after synthesis against 37,099 at full size | 17,021 | 2,468 | +920 | +42 | +1505 | +29 | 0 | routed | `make pnr DESIGN=l1c_energy_sums GEOMETRY=reduced` |
 | l1c_cluster | Reduced geometry (4 core columns, 4 cluster slots), 17,421 cells after synthesis against 116,005 at full size | 19,668 | 2,407 | +398 | +33 | +1228 | +33 | 0 | routed | `make pnr DESIGN=l1c_cluster GEOMETRY=reduced` |
 | l1c_merge_sort | Reduced geometry (4 cluster slots), 20,517 cells after synthesis against 99,783 at full size | 19,958 | 2,818 | +794 | +40 | +1520 | +32 | 0 | routed | `make pnr DESIGN=l1c_merge_sort GEOMETRY=reduced` |
-| l1c_link_rx | Reduced geometry (6 lanes), 23,107 cells and 12 register-file macros after synthesis against 88,121 cells and 48 macros at full size | 24,970 | 3,659 + 12 macros 1,226 | +778 | +65 | +1417 | +17 | 0 | routed | `make pnr DESIGN=l1c_link_rx GEOMETRY=reduced` |
 | l1c_pileup | Reduced geometry (4 core columns), 30,560 cells after synthesis against 118,614 at full size | 30,405 | 3,821 | +547 | +81 | +1335 | +50 | 0 | routed | `make pnr DESIGN=l1c_pileup GEOMETRY=reduced` |
 | l1c_window_row, part of l1c_window | Reduced geometry (4 core columns), row stage, one of three instances, 6,207 cells after synthesis | 7,085 | 1,067 | +471 | +45 | +1584 | +32 | 0 | routed | `make pnr DESIGN=l1c_window_row GEOMETRY=reduced` |
 
 l1c_window is laid out in parts: l1c_window_row, l1c_window_shared, l1c_window_centre (CentreIndex 0), l1c_window_centre (CentreIndex 1), l1c_window_centre (CentreIndex 2), l1c_window_buffer. Only the row stage has a layout yet.
 
-The first nine rows come from layouts made before the last change to `syn/constraints.sdc`, which
-now skips output ports when it looks for an input's first register. That change gives the same
-constraints to a unit whose inputs reach no output port without a register, which holds for all
-nine (the former text stopped on any such path, and none stopped), but `make pnr-table` compares
-the constraints byte for byte, and those layouts are not on this machine, so the table was not
-made again from them. The link receiver and the control unit changed after their layouts (see
-Synthesis). The row stage's row was made by `make pnr-table` over its own layout, at commit
-43b0ac5, whose SDC and row stage are those of this release.
+The rows of the control unit, the spy, the jet sorter, the jet finder, the energy sums and the
+pileup unit were made by `make pnr-table` over layouts of this release's RTL,
+`syn/config.mk` and `syn/constraints.sdc`. The jet sorter and the energy sums were resumed from
+global routing of the same netlists and constraints at commit 5596a91. The row stage's row was made
+over its layout at commit 43b0ac5, whose row stage and SDC are those of this release and whose
+`syn/config.mk` differs only in the readout's settings.
 
-The flow took 26 minutes and 3.2 GB for the control unit, 31 minutes and 5.6 GB for the spy,
-29 minutes and 3.8 GB for the jet sorter, 42 minutes and 5.2 GB for the jet finder, 42 minutes and
-5.7 GB for the energy sums, 107 minutes and 7.0 GB for the cluster finder, 124 minutes and 7.2 GB
-for the merge sorter, 75 minutes and 8.9 GB for the link receiver and 58 minutes and 9.0 GB for the
-pileup unit, with three or four layouts
-and a CI run side by side on this 8-core machine. The row stage took 78 minutes and 4.5 GB beside
-three other layouts and a CI run. Detailed routing took most of the time.
+The rows of the cluster finder and the merge sorter come from layouts made before the last change
+to `syn/constraints.sdc`, which now skips output ports when it looks for an input's first register.
+That change gives the same constraints to a unit whose inputs reach no output port without a
+register, which holds for both (the former text stopped on any such path, and neither stopped),
+but `make pnr-table` compares the constraints byte for byte, and those layouts are not on this
+machine, so their rows were not made again. The units and parts without a row are listed in
+Known issues.
+
+The flow took 54 minutes and 3.1 GB for the control unit, 59 minutes and 5.6 GB for the spy,
+87 minutes and 5.1 GB for the jet finder and 124 minutes and 9.0 GB for the pileup unit, and,
+resumed from global routing, 52 minutes and 3.8 GB for the jet sorter and 70 minutes and 5.7 GB
+for the energy sums, with four to six layouts, two gate-level builds and test builds side by side
+on this 8-core machine. Detailed routing took most of the
+time. The cluster finder took 107 minutes and 7.0 GB and the merge sorter 124 minutes and 7.2 GB
+in their earlier layouts, and the row stage 78 minutes and 4.5 GB.
 
 Every data input except the reset is timed from the clock at the first register it feeds, because
 its driver (a register in a neighbouring unit or next to the block) sits on the same clock tree.
@@ -237,11 +242,11 @@ Cells after synthesis at the reduced geometry:
 | `l1c_spy` | 3,803 and 2 SRAM macros | not timed alone | `make pnr DESIGN=l1c_spy GEOMETRY=reduced` |
 | `l1c_ctrl` | 6,786 | +1000 ps | `make synth DESIGN=l1c_ctrl GEOMETRY=reduced` |
 | `l1c_jet_sort` | 9,461 | +1345 ps | `make pnr DESIGN=l1c_jet_sort GEOMETRY=reduced`, timed after its synthesis |
-| `l1c_jet_finder` | 14,332 | +776 ps | `make synth DESIGN=l1c_jet_finder GEOMETRY=reduced` |
-| `l1c_energy_sums` | 17,104 | +1021 ps | `make synth DESIGN=l1c_energy_sums GEOMETRY=reduced` |
+| `l1c_jet_finder` | 14,677 | not timed alone | `make pnr DESIGN=l1c_jet_finder GEOMETRY=reduced`, its synthesis step |
+| `l1c_energy_sums` | 16,966 | not timed alone | `make pnr DESIGN=l1c_energy_sums GEOMETRY=reduced`, its synthesis step |
 | `l1c_cluster` | 17,421 | +1100 ps | `make synth DESIGN=l1c_cluster GEOMETRY=reduced` |
 | `l1c_merge_sort` | 20,517 | +1094 ps | `make synth DESIGN=l1c_merge_sort GEOMETRY=reduced` |
-| `l1c_link_rx` | 23,107 and 12 register-file macros | +1409 ps | `make synth DESIGN=l1c_link_rx GEOMETRY=reduced` |
+| `l1c_link_rx` | 23,737 and 12 register-file macros | not timed alone | `make pnr DESIGN=l1c_link_rx GEOMETRY=reduced`, its synthesis step |
 | `l1c_pileup` | 30,560 | +830 ps | `make synth DESIGN=l1c_pileup GEOMETRY=reduced` |
 | `l1c_readout` | 35,766 and 18 SRAM macros | not timed alone | `make pnr DESIGN=l1c_readout GEOMETRY=reduced`, its synthesis step |
 | `l1c_out_framer` | 36,187 | +1463 ps | `make synth DESIGN=l1c_out_framer GEOMETRY=reduced` |
@@ -303,8 +308,8 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 
 | Issue | Reason |
 |---|---|
-| Units without a layout | `make pnr-table` fails on this machine, where only the window's row stage of the layout table has its layout. The first nine rows were made under the constraints before the SDC's last change, and their layouts are not on this machine, so they must be made again; the control unit's RTL has also changed since its layout. The readout has no layout after three attempts: hold in clock tree synthesis, then global-routing overflow around the ring's read data, then, with the read data registered per macro bank and the 18 macros placed by `syn/readout_macros.tcl`, a placement congestion of 1.08 in the top 0.5% of routing tiles at the macros' pin edges (worse, 1.60 to 1.80, at 28% utilization). A layout of the ring as a unit of its own is the next step. The framer has no layout after three attempts. The best, at 30% utilization and a density of 0.50, finished global routing with no overflow and +565 ps at WC, but detailed routing left 6,747 violations after its first iteration (2,994 of them M2 end-of-line keep-out, 1,183 M2 rechecks) and about 5,000 during its second, at 12.2 GB. Utilization is not the cure, and cell padding or another pin-access setting is the next step. The calibration (45,931 cells) has no layout after two attempts. Placement, clock tree synthesis and global routing finish with no overflow and +631 ps at WC after global routing. Detailed routing left 17,255 violations after its first iteration, at a peak of 15.8 GB, and was stopped in its second iteration to free memory for the synthesis of this release (the first attempt was stopped in its first iteration at 5.1 GB). A layout in parts, as for the window, is the next step. The window's shared stage has no layout after two attempts. In the second, detailed routing was down to 2 M5 metal-spacing violations (the clock net against `run_max_o`) by its sixth iteration and kept them for 40 more, at 9.2 GB, and was stopped. Its worst setup slack after global routing is −276 ps at WC, on paths that cross the part without a register and so carry both the input and the output delay of the part's ports (see Window in parts). The window's line buffer and three centre rows have no layout yet. |
-| Gate-level runs cover part of the units | The linked top has 1,418,476 cells, more than one Verilator build takes on this machine, so `make gls` is run with the units outside each group named in `GLS_RTL_UNITS`, which takes them from the elaborated RTL. On the netlists of this release (the `make synth` run of Synthesis), `jet_single` passed in Verilator (613 crossings, latency 32, every frame and event compared with the C model) with `l1c_ctrl`, `l1c_spy`, `l1c_out_framer`, `l1c_readout`, `l1c_link_rx`, `l1c_jet_sort` and `l1c_energy_sums` at gate level, and again with `l1c_cluster` and both `l1c_merge_sort` instances at gate level. The Icarus reset from X passed with the first group at gate level, with every control output known in reset and for 200 cycles after it (build 687 s at 3.7 GB, run 75 s at 1.4 GB). The first group's Verilator build ran with line counters, as `make gls` then did: its front end took 47 minutes at about 6 GB and its compile ran one job at a time, so the compile was finished by hand with more jobs after the Verilator process had been stopped, and the test was run by hand on the binary it left (12 s, 0.2 GB). The second group's build took 32 minutes at 6.2 GB without line counters (`COVERAGE=`), and its test 18 s at 0.1 GB, run by hand on the binary because the script had been stopped. `make gls` now builds without line counters and with four compile jobs (`GLS_BUILD_JOBS`). `l1c_tower_cal`, `l1c_pileup`, `l1c_jet_finder` and `l1c_window` have not yet passed a gate-level run: their builds were still running when this list was written. |
+| Units without a layout of this release | `make pnr-table` fails on this machine. It reads clean layouts of this release for the control unit, the spy, the jet sorter, the jet finder, the energy sums, the pileup unit and the window's row stage. The link receiver changed after its clean layout, and its layout of this release was still in detailed routing when this list was written, with 5,352 violations after the first iteration. The cluster finder and the merge sorter were laid out clean under the constraints before the SDC's last change (see Layout), but those layouts are not on this machine and have not been made again. The readout has no layout after three attempts: hold in clock tree synthesis, then global-routing overflow around the ring's read data, then, with the read data registered per macro bank and the 18 macros placed by `syn/readout_macros.tcl`, a placement congestion of 1.08 in the top 0.5% of routing tiles at the macros' pin edges (worse, 1.60 to 1.80, at 28% utilization). A layout of the ring as a unit of its own is the next step. The framer has no layout after three attempts. The best, at 30% utilization and a density of 0.50, finished global routing with no overflow and +565 ps at WC, but detailed routing left 6,747 violations after its first iteration (2,994 of them M2 end-of-line keep-out, 1,183 M2 rechecks) and about 5,000 during its second, at 12.2 GB. Utilization is not the cure, and cell padding or another pin-access setting is the next step. The calibration (45,931 cells) has no layout after two attempts. Placement, clock tree synthesis and global routing finish with no overflow and +631 ps at WC after global routing. Detailed routing left 17,255 violations after its first iteration, at a peak of 15.8 GB, and was stopped in its second iteration to free memory for the synthesis of this release (the first attempt was stopped in its first iteration at 5.1 GB). A layout in parts, as for the window, is the next step. The window's shared stage has no layout after two attempts. In the second, detailed routing was down to 2 M5 metal-spacing violations (the clock net against `run_max_o`) by its sixth iteration and kept them for 40 more, at 9.2 GB, and was stopped. Its worst setup slack after global routing is −276 ps at WC, on paths that cross the part without a register and so carry both the input and the output delay of the part's ports (see Window in parts). The window's line buffer has no layout after one attempt. Its detailed routing held 14.2 GB after 25 minutes, at 10% of its first iteration with no violation reported so far, and was stopped so that the gate-level builds could run. Its die is sized by its 7,468 port bits at 3% utilization, and its router took three times the 4.5 GB of the row stage, whose die is at 15%. The centre rows carry about as many port bits at the same utilization, and none has a layout: the first attempt at centre row 2 was stopped in clock tree synthesis together with the line buffer. |
+| Gate-level runs cover part of the units | The linked top has 1,418,476 cells, more than one Verilator build takes on this machine, so `make gls` is run with the units outside each group named in `GLS_RTL_UNITS`, which takes them from the elaborated RTL. On the netlists of this release (the `make synth` run of Synthesis), `jet_single` passed in Verilator (613 crossings, latency 32, every frame and event compared with the C model) with `l1c_ctrl`, `l1c_spy`, `l1c_out_framer`, `l1c_readout`, `l1c_link_rx`, `l1c_jet_sort` and `l1c_energy_sums` at gate level, and again with `l1c_cluster` and both `l1c_merge_sort` instances at gate level. The Icarus reset from X passed with the first group at gate level, with every control output known in reset and for 200 cycles after it (build 687 s at 3.7 GB, run 75 s at 1.4 GB). The first group's Verilator build ran with line counters, as `make gls` then did: its front end took 47 minutes at about 6 GB and its compile ran one job at a time, so the compile was finished by hand with more jobs after the Verilator process had been stopped, and the test was run by hand on the binary it left (12 s, 0.2 GB). The second group's build took 32 minutes at 6.2 GB without line counters (`COVERAGE=`), and its test 18 s at 0.1 GB, run by hand on the binary because the script had been stopped. `make gls` now builds without line counters and with four compile jobs (`GLS_BUILD_JOBS`). `l1c_tower_cal`, `l1c_pileup`, `l1c_jet_finder` and `l1c_window` have not passed a gate-level run. Their builds were made again with `make gls COVERAGE=`, the first three in one group and the window alone, beside layouts and a CI run, and the kernel ended both Verilator front ends when memory ran out: the group's at 8.4 GB after 175 minutes, most of them held while memory was short, and the window's first build at 4.7 GB. WINDOWGLS Each of these builds needs most of the machine's memory, beside one layout at most. |
 | Review findings left in the window | The window takes the quadrant and the η side as two flat ports instead of through the configuration interface, its quadrant fields are written `[1:0]` without a named width, and the arrival clear, the row mask and the run mask change halo sites only, which the jet and cluster finders never read (the window's unit testbench checks halo sites). A change to the window means a full-size synthesis of about 80 minutes, so these wait for its next change. |
 | Review findings left in the shared definitions | The readout modport of `l1c_fc_if` still carries `counter_reset` and `resync`, which the readout no longer uses, busy for a disabled readout is set both in the readout and in the control unit, the window field positions, orbit count width and quadrant width are defined in both the control and the readout packages (each unit is synthesized from its own area), and `fc_word_i`, `pstrb_i` and the orbit count of `l1c_fc_if` have no named widths. A change to an interface or to `l1c_pkg.sv` re-synthesizes every unit, so these wait for the next change of the shared definitions. |
 | Busy from the ring lifetime watches the oldest window only | It watches the oldest event not yet copied and the last two stages of the accept pipeline. The case that the Busy and drops section fixes (16 older events pending) is covered, but a later window past the lifetime behind an older event that still waits for its own records holds busy for those two stages only. No test builds that case. |
