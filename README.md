@@ -224,9 +224,9 @@ The flow took 54 minutes and 3.1 GB for the control unit, 59 minutes and 5.6 GB 
 87 minutes and 5.1 GB for the jet finder and 124 minutes and 9.0 GB for the pileup unit, and,
 resumed from global routing, 52 minutes and 3.8 GB for the jet sorter and 70 minutes and 5.7 GB
 for the energy sums, with four to six layouts, two gate-level builds and test builds side by side
-on this 8-core machine. Detailed routing took most of the
-time. The cluster finder took 107 minutes and 7.0 GB and the merge sorter 124 minutes and 7.2 GB
-in their earlier layouts, and the row stage 78 minutes and 4.5 GB.
+on this 8-core machine. Detailed routing took most of the time. The cluster finder took
+107 minutes and 7.0 GB and the merge sorter 124 minutes and 7.2 GB in their earlier layouts, and
+the row stage 78 minutes and 4.5 GB.
 
 Every data input except the reset is timed from the clock at the first register it feeds, because
 its driver (a register in a neighbouring unit or next to the block) sits on the same clock tree.
