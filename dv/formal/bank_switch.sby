@@ -8,10 +8,11 @@ mode prove
 abc pdr
 
 [script]
-read_slang --no-synthesis-define -D FORMAL -F rtl/l1c.f rtl/check/l1c_bank_switch_checker.sv l1c_formal_reset.sv l1c_deskew_formal.sv --top l1c_deskew_formal
+read_slang --no-synthesis-define -D FORMAL -F rtl/l1c.f rtl/check/l1c_bank_switch_checker.sv l1c_formal_pkg.sv l1c_formal_reset.sv l1c_deskew_formal.sv --top l1c_deskew_formal
 prep -top l1c_deskew_formal
 
 [files]
 rtl
+dv/formal/l1c_formal_pkg.sv
 dv/formal/l1c_formal_reset.sv
 dv/formal/l1c_deskew_formal.sv

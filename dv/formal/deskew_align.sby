@@ -15,14 +15,15 @@ depth 40
 smtbmc yices
 
 [script]
-! bash timebase_sizes.sh rtl/l1c_pkg.sv
-read_slang --no-synthesis-define -D FORMAL -F rtl/l1c.f rtl/check/l1c_deskew_align_checker.sv l1c_formal_reset.sv l1c_deskew_formal.sv l1c_deskew_align_formal.sv --top l1c_deskew_align_formal
+! bash proof_sizes.sh timebase
+read_slang --no-synthesis-define -D FORMAL -F rtl/l1c.f rtl/check/l1c_deskew_align_checker.sv l1c_formal_pkg.sv l1c_formal_reset.sv l1c_deskew_formal.sv l1c_deskew_align_formal.sv --top l1c_deskew_align_formal
 setundef -anyconst a:anyconst %ci1 t:$buf %i
 prep -top l1c_deskew_align_formal
 
 [files]
 rtl
-dv/formal/timebase_sizes.sh
+dv/formal/proof_sizes.sh
+dv/formal/l1c_formal_pkg.sv
 dv/formal/l1c_formal_reset.sv
 dv/formal/l1c_deskew_formal.sv
 dv/formal/l1c_deskew_align_formal.sv

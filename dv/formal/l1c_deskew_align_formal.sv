@@ -3,6 +3,8 @@
 module l1c_deskew_align_formal
   import l1c_pkg::*;
   import l1c_link_pkg::*;
+  import l1c_formal_pkg::*;
+  import l1c_ctrl_pkg::OrbitLengthMin;
 #(
     parameter int unsigned MaxOffset = 31
 ) (
@@ -18,8 +20,7 @@ module l1c_deskew_align_formal
 );
 
   localparam int unsigned OffsetWidth = $clog2(MaxOffset + 1);
-  localparam int unsigned MinOrbit = 16;
-  localparam int unsigned MinSpacing = MinOrbit * BeatsPerCrossing;
+  localparam int unsigned MinSpacing = OrbitLengthMin * BeatsPerCrossing;
   localparam int unsigned SinceWidth = $clog2(MinSpacing + 1);
 
   typedef logic [OffsetWidth-1:0] offset_t;
@@ -81,7 +82,7 @@ module l1c_deskew_align_formal
 
   // Read timebase, started in reset, with the orbit rules and its invariants
   l1c_deskew_formal #(
-      .MinOrbit  (MinOrbit),
+      .MinOrbit  (OrbitLengthMin),
       .Invariants(1'b1)
   ) u_timebase (
       .clk_i           (clk_i),
@@ -120,11 +121,6 @@ module l1c_deskew_align_formal
        (u_timebase.lane_aligned & u_timebase.out_of_alignment) == '0));
 
   // Strengthen the induction with invariants of the alignment and of the checker
-  localparam logic [2:0] AlignSearch = 3'd1;
-  localparam logic [2:0] AlignWindow = 3'd2;
-  localparam logic [2:0] AlignSwitch = 3'd3;
-  localparam logic [2:0] AlignDone = 3'd4;
-
   search_quiet_is_real :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       u_timebase.u_deskew.state_q != AlignSearch ||
@@ -147,11 +143,6 @@ module l1c_deskew_align_formal
       u_timebase.u_deskew.u_deskew_align_checker.since_q ==
       7'(u_timebase.u_deskew.p_phase_q) +
       7'(u_timebase.u_deskew.p_decade_q) * 7'(BeatsPerCrossing));
-
-  phases_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_timebase.u_deskew.phase_q < 4'(BeatsPerCrossing) &&
-      u_timebase.u_deskew.p_phase_q < 4'(BeatsPerCrossing));
 
   window_age_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

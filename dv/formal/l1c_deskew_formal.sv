@@ -3,6 +3,7 @@
 module l1c_deskew_formal
   import l1c_pkg::*;
   import l1c_link_pkg::*;
+  import l1c_formal_pkg::*;
 #(
     // Shortest orbit length allowed, zero for any
     parameter int unsigned MinOrbit   = 0,
@@ -79,16 +80,26 @@ module l1c_deskew_formal
     assume property (@(posedge clk_i) orbit_length_i >= crossing_t'(MinOrbit));
   end
 
-  // Strengthen the induction with invariants of the alignment state
+  // Strengthen the induction with invariants of the alignment state and the read grid
   if (Invariants) begin : g_invariants
-    localparam logic [2:0] AlignDone = 3'd4;
-
     timebase_state_known :
     assert property (@(posedge clk_i) disable iff (!rst_ni) u_deskew.state_q <= AlignDone);
 
     timebase_unaligned_until_done :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         u_deskew.state_q == AlignDone || !u_deskew.aligned_q);
+
+    timebase_phase_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        u_deskew.phase_q < 4'(BeatsPerCrossing) && u_deskew.p_phase_q < 4'(BeatsPerCrossing) &&
+        (!u_deskew.open_q || u_deskew.phase_q != '0));
+  end
+
+  // Keep the orbit as long as the rules allow and the crossing inside it
+  if (Invariants && MinOrbit > 0) begin : g_orbit_invariants
+    timebase_orbit_in_rules :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        u_deskew.orbit_q >= crossing_t'(MinOrbit) && u_deskew.crossing_q < u_deskew.orbit_q);
   end
 
 endmodule

@@ -3,6 +3,7 @@
 module l1c_out_order_formal
   import l1c_pkg::*;
   import l1c_link_pkg::*;
+  import l1c_ctrl_pkg::OrbitLengthMin;
 (
     input logic                       clk_i,
     input logic                       rst_ni,
@@ -16,8 +17,6 @@ module l1c_out_order_formal
     input crossing_t                  orbit_length_i
 );
 
-  localparam int unsigned MinOrbit = 16;
-
   // Frame words are left unused, so the proof keeps only the logic the checker reads
   logic [OutputLanes-1:0] tx_valid;
   logic [OutputLanes-1:0] tx_ctrl;
@@ -27,7 +26,7 @@ module l1c_out_order_formal
 
   // Read timebase, started in reset, with the orbit rules and its invariants
   l1c_deskew_formal #(
-      .MinOrbit  (MinOrbit),
+      .MinOrbit  (OrbitLengthMin),
       .Invariants(1'b1)
   ) u_timebase (
       .clk_i           (clk_i),
@@ -96,17 +95,6 @@ module l1c_out_order_formal
       .tx_data_o (tx_data),
       .record    (record.source)
   );
-
-  // Strengthen the induction with invariants of the read timebase
-  timebase_orbit_in_rules :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_timebase.u_deskew.orbit_q >= crossing_t'(MinOrbit) &&
-      u_timebase.u_deskew.crossing_q < u_timebase.u_deskew.orbit_q);
-
-  timebase_phase_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_timebase.u_deskew.phase_q < 4'(BeatsPerCrossing) &&
-      (!u_timebase.u_deskew.open_q || u_timebase.u_deskew.phase_q != '0));
 
   // Note an alignment whose first frame has not reached the lanes yet
   logic restart_on_way_q;
