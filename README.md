@@ -115,7 +115,7 @@ come from one `.ci/run` of commit 55749c4 on a clean clone with an empty HOME.
 | Formal | ordering, nothing lost, progress, at small sizes | nine proofs pass, eight unbounded: readout event order and drops only under busy, output frame order, the frame at its fixed slot and header spacing, lane alignment against skew, bank switch at crossing zero, merge sorter rank placement; sink service is bounded at 50 cycles | `make formal` |
 | CI time | half an hour on 8 cores, under 180 CPU-minutes | 34 minutes 57 seconds on this 8-core machine beside a layout in detailed routing, two gate-level Verilator builds and the top-level tests of another branch, 138 CPU-minutes (7,926 s user, 342 s system), peak 1.4 GB. The longest top-level tests took 651 s (`readout_overwrite_wrap`), 611 s (`counters_saturate`) and 605 s (`rates_saturate`) in this run. An earlier run of commit 504248d with nothing else running took 12 minutes 1 second and 59.6 CPU-minutes | `.ci/run` on a clean clone with an empty HOME |
 
-Every proof runs at a reduced size, which its `dv/formal/*.sby` file states.
+Every proof except `bank_switch`, which runs at full size, runs at a reduced size, which its `dv/formal/*.sby` file states.
 
 ## Synthesis
 
