@@ -103,7 +103,7 @@ Features and targets
      - ``tower_saturated``, ``every_tower_of_beat_saturated``
    * - Pileup density and window sums
      - ``l1c_calo``, ``l1c_window``, ``pileup_short``, ``pileup_iso``
-     - none, the unit testbenches compare every ρ and every site with their own evaluation
+     - none, the unit testbenches compare every ρ and every core site with their own evaluation
    * - Jet seeds, subtraction and sort
      - ``l1c_jet_finder``, ``l1c_jet_sort``, ``jet_single``, ``pileup_short``, ``plateau``,
        ``ties``, ``ties_q3s0``, ``ties_q3s1``, ``ties_q2s1``, ``thresholds_zero``,

@@ -119,12 +119,11 @@ module l1c_top
 
   // Window sums and maxima
   l1c_window u_window (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .quadrant_i(cfg.quadrant),
-      .eta_side_i(cfg.eta_side),
-      .tower     (towers.window),
-      .site      (site.source)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .cfg   (cfg.unit),
+      .tower (towers.window),
+      .site  (site.source)
   );
 
   // Jets

@@ -60,19 +60,21 @@ endif
 
 # Window parts
 #
-# A part of the window has thousands of port bits and few cells, so its die is sized by its
-# pins rather than its cells. Pins may sit on adjacent tracks, and the core is mostly empty.
+# A part of the window has many port bits for its cells, so its die is sized by its pins rather
+# than its cells. Pins may sit on adjacent tracks. Each part's utilization gives every port bit
+# at least the die edge that the row stage has at 15%: the field parts with about 1,000 port bits
+# for 2,000 um^2 of cells take 35%, and those with about 1,900 port bits take 10%.
 ifneq ($(filter l1c_window_%,$(DESIGN_NAME)),)
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 ifeq ($(DESIGN_NAME),l1c_window_row)
   export CORE_UTILIZATION = 15
 endif
-ifeq ($(DESIGN_NAME),l1c_window_shared)
-  export CORE_UTILIZATION = 6
+ifneq ($(filter l1c_window_sum9 l1c_window_max9,$(DESIGN_NAME)),)
+  export CORE_UTILIZATION = 35
 endif
-ifneq ($(filter l1c_window_buffer l1c_window_centre,$(DESIGN_NAME)),)
-  export CORE_UTILIZATION = 3
+ifneq ($(filter l1c_window_sum3 l1c_window_max3,$(DESIGN_NAME)),)
+  export CORE_UTILIZATION = 10
 endif
 
 # The readout's ring and derandomizer macros are placed by hand in column stacks, each with a

@@ -3,7 +3,8 @@ l1c_window_pkg.sv
 l1c_tower_cal.sv
 l1c_pileup.sv
 l1c_window_row.sv
-l1c_window_shared.sv
-l1c_window_centre.sv
-l1c_window_buffer.sv
+l1c_window_sum9.sv
+l1c_window_max9.sv
+l1c_window_sum3.sv
+l1c_window_max3.sv
 l1c_window.sv

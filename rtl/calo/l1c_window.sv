@@ -4,20 +4,20 @@ module l1c_window
   import l1c_pkg::*;
   import l1c_window_pkg::*;
 (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input logic               [1:0] quadrant_i,
-    input logic                     eta_side_i,
-          l1c_tower_if.window       tower,
-          l1c_site_if.source        site
+    input logic               clk_i,
+    input logic               rst_ni,
+          l1c_cfg_if.unit     cfg,
+          l1c_tower_if.window tower,
+          l1c_site_if.source  site
 );
 
   localparam int unsigned TagStages = 3;
+  localparam int unsigned EtaSideStages = 3;
 
   // Tag and eta side, delayed with the data
   tag_t [TagStages-1:0] tag_q;
   tag_t site_tag_q;
-  logic [1:0] eta_side_q;
+  logic [EtaSideStages-1:0] eta_side_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -27,157 +27,136 @@ module l1c_window
     end else begin
       tag_q <= {tag_q[TagStages-2:0], tower.tag};
       site_tag_q <= tag_q[TagStages-1];
-      eta_side_q <= {eta_side_q[0], eta_side_i};
-    end
-  end
-
-  // Clear the arriving rows that lie outside the crossing
-  cal_tower_t [RowsPerGroup-1:0][Columns-1:0] tower_kept;
-
-  always_comb begin
-    for (int row = 0; row < RowsPerGroup; row++) begin
-      int chip_row;
-      chip_row = RowsPerGroup * (int'(tower.tag.beat) - 1) + row;
-      tower_kept[row] = (tower.tag.valid && chip_row >= 0 && chip_row < int'(Rows)) ?
-          tower.tower[row] : '0;
+      eta_side_q <= {eta_side_q[EtaSideStages-2:0], cfg.eta_side};
     end
   end
 
   // Row stages of the arriving group
+  // Rows outside the crossing pass unchanged. They reach only the windows of halo sites, which
+  // no consumer of the site bus reads.
   row_site_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving;
   column_t [RowsPerGroup-1:0][Columns-1:0] arriving_column;
 
   for (genvar row = 0; row < RowsPerGroup; row++) begin : g_row
     l1c_window_row u_row (
         .clk_i   (clk_i),
-        .tower_i (tower_kept[row]),
+        .tower_i (tower.tower[row]),
         .site_o  (arriving[row]),
         .column_o(arriving_column[row])
     );
   end
 
-  // Split the arriving rows by field, for the line buffer and the column stages
-  row_done_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_wide;
+  // Split the arriving rows by field, one set for each part
+  row_sum9_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_sum9;
   row5_sum_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_sum5;
-  column_t [RowsPerGroup-1:0][Columns-1:EdgeColumn] arriving_tower;
+  total_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_max9;
   half_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_half;
-  row3_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_row3;
+  row3_sum_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_sum3;
+  row3_max_t [RowsPerGroup-1:0][CoreColumns-1:0] arriving_max3;
+  tower_ecal_t [RowsPerGroup-1:0][Columns-1:EdgeColumn] arriving_ecal;
+  total_t [RowsPerGroup-1:0][Columns-1:EdgeColumn] arriving_total;
 
   always_comb begin
     for (int row = 0; row < RowsPerGroup; row++) begin
       for (int column = 0; column < CoreColumns; column++) begin
-        arriving_wide[row][column].max9  = arriving[row][column].max9;
-        arriving_wide[row][column].sum9  = arriving[row][column].sum9;
-        arriving_wide[row][column].sat9  = arriving[row][column].sat9;
+        arriving_sum9[row][column].sum9  = arriving[row][column].sum9;
+        arriving_sum9[row][column].sat9  = arriving[row][column].sat9;
         arriving_sum5[row][column]       = arriving[row][column].sum5;
+        arriving_max9[row][column]       = arriving[row][column].max9;
         arriving_half[row][column].low   = arriving[row][column].half_low;
         arriving_half[row][column].high  = arriving[row][column].half_high;
-        arriving_row3[row][column].t_max = arriving[row][column].t3_max;
-        arriving_row3[row][column].e_max = arriving[row][column].e3_max;
-        arriving_row3[row][column].t_sum = arriving[row][column].sum3;
+        arriving_sum3[row][column]       = arriving[row][column].sum3;
+        arriving_max3[row][column].t_max = arriving[row][column].t3_max;
+        arriving_max3[row][column].e_max = arriving[row][column].e3_max;
       end
-      arriving_tower[row] = arriving_column[row][Columns-1:EdgeColumn];
+      for (int column = EdgeColumn; column < Columns; column++) begin
+        arriving_ecal[row][column].ecal = arriving_column[row][column].ecal;
+        arriving_ecal[row][column].sat = arriving_column[row][column].sat;
+        arriving_ecal[row][column].ecal_sat = arriving_column[row][column].ecal_sat;
+        arriving_total[row][column] = arriving_column[row][column].total;
+      end
     end
   end
 
-  // Line buffer and row masks
-  row_done_t [BufferRows-1:0][CoreColumns-1:0] held_wide;
-  row5_sum_t [BufferRows-1:Row5First][CoreColumns-1:0] held_sum5;
-  column_t [BufferRows-1:CentreLateFirst][Columns-1:EdgeColumn] held_tower;
-  half_t [BufferRows-1:CentreRowFirst][CoreColumns-1:0] held_half;
-  row3_t [BufferRows-1:Row3LateFirst][CoreColumns-1:0] held_row3;
-  logic run_valid;
-  logic [RowsPerGroup-1:0][WindowRows-1:0] row_upper;
+  // 9 x 9 and 5 x 5 sums
+  sum9_site_t [Centres-1:0][CoreColumns-1:0] sum9_site;
 
-  l1c_window_buffer u_buffer (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .quadrant_i (quadrant_i),
-      .beat_i     (tag_q[0].beat),
-      .wide_i     (arriving_wide),
-      .sum5_i     (arriving_sum5),
-      .tower_i    (arriving_tower),
-      .half_i     (arriving_half),
-      .row3_i     (arriving_row3),
-      .wide_o     (held_wide),
-      .sum5_o     (held_sum5),
-      .tower_o    (held_tower),
-      .half_o     (held_half),
-      .row3_o     (held_row3),
-      .run_valid_o(run_valid),
-      .row_upper_o(row_upper)
+  l1c_window_sum9 u_sum9 (
+      .clk_i (clk_i),
+      .wide_i(arriving_sum9),
+      .sum5_i(arriving_sum5),
+      .site_o(sum9_site)
   );
 
-  // Window rows, the held rows followed by the arriving group
-  row_done_t [WindowRows-1:0][CoreColumns-1:0] wide_row;
-  row5_sum_t [WindowRows-1:Row5First][CoreColumns-1:0] sum5_row;
+  // 9 x 9 maxima and row classes
+  logic [Centres-1:0] below_upper;
+  logic [Centres-1:0] above_upper;
+  class_max_t [Centres-1:0][CoreColumns-1:0] max9_site;
 
-  assign wide_row = {arriving_wide, held_wide};
-  assign sum5_row = {arriving_sum5, held_sum5};
-
-  // Partials that several centre rows read
-  shared_site_t [CoreColumns-1:0] shared;
-  run_max_t [CoreColumns-1:0] run_max;
-  column_sum_t [RowsPerGroup-1:0][Columns-1:EdgeColumn] column_sum;
-
-  l1c_window_shared u_shared (
-      .clk_i       (clk_i),
-      .wide_i      (wide_row),
-      .sum5_i      (sum5_row[CentreRowFirst+RowsPerGroup-1:CentreRowFirst]),
-      .tower_i     (held_tower[BufferRows-1:TowerRowFirst]),
-      .run_valid_i (run_valid),
-      .shared_o    (shared),
-      .run_max_o   (run_max),
-      .column_sum_o(column_sum)
+  l1c_window_max9 u_max9 (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .quadrant_i   (cfg.quadrant),
+      .beat_i       (tag_q[0].beat),
+      .eta_side_i   (eta_side_q[1]),
+      .max9_i       (arriving_max9),
+      .half_i       (arriving_half),
+      .below_upper_o(below_upper),
+      .above_upper_o(above_upper),
+      .site_o       (max9_site)
   );
 
-  // Column stages, one per centre row
-  site_t [RowsPerGroup-1:0][CoreColumns-1:0] centre_site;
+  // 3 x 3 sums
+  cal_t [Centres-1:0][Columns-1:EdgeColumn] centre_ecal;
+  sum3_site_t [Centres-1:0][CoreColumns-1:0] sum3_site;
 
-  for (genvar centre = 0; centre < RowsPerGroup; centre++) begin : g_centre
-    l1c_window_centre #(
-        .CentreIndex(centre)
-    ) u_centre (
-        .clk_i       (clk_i),
-        .wide_i      (wide_row),
-        .sum5_i      (sum5_row),
-        .tower_i     (held_tower),
-        .half_i      (held_half[CentreRowFirst+centre]),
-        .shared_i    (shared),
-        .run_max_i   (run_max),
-        .row3_i      (held_row3),
-        .column_sum_i(column_sum[centre]),
-        .row_upper_i (row_upper[centre]),
-        .eta_side_i  (eta_side_q[1]),
-        .site_o      (centre_site[centre])
-    );
-  end
+  l1c_window_sum3 u_sum3 (
+      .clk_i        (clk_i),
+      .sum3_i       (arriving_sum3),
+      .tower_i      (arriving_ecal),
+      .centre_ecal_o(centre_ecal),
+      .site_o       (sum3_site)
+  );
+
+  // Centre towers and 3 x 3 maxima
+  max3_site_t [Centres-1:0][CoreColumns-1:0] max3_site;
+
+  l1c_window_max3 u_max3 (
+      .clk_i        (clk_i),
+      .row3_i       (arriving_max3),
+      .total_i      (arriving_total),
+      .centre_ecal_i(centre_ecal),
+      .below_upper_i(below_upper),
+      .above_upper_i(above_upper),
+      .eta_side_i   (eta_side_q[2]),
+      .site_o       (max3_site)
+  );
 
   // Site bus, site 28 i + column - 4
   assign site.tag = site_tag_q;
 
   always_comb begin
-    for (int centre = 0; centre < RowsPerGroup; centre++) begin
+    for (int centre = 0; centre < Centres; centre++) begin
       for (int column = 0; column < CoreColumns; column++) begin
         int index;
         index = CoreColumns * centre + column;
-        site.t_centre[index] = centre_site[centre][column].t_centre;
-        site.e_centre[index] = centre_site[centre][column].e_centre;
-        site.t_3x3[index] = centre_site[centre][column].t_3x3;
-        site.t_5x5[index] = centre_site[centre][column].t_5x5;
-        site.t_9x9[index] = centre_site[centre][column].t_9x9;
-        site.e_3x3[index] = centre_site[centre][column].e_3x3;
-        site.h_3x3[index] = centre_site[centre][column].h_3x3;
-        site.e_strip[index] = centre_site[centre][column].e_strip;
-        site.t9_max_strict[index] = centre_site[centre][column].t9_max_strict;
-        site.t9_max_loose[index] = centre_site[centre][column].t9_max_loose;
-        site.e3_max_strict[index] = centre_site[centre][column].e3_max_strict;
-        site.e3_max_loose[index] = centre_site[centre][column].e3_max_loose;
-        site.t3_max_strict[index] = centre_site[centre][column].t3_max_strict;
-        site.t3_max_loose[index] = centre_site[centre][column].t3_max_loose;
-        site.t9_sat[index] = centre_site[centre][column].t9_sat;
-        site.t3_sat[index] = centre_site[centre][column].t3_sat;
-        site.e3_sat[index] = centre_site[centre][column].e3_sat;
+        site.t_centre[index] = max3_site[centre][column].t_centre;
+        site.e_centre[index] = sum3_site[centre][column].e_centre;
+        site.t_3x3[index] = sum3_site[centre][column].t_3x3;
+        site.t_5x5[index] = sum9_site[centre][column].t_5x5;
+        site.t_9x9[index] = sum9_site[centre][column].t_9x9;
+        site.e_3x3[index] = sum3_site[centre][column].e_3x3;
+        site.h_3x3[index] = sum3_site[centre][column].h_3x3;
+        site.e_strip[index] = sum3_site[centre][column].e_strip;
+        site.t9_max_strict[index] = max9_site[centre][column].strict;
+        site.t9_max_loose[index] = max9_site[centre][column].loose;
+        site.e3_max_strict[index] = max3_site[centre][column].e3_max_strict;
+        site.e3_max_loose[index] = max3_site[centre][column].e3_max_loose;
+        site.t3_max_strict[index] = max3_site[centre][column].t3_max_strict;
+        site.t3_max_loose[index] = max3_site[centre][column].t3_max_loose;
+        site.t9_sat[index] = sum9_site[centre][column].t9_sat;
+        site.t3_sat[index] = sum3_site[centre][column].t3_sat;
+        site.e3_sat[index] = sum3_site[centre][column].e3_sat;
       end
     end
   end

@@ -29,7 +29,15 @@ package l1c_window_pkg;
 
   typedef logic [TowerSumWidth-1:0] total_t;
   typedef logic [CalWidth-1:0] cal_t;
+  typedef logic [Row3SumWidth-1:0] row3_sum_t;
   typedef logic [Row5SumWidth-1:0] row5_sum_t;
+  typedef logic [Sum9Width-1:0] sum9_t;
+  typedef logic [Sum5Width-1:0] sum5_t;
+
+  // Quadrant of the chip in phi
+  localparam int unsigned QuadrantWidth = 2;
+
+  typedef logic [QuadrantWidth-1:0] quadrant_t;
 
   // One tower of a row
   typedef struct packed {
@@ -39,13 +47,20 @@ package l1c_window_pkg;
     logic   ecal_sat;
   } column_t;
 
+  // ECAL part of one tower
+  typedef struct packed {
+    cal_t ecal;
+    logic sat;
+    logic ecal_sat;
+  } tower_ecal_t;
+
   // Arriving row after the row stages, one entry per core column c
   typedef struct packed {
     total_t                  half_low;   // T max over c-4..c-1
     total_t                  half_high;  // T max over c+1..c+4
     total_t                  t3_max;     // T max over c-1..c+1
     cal_t                    e3_max;     // ECAL max over c-1..c+1
-    logic [Row3SumWidth-1:0] sum3;
+    row3_sum_t               sum3;
     total_t                  max9;
     logic [Row9SumWidth-1:0] sum9;
     row5_sum_t               sum5;
@@ -58,31 +73,26 @@ package l1c_window_pkg;
     total_t high;
   } half_t;
 
-  // Nine-wide partials of a completed row
+  // Nine-wide sum of a completed row
   typedef struct packed {
-    total_t                  max9;
     logic [Row9SumWidth-1:0] sum9;
     logic                    sat9;
-  } row_done_t;
+  } row_sum9_t;
+
+  // Three-wide maxima of one 3 x 3 row of a site
+  typedef struct packed {
+    total_t t_max;
+    cal_t   e_max;
+  } row3_max_t;
 
   // Window rows shared between centres
   localparam int unsigned Centres = RowsPerGroup;
-
-  typedef logic [Sum9Width-1:0] sum9_t;
-  typedef logic [Sum5Width-1:0] sum5_t;
 
   // Strict and loose maxima of a row set, classed as seen from one centre
   typedef struct packed {
     total_t strict;
     total_t loose;
   } class_max_t;
-
-  // Shared 9 x 9 and 5 x 5 sums of one site
-  typedef struct packed {
-    sum9_t sum9;  // rows 2 to 8
-    sum5_t sum5;  // rows 4 to 6
-    logic  sat9;  // rows 2 to 8
-  } shared_site_t;
 
   // Row maxima of one site, by runs of window rows that never straddle the quadrant seam
   // The seam falls before window rows 0, 3, 6 and 9 only, because it lies before chip row 4 or 22
@@ -97,40 +107,32 @@ package l1c_window_pkg;
     total_t rows_9_10;
   } run_max_t;
 
-  // Three-wide partials of one 3 x 3 row of a site
+  // Site fields of the 9 x 9 and 5 x 5 sums
   typedef struct packed {
-    total_t                  t_max;
-    cal_t                    e_max;
-    logic [Row3SumWidth-1:0] t_sum;
-  } row3_t;
+    sum9_t t_9x9;
+    sum5_t t_5x5;
+    logic  t9_sat;
+  } sum9_site_t;
 
-  // Column sums of one 3 x 3 window column
+  // Site fields of the 3 x 3 sums
   typedef struct packed {
-    logic [CalWidth+1:0] e_sum;
-    logic                sat;
-    logic                ecal_sat;
-  } column_sum_t;
-
-  // One site of the site bus
-  typedef struct packed {
-    total_t                t_centre;
     cal_t                  e_centre;
     logic [Sum3Width-1:0]  t_3x3;
-    logic [Sum5Width-1:0]  t_5x5;
-    logic [Sum9Width-1:0]  t_9x9;
     logic [Ecal3Width-1:0] e_3x3;
     logic [Hcal3Width-1:0] h_3x3;
     logic [StripWidth-1:0] e_strip;
-    total_t                t9_max_strict;
-    total_t                t9_max_loose;
-    cal_t                  e3_max_strict;
-    cal_t                  e3_max_loose;
-    total_t                t3_max_strict;
-    total_t                t3_max_loose;
-    logic                  t9_sat;
     logic                  t3_sat;
     logic                  e3_sat;
-  } site_t;
+  } sum3_site_t;
+
+  // Site fields of the centre tower and the 3 x 3 maxima
+  typedef struct packed {
+    total_t t_centre;
+    total_t t3_max_strict;
+    total_t t3_max_loose;
+    cal_t   e3_max_strict;
+    cal_t   e3_max_loose;
+  } max3_site_t;
 
   function automatic total_t max_total(total_t a, total_t b);
     return (a > b) ? a : b;
@@ -141,7 +143,7 @@ package l1c_window_pkg;
   endfunction
 
   // Global phi key of a chip row
-  function automatic logic [PhiKeyWidth-1:0] phi_key(int row, logic [1:0] quadrant);
+  function automatic logic [PhiKeyWidth-1:0] phi_key(int row, quadrant_t quadrant);
     int key;
     key = int'(CoreRows) * int'(quadrant) + row - int'(CoreRowFirst);
     if (key < 0) begin

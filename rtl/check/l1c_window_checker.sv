@@ -142,7 +142,7 @@ endmodule
 bind l1c_window l1c_window_checker u_window_checker (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .row_upper_i    (row_upper),
+    .row_upper_i    (u_max9.row_upper_q),
     .tower_tag_i    (tower.tag),
     .site_tag_i     (site.tag),
     .t_centre_i     (site.t_centre),

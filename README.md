@@ -203,14 +203,15 @@ report or section, an unparsed line, any violation, or a layout whose constraint
 | l1c_pileup | Reduced geometry (4 core columns), 30,560 cells after synthesis against 118,614 at full size | 30,405 | 3,821 | +547 | +81 | +1335 | +50 | 0 | routed | `make pnr DESIGN=l1c_pileup GEOMETRY=reduced` |
 | l1c_window_row, part of l1c_window | Reduced geometry (4 core columns), row stage, one of three instances, 6,207 cells after synthesis | 7,085 | 1,067 | +471 | +45 | +1584 | +32 | 0 | routed | `make pnr DESIGN=l1c_window_row GEOMETRY=reduced` |
 
-l1c_window is laid out in parts: l1c_window_row, l1c_window_shared, l1c_window_centre (CentreIndex 0), l1c_window_centre (CentreIndex 1), l1c_window_centre (CentreIndex 2), l1c_window_buffer. Only the row stage has a layout yet.
+l1c_window is laid out in parts: l1c_window_row, l1c_window_sum9, l1c_window_max9, l1c_window_sum3, l1c_window_max3. Only the row stage has a layout yet.
 
 The rows of the control unit, the spy, the jet sorter, the jet finder, the energy sums and the
 pileup unit were made by `make pnr-table` over layouts of this release's RTL,
 `syn/config.mk` and `syn/constraints.sdc`. The jet sorter and the energy sums were resumed from
 global routing of the same netlists and constraints at commit 5596a91. The row stage's row was made
 over its layout at commit 43b0ac5, whose row stage and SDC are those of this release and whose
-`syn/config.mk` differs only in the readout's settings.
+`syn/config.mk` differs only in the readout's settings and those of the other window parts. The
+window parts' settings changed after all of these layouts and apply to the window parts only.
 
 The rows of the cluster finder and the merge sorter come from layouts made before the last change
 to `syn/constraints.sdc`, which now skips output ports when it looks for an input's first register.
@@ -251,55 +252,53 @@ Cells after synthesis at the reduced geometry:
 | `l1c_readout` | 35,766 and 18 SRAM macros | not timed alone | `make pnr DESIGN=l1c_readout GEOMETRY=reduced`, its synthesis step |
 | `l1c_out_framer` | 36,187 | +1463 ps | `make synth DESIGN=l1c_out_framer GEOMETRY=reduced` |
 | `l1c_tower_cal` | 45,931 | +977 ps | `make synth DESIGN=l1c_tower_cal GEOMETRY=reduced` |
-| `l1c_window` | 63,159 | +558 ps | `make synth DESIGN=l1c_window GEOMETRY=reduced` |
+| `l1c_window` | 61,586 | +567 ps | `make synth DESIGN=l1c_window GEOMETRY=reduced` |
 
 ### Window in parts
 
-The window engine has 63,159 cells after synthesis at the reduced geometry, more than one layout
+The window engine has 61,586 cells after synthesis at the reduced geometry, more than one layout
 can take on this machine, so it is laid out in parts. Each part is a submodule of `l1c_window`
 and is laid out as a design of its own from the same `syn/config.mk` and `syn/constraints.sdc`.
 `l1c_window` itself holds only the wiring between the parts and the registers that delay the
-crossing tag and the η side, which no part contains.
+crossing tag and the η side.
 
-| Part | Instances | Contents | Cells | Worst setup slack |
-|---|---|---|---|---|
-| `l1c_window_row` | 3 | row stage of one arriving row: tower totals and the nine-, five- and three-wide row partials | 6,207 | +1040 ps |
-| `l1c_window_buffer` | 1 | line buffer of eight window rows and the row masks | 6,546 | +1770 ps |
-| `l1c_window_shared` | 1 | partials that several centre rows read: 9 × 9 and 5 × 5 row sums, runs of row maxima, 3 × 3 column sums | 8,047 | not timed |
-| `l1c_window_centre`, `CentreIndex` 0 | 1 | column stages and site registers of centre row 0 | 10,735 | +896 ps |
-| `l1c_window_centre`, `CentreIndex` 1 | 1 | the same for centre row 1 | 12,854 | +761 ps |
-| `l1c_window_centre`, `CentreIndex` 2 | 1 | the same for centre row 2 | 13,157 | +723 ps |
+Below the three row stages the window is split by site field. Each of the four field parts holds
+the line buffer rows of the fields it reads, forms its partials in stage 2 and its site fields in
+stage 3, and drives its outputs from registers. Every input of a part reaches a register inside
+the part, so every path between two parts runs from a register to a register through wire only,
+as the 500 ps input and output delays of the SDC assume. Apart from the row stage outputs, two
+groups of signals pass between parts: the ECAL of the centre rows, from the 3 × 3 sums to the
+3 × 3 maxima, and the classes of the rows next to each centre, from the 9 × 9 maxima to the
+3 × 3 maxima.
 
-The cells and slacks are after synthesis, measured by `make synth DESIGN=<part> GEOMETRY=reduced`,
-with `PARAMS="CentreIndex <n>"` for a centre row. The shared stage was synthesized before the SDC's last
-change, when its run stopped at the SDC, so its count is from the Yosys statistics of that run
-and it was not timed. Synthesized on their own,
-the eight instances add up to 69,960 cells, against 63,159 for the window synthesized whole. The
-layouts of the parts are the rows marked as parts of `l1c_window` in the layout table.
+| Part | Instances | Contents | Port bits | Cells | Worst setup slack | Utilization |
+|---|---|---|---|---|---|---|
+| `l1c_window_row` | 3 | row stage of one arriving row: tower totals and the nine-, five- and three-wide row partials | 1,133 | 6,207 | +1040 ps | 15% |
+| `l1c_window_sum9` | 1 | 9 × 9 and 5 × 5 sums and the 9 × 9 saturation flag, with the held rows of nine- and five-wide sums | 1,069 | 13,345 | +603 ps | 35% |
+| `l1c_window_max9` | 1 | row classes, runs of row maxima and the strict and loose 9 × 9 maxima, with the held rows of nine-wide maxima and centre-row halves | 1,035 | 13,983 | +225 ps | 35% |
+| `l1c_window_sum3` | 1 | 3 × 3 T, ECAL and HCAL sums, ECAL strip, centre ECAL and 3 × 3 flags, with the held rows of three-wide sums and tower ECAL | 1,903 | 12,010 | +1298 ps | 10% |
+| `l1c_window_max3` | 1 | centre T and the strict and loose 3 × 3 maxima, with the held rows of three-wide maxima and tower totals | 1,895 | 13,273 | +1042 ps | 10% |
 
-A part carries thousands of port bits for few cells (the line buffer 7,468 port bits for 6,546
-cells, a centre row 7,282), so `syn/config.mk` sizes each part's die by its pins: pins may sit on
-adjacent tracks, and the core utilization is 15% for the row stage, 6% for the shared stage and
-3% for the line buffer and the centre rows.
+The cells and slacks are after synthesis at WC, measured by
+`make synth DESIGN=<part> GEOMETRY=reduced`. The worst paths of the row stage and of the 3 × 3
+sums run from a register to a register inside the part, and those of the other parts from an
+input port to a register. Synthesized on their own, the seven instances add up to 71,232 cells,
+against 61,586 for the window synthesized whole, whose worst path (+567 ps) runs from a row stage
+register into the stage 2 register of the 9 × 9 maxima. The paths between the parts are timed,
+without the wires of a layout, by the linked top of `make synth` and, at the reduced geometry, by
+`make synth DESIGN=l1c_window GEOMETRY=reduced`. The layouts of the parts are the rows marked as
+parts of `l1c_window` in the layout table.
+
+`syn/config.mk` sizes each part's die by its pins. Pins may sit on adjacent tracks, and each
+part's core utilization gives every port bit at least as much die edge as the row stage has at
+15%, so the 9 × 9 parts take 35% and the 3 × 3 parts 10%.
 
 A part with top parameters takes them in `PARAMS`, as names and values in pairs, which the flow
 hands to slang as `-G` options. Each set of values is built in a work folder of its own, named
-after the module and the values, so that
-`make pnr DESIGN=l1c_window_centre PARAMS="CentreIndex 1" GEOMETRY=reduced` runs in
-`build/syn/reduced/l1c_window_centre_CentreIndex1`. `make synth` takes the same arguments. In
-`syn/pnr_units.txt` a part is written as `l1c_window/l1c_window_centre:CentreIndex=1`, and
-`make pnr-table` marks its row as a part of `l1c_window`, names the parts below the table and
-fails on a layout made with other parameters.
-
-A part's layout times only the paths inside it. The SDC treats its ports as unit ports, with
-500 ps of input and output delay that stand for a register on the far side, but the parts of the
-window do not all meet at registers. The shared stage forms its sums and the row maxima of the
-arriving group without a register, and the centre rows add them to their own partials in the
-same cycle, so a path from a row stage or the line buffer can cross two parts before it reaches a
-register. The paths between the parts are timed by the linked top of `make synth`, whose window
-netlist holds the parts flattened, and at the reduced geometry by
-`make synth DESIGN=l1c_window GEOMETRY=reduced`. Both time the netlist after synthesis, without
-the wires of a layout. No layout times these paths.
+after the module and the values (`build/syn/reduced/<module>_<name><value>`). In
+`syn/pnr_units.txt` such a part is written as `<unit>/<module>:<name>=<value>`, and
+`make pnr-table` fails on a layout made with other parameters. No part of the window takes
+parameters.
 
 ## Known issues
 
@@ -308,10 +307,11 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 
 | Issue | Reason |
 |---|---|
-| Units without a layout of this release | `make pnr-table` fails on this machine. It reads clean layouts of this release for the control unit, the spy, the jet sorter, the jet finder, the energy sums, the pileup unit and the window's row stage. The link receiver changed after its clean layout, and its layout of this release was still in detailed routing when this list was written, with 5,352 violations after the first iteration and 559 after the third. The cluster finder and the merge sorter were laid out clean under the constraints before the SDC's last change (see Layout), but those layouts are not on this machine and have not been made again. The readout has no layout after three attempts: hold in clock tree synthesis, then global-routing overflow around the ring's read data, then, with the read data registered per macro bank and the 18 macros placed by `syn/readout_macros.tcl`, a placement congestion of 1.08 in the top 0.5% of routing tiles at the macros' pin edges (worse, 1.60 to 1.80, at 28% utilization). A layout of the ring as a unit of its own is the next step. The framer has no layout after three attempts. The best, at 30% utilization and a density of 0.50, finished global routing with no overflow and +565 ps at WC, but detailed routing left 6,747 violations after its first iteration (2,994 of them M2 end-of-line keep-out, 1,183 M2 rechecks) and about 5,000 during its second, at 12.2 GB. Utilization is not the cure, and cell padding or another pin-access setting is the next step. The calibration (45,931 cells) has no layout after two attempts. Placement, clock tree synthesis and global routing finish with no overflow and +631 ps at WC after global routing. Detailed routing left 17,255 violations after its first iteration, at a peak of 15.8 GB, and was stopped in its second iteration to free memory for the synthesis of this release (the first attempt was stopped in its first iteration at 5.1 GB). A layout in parts, as for the window, is the next step. The window's shared stage has no layout after two attempts. In the second, detailed routing was down to 2 M5 metal-spacing violations (the clock net against `run_max_o`) by its sixth iteration and kept them for 40 more, at 9.2 GB, and was stopped. Its worst setup slack after global routing is −276 ps at WC, on paths that cross the part without a register and so carry both the input and the output delay of the part's ports (see Window in parts). The window's line buffer has no layout after one attempt. Its detailed routing held 14.2 GB after 25 minutes, at 10% of its first iteration with no violation reported so far, and was stopped so that the gate-level builds could run. Its die is sized by its 7,468 port bits at 3% utilization, and its router took three times the 4.5 GB of the row stage, whose die is at 15%. The centre rows carry about as many port bits at the same utilization, and none has a layout: the first attempt at centre row 2 was stopped in clock tree synthesis together with the line buffer. |
+| Units without a layout of this release | `make pnr-table` fails on this machine. It reads clean layouts of this release for the control unit, the spy, the jet sorter, the jet finder, the energy sums, the pileup unit and the window's row stage. The link receiver changed after its clean layout, and its layout of this release was still in detailed routing when this list was written, with 5,352 violations after the first iteration and 559 after the third. The cluster finder and the merge sorter were laid out clean under the constraints before the SDC's last change (see Layout), but those layouts are not on this machine and have not been made again. The readout has no layout after three attempts: hold in clock tree synthesis, then global-routing overflow around the ring's read data, then, with the read data registered per macro bank and the 18 macros placed by `syn/readout_macros.tcl`, a placement congestion of 1.08 in the top 0.5% of routing tiles at the macros' pin edges (worse, 1.60 to 1.80, at 28% utilization). A layout of the ring as a unit of its own is the next step. The framer has no layout after three attempts. The best, at 30% utilization and a density of 0.50, finished global routing with no overflow and +565 ps at WC, but detailed routing left 6,747 violations after its first iteration (2,994 of them M2 end-of-line keep-out, 1,183 M2 rechecks) and about 5,000 during its second, at 12.2 GB. Utilization is not the cure, and cell padding or another pin-access setting is the next step. The calibration (45,931 cells) has no layout after two attempts. Placement, clock tree synthesis and global routing finish with no overflow and +631 ps at WC after global routing. Detailed routing left 17,255 violations after its first iteration, at a peak of 15.8 GB, and was stopped in its second iteration to free memory for the synthesis of this release (the first attempt was stopped in its first iteration at 5.1 GB). A layout in parts, as for the window, is the next step. The window's shared stage has no layout after two attempts. In the second, detailed routing was down to 2 M5 metal-spacing violations (the clock net against `run_max_o`) by its sixth iteration and kept them for 40 more, at 9.2 GB, and was stopped. Its worst setup slack after global routing is −276 ps at WC, on paths that crossed the part without a register and so carried both the input and the output delay of the part's ports. The window's line buffer has no layout after one attempt. Its detailed routing held 14.2 GB after 25 minutes, at 10% of its first iteration with no violation reported so far, and was stopped so that the gate-level builds could run. Its die is sized by its 7,468 port bits at 3% utilization, and its router took three times the 4.5 GB of the row stage, whose die is at 15%. The centre rows carry about as many port bits at the same utilization, and none has a layout: the first attempt at centre row 2 was stopped in clock tree synthesis together with the line buffer. The shared stage, the line buffer and the centre rows have since been regrouped into four register-bounded parts with dies at 35% and 10% utilization (see Window in parts), none of which has a layout yet. |
 | Gate-level runs cover part of the units | The linked top has 1,418,476 cells, more than one Verilator build takes on this machine, so `make gls` is run with the units outside each group named in `GLS_RTL_UNITS`, which takes them from the elaborated RTL. On the netlists of this release (the `make synth` run of Synthesis), `jet_single` passed in Verilator (613 crossings, latency 32, every frame and event compared with the C model) with `l1c_ctrl`, `l1c_spy`, `l1c_out_framer`, `l1c_readout`, `l1c_link_rx`, `l1c_jet_sort` and `l1c_energy_sums` at gate level, and again with `l1c_cluster` and both `l1c_merge_sort` instances at gate level. The Icarus reset from X passed with the first group at gate level, with every control output known in reset and for 200 cycles after it (build 687 s at 3.7 GB, run 75 s at 1.4 GB). The first group's Verilator build ran with line counters, as `make gls` then did: its front end took 47 minutes at about 6 GB and its compile ran one job at a time, so the compile was finished by hand with more jobs after the Verilator process had been stopped, and the test was run by hand on the binary it left (12 s, 0.2 GB). The second group's build took 32 minutes at 6.2 GB without line counters (`COVERAGE=`), and its test 18 s at 0.1 GB, run by hand on the binary because the script had been stopped. `make gls` now builds without line counters and with four compile jobs (`GLS_BUILD_JOBS`). `l1c_tower_cal`, `l1c_pileup`, `l1c_jet_finder` and `l1c_window` have not passed a gate-level run. Their builds were made again with `make gls COVERAGE=`, the first three in one group and the window alone, beside layouts and a CI run, and the kernel ended both Verilator front ends when memory ran out: the group's at 8.4 GB after 175 minutes, most of them held while memory was short, and the window's first build at 4.7 GB. The window's second build was still in its front end when this list was written. Each of these builds needs most of the machine's memory, beside one layout at most. |
-| Review findings left in the window | The window takes the quadrant and the η side as two flat ports instead of through the configuration interface, its quadrant fields are written `[1:0]` without a named width, and the arrival clear, the row mask and the run mask change halo sites only, which the jet and cluster finders never read (the window's unit testbench checks halo sites). A change to the window means a full-size synthesis of about 80 minutes, so these wait for its next change. |
-| Review findings left in the shared definitions | The readout modport of `l1c_fc_if` still carries `counter_reset` and `resync`, which the readout no longer uses, busy for a disabled readout is set both in the readout and in the control unit, the window field positions, orbit count width and quadrant width are defined in both the control and the readout packages (each unit is synthesized from its own area), and `fc_word_i`, `pstrb_i` and the orbit count of `l1c_fc_if` have no named widths. A change to an interface or to `l1c_pkg.sv` re-synthesizes every unit, so these wait for the next change of the shared definitions. |
+| Halo sites of the window are undefined | The window does not clear the rows outside the crossing, so the sites of halo rows (chip rows 0 to 3 and 22 to 25) carry sums and maxima over towers of the beats before and after the crossing. The jet finder and the cluster finder read core sites only, and the window's unit testbench and checker check core sites only. |
+| The window's full-size synthesis predates its current parts | The figures of Synthesis are from the window before it was regrouped into register-bounded parts, took the quadrant and the η side through the configuration interface and dropped the clearing of rows outside the crossing. The window has not been synthesized at full size since, and neither has the linked top. The regrouping moves no register across a stage, so the fixed latency stays 32 cycles, and at the reduced geometry the whole window went from 63,159 cells (+558 ps) to 61,586 cells (+567 ps). |
+| Review findings left in the shared definitions | The readout modport of `l1c_fc_if` still carries `counter_reset` and `resync`, which the readout no longer uses, busy for a disabled readout is set both in the readout and in the control unit, the window field positions and the orbit count width are defined in both the control and the readout packages, and the quadrant width in the control, readout and window engine packages (each unit is synthesized from its own area), and `fc_word_i`, `pstrb_i` and the orbit count of `l1c_fc_if` have no named widths. A change to an interface or to `l1c_pkg.sv` re-synthesizes every unit, so these wait for the next change of the shared definitions. |
 | Busy from the ring lifetime watches the oldest window only | It watches the oldest event not yet copied and the last two stages of the accept pipeline. The case that the Busy and drops section fixes (16 older events pending) is covered, but a later window past the lifetime behind an older event that still waits for its own records holds busy for those two stages only. No test builds that case. |
 | The readout's unit test checks busy in its long stall from 512 serials | The Busy and drops section sets busy from 384 serials behind. The top-level `readout_lifetime` and `pending_busy_edge` tests check the 384 rule against the C model. |
 | The reduced build differs in its registers | The lane and crossing fields of `SPY_ADDR` take the widths of the reduced build (3 and 4 bits), and the reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8), so that build does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
