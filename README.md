@@ -286,19 +286,21 @@ input port to a register. Synthesized on their own, the seven instances add up t
 against 61,586 for the window synthesized whole, whose worst path (+567 ps) runs from a row stage
 register into the stage 2 register of the 9 × 9 maxima. The paths between the parts are timed,
 without the wires of a layout, by the linked top of `make synth` and, at the reduced geometry, by
-`make synth DESIGN=l1c_window GEOMETRY=reduced`. The layouts of the parts are the rows marked as
-parts of `l1c_window` in the layout table.
+`make synth DESIGN=l1c_window GEOMETRY=reduced`. Each part's synthesis took 61 to 77 s at
+0.35 GB, and the whole window's 235 s at 0.53 GB, two at a time beside layouts on this machine.
+The layouts of the parts are the rows marked as parts of `l1c_window` in the layout table.
 
 `syn/config.mk` sizes each part's die by its pins. Pins may sit on adjacent tracks, and each
 part's core utilization gives every port bit at least as much die edge as the row stage has at
 15%, so the 9 × 9 parts take 35% and the 3 × 3 parts 10%.
 
-A part with top parameters takes them in `PARAMS`, as names and values in pairs, which the flow
-hands to slang as `-G` options. Each set of values is built in a work folder of its own, named
-after the module and the values (`build/syn/reduced/<module>_<name><value>`). In
-`syn/pnr_units.txt` such a part is written as `<unit>/<module>:<name>=<value>`, and
-`make pnr-table` fails on a layout made with other parameters. No part of the window takes
-parameters.
+In `syn/pnr_units.txt` a part is written as `l1c_window/<module>`, and `make pnr-table` marks
+its row as a part of `l1c_window` and names the parts below the table. A part with top
+parameters takes them in `PARAMS`, as names and values in pairs, which the flow hands to slang as
+`-G` options. `make synth` and `make pnr` build each set of values in a work folder of its own,
+named after the module and the values, the list writes such a part as
+`<unit>/<module>:<name>=<value>`, and `make pnr-table` fails on a layout made with other
+parameters. No part of the window takes parameters.
 
 ## Known issues
 
