@@ -247,9 +247,11 @@ one that has not closed before ``A`` is dropped. In the steps below a lane is lo
 verification counts. ``LANE_MASK`` and ``LOCK_CONFIG.timeout`` are taken at edge ``e`` as they
 stand after every write whose ``pready_o`` is sampled at ``e`` or earlier.
 
-1. The lock wait ends at edge ``E``, the first edge from ``A`` on at which every lane that is not
-   masked by ``LANE_MASK`` is locked, or at ``A + 10 T`` with ``T = LOCK_CONFIG.timeout``,
-   whichever comes first. When every unmasked lane is locked at ``A``, or ``T`` is 0, ``E = A``.
+1. The lock wait ends at edge ``E``, the first edge ``e ≥ A`` at which every lane that is not
+   masked by ``LANE_MASK`` is locked or ``e ≥ A + 10 T``, with ``T = LOCK_CONFIG.timeout``, both
+   taken at ``e``. A timeout written during the wait therefore ends it at once when ``A + 10 T``
+   has already passed. When every unmasked lane is locked at ``A``, or ``T`` is 0, ``E = A``.
+   ``E`` does not depend on the orbit length.
 2. The search starts at ``E``. A crossing-zero header from a locked, unmasked lane, sampled at
    edge ``h``, opens the alignment window when ``h ≥ E + 16`` and no locked unmasked lane showed
    a crossing-zero header at edges ``h − 16`` to ``h − 1``. A header that completes a lane's
