@@ -956,6 +956,32 @@ The access errors that depend on the block's state (``BANK_SWITCH.pending`` and
 ``CONTROL.readout_enable``) are judged at the same edge. A write takes effect at the edge at
 which its ``pready_o`` is sampled.
 
+The registers that follow the fast commands and the receiver are taken at the setup edge in the
+same way, although the block sends the value late in the access. A read whose ``pready_o`` is
+sampled at edge ``R`` has its setup edge at ``S = R − 3`` and returns:
+
+.. list-table:: Values taken by a read
+   :header-rows: 1
+
+   * - Register or field
+     - Value
+   * - ``CROSSING``, ``ORBIT_COUNT``, ``STATUS.fc_phase_error``, ``STATUS.bc0_seen``
+     - after every strobe sampled at ``S`` or earlier, each wrapping at the orbit length in force
+       at its own strobe
+   * - ``STATUS.aligned``, ``STATUS.realign_needed``
+     - the link status that left the receiver at ``S`` or earlier, with the header beat of the
+       crossing after it
+   * - ``STATUS.busy``
+     - ``busy_o`` as sampled at ``S``
+   * - ``STATUS.resync_active``
+     - set when a resync started at ``S`` or earlier and has not ended at ``S`` or earlier
+   * - ``STATUS.switch_pending``, ``STATUS.active_bank``
+     - after a flip or a clear of pending at ``S`` or earlier
+
+A BC0 strobe sampled at edge ``f`` therefore shows as ``CROSSING`` 0 and the incremented
+``ORBIT_COUNT`` in a read whose ``pready_o`` is sampled at ``f + 3`` or later, and not in one
+whose ``pready_o`` is sampled at ``f + 2``.
+
 .. list-table:: Access errors
    :header-rows: 1
 
