@@ -1472,11 +1472,14 @@ Before the first interval ends the results read as zero.
      - 0
      - 31:0 result of the last whole interval, saturating at 0xFFFFFFFF
 
-A write of ``RATE_INTERVAL`` or of a threshold whose ``pready_o`` is sampled at or before the
-closing edge of the open interval applies from the next interval, so every interval is counted
-with one length and one set of thresholds. A write whose ``pready_o`` is sampled at the edge
-after the closing edge waits for the end of the interval that has just opened. Writes to the
-result registers answer with PSLVERR. Counter reset does not affect the rate counters.
+A write of ``RATE_INTERVAL`` or of a threshold whose ``pready_o`` is sampled at edge ``W``
+applies from the interval that opens at ``c + 1``, where ``c`` is the first closing edge at or
+after ``W``, so every interval is counted with one length and one set of thresholds. A write at
+a closing edge therefore still applies to the next interval, and one at the edge after it waits
+for the end of the interval that has just opened. This holds for every decoded BC0 that closes an
+interval, also one that arrives before the local crossing counter reaches orbit length − 1.
+Writes to the result registers answer with PSLVERR. Counter reset does not affect the rate
+counters.
 
 
 Reset and resync
@@ -1539,8 +1542,9 @@ Requests that meet
    * - L1 accept strobe at the edge at which a resync ends
      - the accept is taken
    * - ``RATE_INTERVAL`` or threshold write and the closing BC0 of an interval
-     - a write whose ``pready_o`` is sampled at or before the closing edge applies to the next
-       interval, one sampled later to the interval after it
+     - a write whose ``pready_o`` is sampled at the closing edge ``c`` or before it applies to
+       the interval that opens at ``c + 1``, one sampled at ``c + 1`` or later to the interval
+       after it (see Rate counters)
    * - resync while the read timebase is idle at an alignment switch
      - the switch is cancelled and the next crossing of the old count is read at once, its
        output header at ``s + 41`` (see Read schedule)
