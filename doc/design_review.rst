@@ -4,8 +4,9 @@ Design review
 The plan of the block was reviewed before design work by reviewers who had no part in it. They
 worked concrete cases through it and reported only faults they could show. A second reading of
 the plan against the requirements added cases 11 to 14. Case 15 records edges of the
-specification that were moved after the design was built, and cases 16 to 21 readout faults
-found after it was built. The table keeps each failing case, its
+specification that were moved after the design was built, cases 16 to 21 readout faults
+found after it was built, and case 22 a rule of the specification that the block never
+followed. The table keeps each failing case, its
 severity, the fix, and the test or run that covers it. Test names are ``make`` targets or test
 names in ``make test``.
 
@@ -237,3 +238,19 @@ names in ``make test``.
        ignores it. The Copy timing section states the rule.
      - The readout unit test (that accept, with the record source started afterwards), at both
        geometries, and the ``accept_before_first_record`` cover point.
+   * - 22
+     - A realignment that started at ``w0 + 17`` while the old schedule's last crossing had its
+       header beat at ``w0 + 18`` was specified to read the next old crossing at ``A + 3``,
+       ``w0 + 20``, because the Alignment section took the last crossing as the one at or before
+       ``A``. The block reads the crossing at ``w0 + 18`` in full, as the Read schedule section
+       states, and the next one at ``w0 + 28``. The C model followed the Alignment text and
+       expected every later frame two edges late.
+     - model mismatch
+     - The Alignment section takes the last old crossing as the last one whose header beat
+       leaves at ``w0 + 18`` or earlier, at most ``A + 1``, and gives the edges of the cancel for
+       every start from ``w0 + 17`` to ``K − 3``. The block is unchanged.
+     - No test in the list yet. ``window_close_edges`` starts its realignments at ``w0 + 15`` to
+       ``w0 + 17`` with a skew of 13, where the last old header beat is ``w0 + 17``. Run by hand
+       with a skew of 14 and the realignments moved, the same scene shows the two-edge
+       difference at ``w0 + 17`` and none at ``w0 + 16`` or at any start from ``w0 + 18`` to
+       ``w0 + 29``.

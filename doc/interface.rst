@@ -287,15 +287,18 @@ reads it. The lanes keep their lock meanwhile. While ``aligned`` is clear every 
 missing, and the output frames carry zero objects and zero sums (see Output lanes).
 
 A realignment that starts at ``w0 + 16`` drops the window, because the lane words of its start
-edge belong to the new alignment, and the read timebase goes on as before. A realignment that
-starts at ``w0 + 17`` or later, and no later than three edges before the header beat of crossing
-``k`` of step 4 would leave the receiver, cancels that switch, and alignment starts again at
-step 1. The read timebase keeps its old crossing count and its old orbit length. With the header
-beat of its last crossing at ``B``, at or before ``A``, it reads the next crossing of the old
-count with its header beat at the later of ``B + 10`` and ``A + 3``, and headers follow every ten
-edges from there. Either way it idles for less than one frame time. A realignment that
-starts at that header beat less two or later leaves crossing ``k`` aligned, and the crossings
-after it follow the rule above.
+edge belong to the new alignment, and the read timebase goes on as before. Let ``K`` be the edge
+at which the header beat of crossing ``k`` of step 4 would leave the receiver. A realignment
+that starts at ``A`` from ``w0 + 17`` to ``K − 3`` cancels that switch, and alignment starts
+again at step 1. The read timebase keeps its old crossing count and its old orbit length. Let
+``B`` be the header beat of the last crossing of the old count, the last one whose header beat
+leaves at ``w0 + 18`` or earlier, so ``B ≤ A + 1``. That crossing is read in full, and the next
+crossing of the old count has its header beat at the later of ``B + 10`` and ``A + 3``, with
+headers every ten edges from there. A cancel from ``w0 + 17`` to ``B + 6`` therefore keeps the
+old slots, and one from ``B + 7`` to ``K − 3``, while the read timebase is idle, reads the next
+crossing at once. Either way it idles for less than one frame time. A realignment that starts at
+``K − 2`` or later leaves crossing ``k`` aligned, and the crossings after it follow the rule
+above.
 
 Read schedule
 ~~~~~~~~~~~~~
@@ -1545,9 +1548,10 @@ Requests that meet
      - a write whose ``pready_o`` is sampled at the closing edge ``c`` or before it applies to
        the interval that opens at ``c + 1``, one sampled at ``c + 1`` or later to the interval
        after it (see Rate counters)
-   * - resync while the read timebase is idle at an alignment switch
+   * - resync while the read timebase is idle at an alignment switch (realignment start ``A``
+       from ``B + 7`` to ``K − 3``, see Alignment)
      - the switch is cancelled and the next crossing of the old count is read at once, its
-       output header at ``s + 41`` (see Read schedule)
+       header beat at ``A + 3`` and its output header at ``s + 41`` (see Read schedule)
    * - bank switch request and the edge at which pending clears
      - a request whose ``pready_o`` is sampled at that edge or later starts a new switch
    * - register read set up at the edge at which the active bank flips
