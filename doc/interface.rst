@@ -247,9 +247,11 @@ one that has not closed before ``A`` is dropped. In the steps below a lane is lo
 verification counts. ``LANE_MASK`` and ``LOCK_CONFIG.timeout`` are taken at edge ``e`` as they
 stand after every write whose ``pready_o`` is sampled at ``e`` or earlier.
 
-1. The lock wait ends at edge ``E``, the first edge from ``A`` on at which every lane that is not
-   masked by ``LANE_MASK`` is locked, or at ``A + 10 T`` with ``T = LOCK_CONFIG.timeout``,
-   whichever comes first. When every unmasked lane is locked at ``A``, or ``T`` is 0, ``E = A``.
+1. The lock wait ends at edge ``E``, the first edge ``e ≥ A`` at which every lane that is not
+   masked by ``LANE_MASK`` is locked or ``e ≥ A + 10 T``, with ``T = LOCK_CONFIG.timeout``, both
+   taken at ``e``. A timeout written during the wait therefore ends it at once when ``A + 10 T``
+   has already passed. When every unmasked lane is locked at ``A``, or ``T`` is 0, ``E = A``.
+   ``E`` does not depend on the orbit length.
 2. The search starts at ``E``. A crossing-zero header from a locked, unmasked lane, sampled at
    edge ``h``, opens the alignment window when ``h ≥ E + 16`` and no locked unmasked lane showed
    a crossing-zero header at edges ``h − 16`` to ``h − 1``. A header that completes a lane's
@@ -285,15 +287,18 @@ reads it. The lanes keep their lock meanwhile. While ``aligned`` is clear every 
 missing, and the output frames carry zero objects and zero sums (see Output lanes).
 
 A realignment that starts at ``w0 + 16`` drops the window, because the lane words of its start
-edge belong to the new alignment, and the read timebase goes on as before. A realignment that
-starts at ``w0 + 17`` or later, and no later than three edges before the header beat of crossing
-``k`` of step 4 would leave the receiver, cancels that switch, and alignment starts again at
-step 1. The read timebase keeps its old crossing count and its old orbit length. With the header
-beat of its last crossing at ``B``, at or before ``A``, it reads the next crossing of the old
-count with its header beat at the later of ``B + 10`` and ``A + 3``, and headers follow every ten
-edges from there. Either way it idles for less than one frame time. A realignment that
-starts at that header beat less two or later leaves crossing ``k`` aligned, and the crossings
-after it follow the rule above.
+edge belong to the new alignment, and the read timebase goes on as before. Let ``K`` be the edge
+at which the header beat of crossing ``k`` of step 4 would leave the receiver. A realignment
+that starts at ``A`` from ``w0 + 17`` to ``K − 3`` cancels that switch, and alignment starts
+again at step 1. The read timebase keeps its old crossing count and its old orbit length. Let
+``B`` be the header beat of the last crossing of the old count, the last one whose header beat
+leaves at ``w0 + 18`` or earlier, so ``B ≤ A + 1``. That crossing is read in full, and the next
+crossing of the old count has its header beat at the later of ``B + 10`` and ``A + 3``, with
+headers every ten edges from there. A cancel from ``w0 + 17`` to ``B + 6`` therefore keeps the
+old slots, and one from ``B + 7`` to ``K − 3``, while the read timebase is idle, reads the next
+crossing at once. Either way it idles for less than one frame time. A realignment that starts at
+``K − 2`` or later leaves crossing ``k`` aligned, and the crossings after it follow the rule
+above.
 
 Read schedule
 ~~~~~~~~~~~~~
@@ -954,6 +959,32 @@ The access errors that depend on the block's state (``BANK_SWITCH.pending`` and
 ``CONTROL.readout_enable``) are judged at the same edge. A write takes effect at the edge at
 which its ``pready_o`` is sampled.
 
+The registers that follow the fast commands and the receiver are taken at the setup edge in the
+same way, although the block sends the value late in the access. A read whose ``pready_o`` is
+sampled at edge ``R`` has its setup edge at ``S = R − 3`` and returns:
+
+.. list-table:: Values taken by a read
+   :header-rows: 1
+
+   * - Register or field
+     - Value
+   * - ``CROSSING``, ``ORBIT_COUNT``, ``STATUS.fc_phase_error``, ``STATUS.bc0_seen``
+     - after every strobe sampled at ``S`` or earlier, each wrapping at the orbit length in force
+       at its own strobe
+   * - ``STATUS.aligned``, ``STATUS.realign_needed``
+     - the link status that left the receiver at ``S`` or earlier, with the header beat of the
+       crossing after it
+   * - ``STATUS.busy``
+     - ``busy_o`` as sampled at ``S``
+   * - ``STATUS.resync_active``
+     - set when a resync started at ``S`` or earlier and has not ended at ``S`` or earlier
+   * - ``STATUS.switch_pending``, ``STATUS.active_bank``
+     - after a flip or a clear of pending at ``S`` or earlier
+
+A BC0 strobe sampled at edge ``f`` therefore shows as ``CROSSING`` 0 and the incremented
+``ORBIT_COUNT`` in a read whose ``pready_o`` is sampled at ``f + 3`` or later, and not in one
+whose ``pready_o`` is sampled at ``f + 2``.
+
 .. list-table:: Access errors
    :header-rows: 1
 
@@ -1444,11 +1475,14 @@ Before the first interval ends the results read as zero.
      - 0
      - 31:0 result of the last whole interval, saturating at 0xFFFFFFFF
 
-A write of ``RATE_INTERVAL`` or of a threshold whose ``pready_o`` is sampled at or before the
-closing edge of the open interval applies from the next interval, so every interval is counted
-with one length and one set of thresholds. A write whose ``pready_o`` is sampled at the edge
-after the closing edge waits for the end of the interval that has just opened. Writes to the
-result registers answer with PSLVERR. Counter reset does not affect the rate counters.
+A write of ``RATE_INTERVAL`` or of a threshold whose ``pready_o`` is sampled at edge ``W``
+applies from the interval that opens at ``c + 1``, where ``c`` is the first closing edge at or
+after ``W``, so every interval is counted with one length and one set of thresholds. A write at
+a closing edge therefore still applies to the next interval, and one at the edge after it waits
+for the end of the interval that has just opened. This holds for every decoded BC0 that closes an
+interval, also one that arrives before the local crossing counter reaches orbit length − 1.
+Writes to the result registers answer with PSLVERR. Counter reset does not affect the rate
+counters.
 
 
 Reset and resync
@@ -1511,11 +1545,13 @@ Requests that meet
    * - L1 accept strobe at the edge at which a resync ends
      - the accept is taken
    * - ``RATE_INTERVAL`` or threshold write and the closing BC0 of an interval
-     - a write whose ``pready_o`` is sampled at or before the closing edge applies to the next
-       interval, one sampled later to the interval after it
-   * - resync while the read timebase is idle at an alignment switch
+     - a write whose ``pready_o`` is sampled at the closing edge ``c`` or before it applies to
+       the interval that opens at ``c + 1``, one sampled at ``c + 1`` or later to the interval
+       after it (see Rate counters)
+   * - resync while the read timebase is idle at an alignment switch (realignment start ``A``
+       from ``B + 7`` to ``K − 3``, see Alignment)
      - the switch is cancelled and the next crossing of the old count is read at once, its
-       output header at ``s + 41`` (see Read schedule)
+       header beat at ``A + 3`` and its output header at ``s + 41`` (see Read schedule)
    * - bank switch request and the edge at which pending clears
      - a request whose ``pready_o`` is sampled at that edge or later starts a new switch
    * - register read set up at the edge at which the active bank flips
