@@ -882,27 +882,52 @@ is not refused, dropped ones included. ``m_axis_tvalid_o`` and ``m_axis_tdata_o`
 Copy timing
 ~~~~~~~~~~~
 
-A window is copied from the ring into the derandomizer once a derandomizer slot is free and the
-last crossing of the window is in the ring. The edge at which a record is read from the ring is
-not specified, because it depends on the sink and on the events ahead in the derandomizer. When
-the readout is overloaded, a window can wait so long for a slot that the ring overwrites part
-of it. Every event is sent in exactly one of two forms:
+The readout copies one event at a time from the ring into the derandomizer, in accept order. The
+copy of an event reads one record of its window at each of its read edges, oldest crossing first,
+and the edges of the copy follow from three kinds of edge that you can see at the ports:
+
+* ``A``, the edge at which the strobe of the event's accept is sampled,
+* ``W(s)``, the edge at which the record of serial ``s`` is written (see Latency ring),
+* the edge at which an event's last beat is taken (``m_axis_tvalid_o``, ``m_axis_tready_i`` and
+  ``m_axis_tlast_o`` set).
+
+Kept events are numbered in accept order from 0 after reset, and a dropped accept has no copy.
+The copy of event ``k`` starts at the first edge ``P`` at which all of these hold:
+
+* ``P`` is ``A + 13`` or later,
+* ``P`` is at least two edges after the copy edge ``G`` of event ``k − 1``,
+* the last beat of event ``k − 16`` was taken before ``P``, which frees a derandomizer slot.
+
+The read edges of the event are the edges after ``P + 1`` except every edge ``W(s) + 1``, at which
+the ring writes the record taken at ``W(s)``. When the last serial ``l`` of the window is written
+after ``P`` (a window that lies ahead), the read edges start after ``W(l) + 1`` instead. A window
+accepted before the first record takes its read edges after ``P + 1`` like any other. The event
+takes one read edge per crossing of its window, and the last of them is its copy edge ``G``. The
+header beat of the event first appears on ``m_axis_tdata_o`` at ``G + 4`` or later.
+
+For example, take an empty readout, records written at ``W(s) = 10s + 5`` and an accept at
+``A = 1000`` whose five-crossing window ends at serial 95. The copy starts at ``P = 1013``, the
+read edges are 1015, 1017, 1018, 1019 and 1020, because 1016 follows the write of serial 101, and
+the copy edge is ``G = 1020``.
+
+Every event is sent in exactly one of two forms:
 
 * With data, one record per crossing of the window, each equal to the record written for that
   crossing (words 0 to 20 are the frame sent for that crossing, word 21 its crossing number and
   serial). The CRC flag is set when one of these records has a lane CRC error.
 * Without data, the header beat alone with the no-data flag set and the CRC flag clear.
-  ``CNT_NODATA`` increments when this beat is sent.
+  ``CNT_NODATA`` increments at the edge at which this beat is taken.
 
 The other header fields are the same in both forms. A crossing is overwritten when the record
-512 serials after it is written. An event is sent without data when no record has been written
-since reset at the time of its accept, or when a crossing of its window was not written since
-reset, holds another crossing number or serial, or is overwritten before the window is copied,
-however long the window waits. A crossing overwritten before the accept
-(the latest record at the accept is 512 or more serials past it) is one such case. The event is
-sent with data when every crossing of its window is written with the expected crossing number
-and serial and none of them is overwritten before its header beat first appears on
-``m_axis_tdata_o``. In every other case either form can be sent.
+512 serials after it is written. An event is sent without data when
+
+* the ring held no record at its accept,
+* a crossing of its window was not written since reset, or holds another crossing number or
+  serial, or
+* the first crossing of its window, serial ``f``, is overwritten at or before its copy edge
+  (``W(f + 512) ≤ G``).
+
+In every other case the event is sent with data.
 
 Busy and drops
 ~~~~~~~~~~~~~~
