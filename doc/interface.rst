@@ -927,7 +927,14 @@ The other header fields are the same in both forms. A crossing is overwritten wh
 * the first crossing of its window, serial ``f``, is overwritten at or before its copy edge
   (``W(f + 512) ≤ G``).
 
-In every other case the event is sent with data.
+In every other case the event is sent with data. The last case includes a window whose first
+crossing is overwritten before the accept (the latest record at the accept is 512 or more serials
+past it). Such an accept is otherwise taken like any other. It is counted in ``CNT_L1A`` and
+``RATE_L1A`` and uses up an event number, and it is dropped only when the descriptor queue is full
+(see Busy and drops). A kept one is pending, is copied in its turn, and sets ``busy_o`` from the
+ring lifetime from ``A + 14`` through ``G + 3``, edges that ``RATE_BUSY`` counts. Its header beat
+is its last beat, and ``CNT_NODATA`` and ``RATE_EVENTS`` increment at the edge at which it is
+taken.
 
 Busy and drops
 ~~~~~~~~~~~~~~
@@ -938,8 +945,8 @@ the oldest event not yet copied has its first crossing 384 or more serials behin
 record, in reset, during a resync, while readout is disabled, during a fast-command phase error
 and until the first BC0 after reset or a phase relearn.
 
-Because the copy edge is not specified, busy from the ring lifetime is fixed only at its two
-ends, and between them it can be set or clear:
+Busy from the ring lifetime is fixed only at its two ends, and between them it can be set or
+clear:
 
 * Take the pending event that has 16 older events pending. The derandomizer is then full and
   this event is not yet copied. Busy must be set on ``busy_o`` while its first crossing is 384
@@ -1513,6 +1520,9 @@ Requests that meet
      - no effect, no error
    * - L1 accept with the descriptor queue full
      - dropped and counted, event number advances
+   * - L1 accept of a window whose first crossing is 512 or more serials behind the latest record
+     - taken, copied in its turn and sent without data, with busy set until its copy (see Copy
+       timing)
    * - L1 accept and resync in one command word
      - the accept is taken before the resync starts
    * - resync during an event
