@@ -4,7 +4,7 @@ Design review
 The plan of the block was reviewed before design work by reviewers who had no part in it. They
 worked concrete cases through it and reported only faults they could show. A second reading of
 the plan against the requirements added cases 11 to 14. Case 15 records edges of the
-specification that were moved after the design was built, and cases 16 to 21 readout faults
+specification that were moved after the design was built, and cases 16 to 22 readout faults
 found after it was built. The table keeps each failing case, its
 severity, the fix, and the test or run that covers it. Test names are ``make`` targets or test
 names in ``make test``.
@@ -188,8 +188,8 @@ names in ``make test``.
        and the flag of the oldest uncopied window also holds busy.
      - The readout unit test (the sink stalled for 65,636 crossings on a 256-crossing orbit, the
        windows left in the queue sent without data by the testbench's own rule, at least four of
-       them, and busy held from the time the first queued window is 512 serials behind to the
-       end of the stall), at both geometries.
+       them, and busy held from the third edge after the first queued window is 384 serials
+       behind to the end of the stall), at both geometries.
    * - 17
      - The copy engine wrapped the expected crossing number of each record at the live
        ``ORBIT_LENGTH``. With the sink stalled, a window on crossings 1000 to 1004 accepted,
@@ -237,3 +237,15 @@ names in ``make test``.
        ignores it. The Copy timing section states the rule.
      - The readout unit test (that accept, with the record source started afterwards), at both
        geometries, and the ``accept_before_first_record`` cover point.
+   * - 22
+     - Busy from the ring lifetime watched only the oldest event not yet copied. A window
+       accepted 400 serials behind, while the older event in the copy engine waited for a window
+       15 crossings ahead, held busy for two edges of the accept pipeline and then let it fall
+       until the older window arrived, so the later window could be overwritten before its copy
+       with ``busy_o`` clear.
+     - missed requirement
+     - The descriptor queue keeps a sticky lifetime flag for every queued window, set at the push
+       when the window is already 384 serials behind or when the latest record reaches that
+       distance, and any flag holds busy. The Busy and drops section gives the edges.
+     - The readout unit test (that case, and its own copy of the schedule comparing ``busy`` on
+       every edge of the test), at both geometries.

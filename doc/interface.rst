@@ -939,23 +939,18 @@ taken.
 Busy and drops
 ~~~~~~~~~~~~~~
 
-Pending events are accepted events whose last beat has not been sent. Busy rises when they
-reach ``BUSY_LEVELS.high`` and falls when they drop to ``BUSY_LEVELS.low``. It is also set while
-the oldest event not yet copied has its first crossing 384 or more serials behind the latest
-record, in reset, during a resync, while readout is disabled, during a fast-command phase error
-and until the first BC0 after reset or a phase relearn.
+Pending events are kept events whose last beat has not been taken. An event is pending from the
+third edge after the strobe of its accept up to the edge before the one at which its last beat is
+taken. Busy rises when they reach ``BUSY_LEVELS.high`` and falls when they drop to
+``BUSY_LEVELS.low``, and ``busy_o`` at edge ``e`` shows this state at edge ``e − 2``.
 
-Busy from the ring lifetime is fixed only at its two ends, and between them it can be set or
-clear:
-
-* Take the pending event that has 16 older events pending. The derandomizer is then full and
-  this event is not yet copied. Busy must be set on ``busy_o`` while its first crossing is 384
-  or more serials behind the latest record, from the fourth edge after the record that puts it
-  384 serials behind is written, or from the fourteenth edge after the edge at which the strobe
-  of its accept is sampled at the ports, whichever is later.
-* Busy is not set by the ring lifetime from the third edge after every pending event whose
-  header beat has not yet appeared on ``m_axis_tdata_o`` has its first crossing fewer than 384
-  serials behind the latest record.
+Busy is also set from the ring lifetime, by every pending event whose window is not yet copied,
+whatever its place in the queue. An event whose ring held a record at its accept, with accept
+``A``, first serial ``f`` and copy edge ``G``, sets ``busy_o`` at every edge ``e`` from the later
+of ``A + 14`` and the fourth edge after the latest record reaches serial ``f + 384``, through
+``G + 3``. The ring lifetime sets busy at no other edge. Busy is also set in reset, during a
+resync, while readout is disabled, during a fast-command phase error and until the first BC0
+after reset or a phase relearn.
 
 An accept that finds the descriptor queue full is dropped, counted in ``CNT_DROPPED``, and its
 event number is used up, so the loss shows in the event stream. Every accept that arrives while

@@ -420,6 +420,16 @@ Error cases
        reaches it, which is the fourteenth edge after the strobe at the ports
      - ``l1c_readout``
      - ``busy_port_raised``
+   * - The copy schedule of the Copy timing section and the busy and drop rules of the Busy and
+       drops section, followed edge by edge by the readout unit testbench from the edges at the
+       unit's ports. Every event's form comes from its copy edge, its header beat must not come
+       before the fourth edge after that edge, every drop comes from the copies started, and
+       ``busy`` is compared on every edge with the pending count, the ring lifetime and the
+       enable. A window 400 serials behind is also accepted while an older window lies 15
+       crossings ahead and waits for its records, and busy must stay set until the later window
+       is copied
+     - ``l1c_readout``
+     - none, the testbench follows the schedule itself
    * - APB access to an unmapped address, a read-only register, a banked register while the
        switch is pending, a locked setting, or with a value out of range
      - ``l1c_ctrl``, ``reconfig``, every top-level test at start-up, ``registers`` (every range

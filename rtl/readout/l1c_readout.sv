@@ -39,6 +39,7 @@ module l1c_readout
   logic pop;
   descriptor_t queue_head;
   logic queue_head_overwritten;
+  logic queue_behind;
 
   // Ring
   logic ring_written;
@@ -131,6 +132,7 @@ module l1c_readout
       .empty_o             (queue_empty),
       .head_o              (queue_head),
       .head_overwritten_o  (queue_head_overwritten),
+      .behind_o            (queue_behind),
       .written_i           (ring_written),
       .latest_serial_i     (latest_serial),
       .overwritten_serial_i(overwritten_serial)
@@ -231,6 +233,7 @@ module l1c_readout
       .kept_i               (kept),
       .sent_i               (event_sent),
       .accept_behind_i      (accept_behind),
+      .queue_behind_i       (queue_behind),
       .oldest_valid_i       (oldest_valid),
       .oldest_no_record_i   (oldest_no_record),
       .oldest_first_serial_i(oldest_first_serial),

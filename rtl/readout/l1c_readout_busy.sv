@@ -17,6 +17,7 @@ module l1c_readout_busy
 
     // Ring lifetime
     input logic    accept_behind_i,
+    input logic    queue_behind_i,
     input logic    oldest_valid_i,
     input logic    oldest_no_record_i,
     input serial_t oldest_first_serial_i,
@@ -60,7 +61,7 @@ module l1c_readout_busy
     end else begin
       pending_q <= pending_d;
       level_busy_q <= level_busy_d;
-      lifetime_q <= accept_behind_i || (oldest_valid_i && !oldest_no_record_i &&
+      lifetime_q <= accept_behind_i || queue_behind_i || (oldest_valid_i && !oldest_no_record_i &&
           (oldest_overwritten_i || (!behind[SerialWidth-1] && behind >= serial_t'(LifetimeLimit))));
       busy_q <= level_busy_d || lifetime_q || !readout_enable_i;
       drained_q <= pending_d == '0;

@@ -17,6 +17,9 @@ module l1c_readout_queue
     output descriptor_t head_o,
     output logic        head_overwritten_o,
 
+    // A queued window past the ring lifetime
+    output logic behind_o,
+
     // Ring writes
     input logic    written_i,
     input serial_t latest_serial_i,
@@ -30,8 +33,13 @@ module l1c_readout_queue
   serial_t first_serial_q[DescriptorDepth];
   logic [DescriptorDepth-1:0] overwritten_q;
   logic [DescriptorDepth-1:0] hit;
+  logic [DescriptorDepth-1:0] watched_q;
+  logic [DescriptorDepth-1:0] behind_q;
+  logic [DescriptorDepth-1:0] behind_hit;
   serial_t push_behind;
   logic push_overwritten;
+  logic push_lifetime;
+  serial_t lifetime_serial;
 
   // Track reserved and filled entries
   always_ff @(posedge clk_i) begin
@@ -83,6 +91,35 @@ module l1c_readout_queue
       end
     end
   end
+
+  // Flag a window already past the ring lifetime at the push
+  assign push_lifetime = written_i && !push_behind[SerialWidth-1] &&
+      (push_behind >= serial_t'(LifetimeLimit));
+  assign lifetime_serial = latest_serial_i - serial_t'(LifetimeLimit);
+
+  // Watch every queued window with a record for the ring lifetime, not only the head, because a
+  // later window can lie further behind than an older one that waits for its own records. As
+  // for the overwrite, the flag is remembered, because the distance wraps after a long wait.
+  for (genvar e = 0; e < DescriptorDepth; e++) begin : g_lifetime
+    assign behind_hit[e] = written_i && (lifetime_serial == first_serial_q[e]);
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        watched_q[e] <= 1'b0;
+      end else if (push_i && write_index_q == QueueIndexWidth'(e)) begin
+        watched_q[e] <= !push_descriptor_i.info.no_record;
+      end else if (pop_i && read_index_q == QueueIndexWidth'(e)) begin
+        watched_q[e] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (push_i && write_index_q == QueueIndexWidth'(e)) behind_q[e] <= push_lifetime;
+      else if (behind_hit[e]) behind_q[e] <= 1'b1;
+    end
+  end
+
+  assign behind_o = |(watched_q & (behind_q | behind_hit));
 
   assign head_o.first_serial = first_serial_q[read_index_q];
   assign head_overwritten_o = overwritten_q[read_index_q] || hit[read_index_q];

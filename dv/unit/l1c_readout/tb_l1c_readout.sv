@@ -9,6 +9,7 @@ module tb_l1c_readout;
 
   localparam longint WatchdogCycles = 3_000_000;
   localparam int unsigned RingRecords = 512;
+  localparam int LifetimeRecords = 384;
   localparam int unsigned SerialSpan = 65536;
   localparam int unsigned HistorySpan = 4 * SerialSpan;
   localparam int QualityWordIndex = 20;
@@ -54,8 +55,9 @@ module tb_l1c_readout;
     bit          no_record;
     int          first_serial;
     int          accept_serial;
-    bit          may_drop;
     bit          lost_in_queue;
+    bit          dropped;
+    int          kept_index;
   } expected_event_t;
 
   logic clk_i = 1'b0;
@@ -151,6 +153,7 @@ module tb_l1c_readout;
   int history_serial[HistorySpan];
   int history_crossing[HistorySpan];
   int history_epoch[HistorySpan];
+  longint history_edge[HistorySpan];
   int latest_serial = -1;
   int latest_crossing = 0;
 
@@ -158,6 +161,94 @@ module tb_l1c_readout;
     if (serial < 0) return 1'b0;
     return history_serial[serial%HistorySpan] == serial &&
         history_epoch[serial%HistorySpan] == epoch;
+  endfunction
+
+  // Record written at or before an edge
+  function automatic bit written_by(int serial, longint at_edge);
+    return written(serial) && history_edge[serial%HistorySpan] <= at_edge;
+  endfunction
+
+  // Copy schedule of the Copy timing section, from the edges seen at the readout's ports. The
+  // accept reaches the readout three edges after the chip's ports, so A + 13 there is the tenth
+  // edge after the readout takes the accept, and busy reaches busy_o one edge after it leaves
+  // the readout.
+  localparam int ScheduleSpan = 256;
+  localparam int PopAfterAccept = 10;
+
+  longint schedule_accept[ScheduleSpan];
+  int schedule_first[ScheduleSpan];
+  int schedule_length[ScheduleSpan];
+  bit schedule_no_record[ScheduleSpan];
+  longint schedule_start[ScheduleSpan];
+  longint schedule_copy[ScheduleSpan];
+  int schedule_reads[ScheduleSpan];
+  int schedule_kept = 0;
+  int schedule_started = 0;
+  int schedule_sent = 0;
+  bit record_previous = 1'b0;
+  bit schedule_level = 1'b0;
+  bit busy_expected = 1'b0;
+  bit drop_expected = 1'b0;
+  int copy_edges_checked = 0;
+  int lifetime_busy_edges = 0;
+  longint header_first = -1;
+  int latest_after[8] = '{default: -1};
+
+  function automatic void schedule_reset();
+    schedule_kept = 0;
+    schedule_started = 0;
+    schedule_sent = 0;
+    record_previous = 1'b0;
+    schedule_level = 1'b0;
+    drop_expected = 1'b0;
+  endfunction
+
+  // Read edges of the event in copy, then the start of the next one
+  function automatic void schedule_step(longint at_edge);
+    int k;
+    k = schedule_started - 1;
+    if (k >= 0 && schedule_copy[k%ScheduleSpan] < 0) begin
+      int i;
+      int last;
+      i = k % ScheduleSpan;
+      last = schedule_first[i] + schedule_length[i] - 1;
+      if (at_edge >= schedule_start[i] + 2 && !record_previous &&
+          (schedule_no_record[i] || last <= latest_serial)) begin
+        schedule_reads[i]++;
+        if (schedule_reads[i] == schedule_length[i]) schedule_copy[i] = at_edge;
+      end
+    end
+    k = schedule_started;
+    if (k < schedule_kept && (k == 0 || (schedule_copy[(k-1)%ScheduleSpan] >= 0 &&
+        at_edge >= schedule_copy[(k-1)%ScheduleSpan] + 2)) &&
+        at_edge >= schedule_accept[k%ScheduleSpan] + PopAfterAccept &&
+        schedule_sent >= k - int'(DerandEvents) + 1) begin
+      schedule_start[k%ScheduleSpan] = at_edge;
+      schedule_started++;
+    end
+  endfunction
+
+  // Ring lifetime busy as it reaches the readout's busy output at this edge
+  function automatic bit schedule_lifetime(longint at_edge);
+    for (int k = schedule_sent; k < schedule_kept; k++) begin
+      int i;
+      i = k % ScheduleSpan;
+      if (!schedule_no_record[i] && at_edge >= schedule_accept[i] + PopAfterAccept &&
+          (schedule_copy[i] < 0 || at_edge <= schedule_copy[i] + 2) &&
+          latest_after[(at_edge-3)%8] >= schedule_first[i] + LifetimeRecords)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Older kept events whose copy has not started before this edge. Only the latest start can
+  // fall on this edge.
+  function automatic int schedule_waiting(longint at_edge);
+    int waiting;
+    waiting = schedule_kept - schedule_started;
+    if (schedule_started > 0 && schedule_start[(schedule_started-1)%ScheduleSpan] >= at_edge)
+      waiting++;
+    return waiting;
   endfunction
 
   // Shadow of the settings
@@ -247,18 +338,19 @@ module tb_l1c_readout;
         expected_q[i].lost_in_queue = 1'b1;
         cover_lost_in_queue++;
       end
-      if (!expected_q[i].may_drop) older++;
+      if (!expected_q[i].dropped) older++;
     end
   endfunction
 
-  // Expected no-data outcome: 1 yes, 0 no, -1 either
-  function automatic int expected_no_data(expected_event_t ev, output bit crc);
+  // Expected no-data outcome from the copy edge of the schedule
+  function automatic bit expected_no_data(expected_event_t ev, output bit crc);
     bit bad;
-    bit either;
+    longint copy_edge;
     bad = 1'b0;
-    either = 1'b0;
     crc = 1'b0;
-    if (ev.no_record) return 1;
+    copy_edge = schedule_copy[ev.kept_index%ScheduleSpan];
+    if (copy_edge < 0) fail($sformatf("event %0d sent before its copy edge", ev.number));
+    if (ev.no_record) return 1'b1;
     for (int i = 0; i < ev.length; i++) begin
       int serial;
       int crossing;
@@ -266,16 +358,12 @@ module tb_l1c_readout;
       crossing = modulo(ev.first_crossing + i, ev.orbit);
       if (!written(serial)) bad = 1'b1;
       else if (history_crossing[serial%HistorySpan] != crossing) bad = 1'b1;
-      else if (serial + RingRecords <= ev.accept_serial) bad = 1'b1;
-      else if (ev.lost_in_queue) bad = 1'b1;
-      else begin
-        if (serial + RingRecords <= latest_serial) either = 1'b1;
-        if (crc_flag(serial, epoch)) crc = 1'b1;
-      end
+      else if (crc_flag(serial, epoch)) crc = 1'b1;
     end
-    if (bad) return 1;
-    if (either) return -1;
-    return 0;
+    if (written_by(ev.first_serial + RingRecords, copy_edge)) bad = 1'b1;
+    if (ev.lost_in_queue && !bad)
+      fail($sformatf("event %0d overwritten behind a full derandomizer but copied", ev.number));
+    return bad;
   endfunction
 
   // Check one beat on the stream
@@ -284,11 +372,11 @@ module tb_l1c_readout;
     beat = m_axis_tdata;
     if (at_header) begin
       int number;
-      int expect_no_data;
+      bit expect_no_data;
       bit crc;
       number = int'(beat[23:0]);
       while (expected_q.size() > 0 && expected_q[0].number != number) begin
-        if (expected_q[0].may_drop) begin
+        if (expected_q[0].dropped) begin
           dropped_seen++;
           cover_drops++;
         end else begin
@@ -302,7 +390,17 @@ module tb_l1c_readout;
         return;
       end
       current = expected_q.pop_front();
-      expect_no_data = expected_no_data(current, crc);
+      if (current.dropped) fail($sformatf("event %0d sent, expected dropped", number));
+      if (header_first < schedule_copy[current.kept_index%ScheduleSpan] + 4)
+        fail($sformatf(
+             "event %0d header at edge %0d, copy edge %0d",
+             number,
+             header_first,
+             schedule_copy[current.kept_index%ScheduleSpan]
+             ));
+      header_first = -1;
+      copy_edges_checked++;
+      expect_no_data  = expected_no_data(current, crc);
       current_no_data = beat[59];
       if (int'(beat[43:32]) != current.crossing)
         fail($sformatf(
@@ -330,7 +428,7 @@ module tb_l1c_readout;
              ));
       if (beat[31:24] != '0 || beat[63:61] != '0 || beat[AxisWidth-1:99] != '0)
         fail($sformatf("event %0d header reserved bits set", number));
-      if (expect_no_data >= 0 && current_no_data != expect_no_data[0])
+      if (current_no_data != expect_no_data)
         fail($sformatf(
              "event %0d no-data %0b, expected %0d (first serial %0d, accept serial %0d)",
              number,
@@ -413,8 +511,26 @@ module tb_l1c_readout;
     else last_serial = latest_serial - distance;
     ev.first_serial = last_serial - shadow_length + 1;
     ev.accept_serial = latest_serial;
-    ev.may_drop = fc.busy;
     ev.lost_in_queue = 1'b0;
+    ev.dropped = schedule_waiting(cycle) >= int'(DescriptorDepth);
+    ev.kept_index = -1;
+    if (ev.dropped) begin
+      drop_expected = 1'b1;
+      if (!fc.busy) fail($sformatf("event %0d dropped with busy low", ev.number));
+    end else begin
+      int i;
+      i = schedule_kept % ScheduleSpan;
+      if (schedule_kept - schedule_sent >= ScheduleSpan) fail("schedule span exceeded");
+      schedule_accept[i] = cycle;
+      schedule_first[i] = ev.first_serial;
+      schedule_length[i] = ev.length;
+      schedule_no_record[i] = ev.no_record;
+      schedule_start[i] = -1;
+      schedule_copy[i] = -1;
+      schedule_reads[i] = 0;
+      ev.kept_index = schedule_kept;
+      schedule_kept++;
+    end
     expected_q.push_back(ev);
     accepts++;
     if (fc.busy) accepts_while_busy++;
@@ -484,19 +600,35 @@ module tb_l1c_readout;
       shadow_low = LevelLow;
       level_model = 1'b0;
       last_beat_taken = 1'b0;
+      schedule_reset();
+      header_first = -1;
+      latest_after = '{default: -1};
     end else begin
+      // Busy of this edge from the schedule, the level of the previous edge and the enable
+      schedule_step(cycle);
+      busy_expected = schedule_level || schedule_lifetime(cycle) || !enable_q;
+      if (schedule_lifetime(cycle) && !schedule_level && enable_q) lifetime_busy_edges++;
+      if (!reset_q && fc.busy !== busy_expected)
+        fail($sformatf("busy %0b, expected %0b from the schedule", fc.busy, busy_expected));
+      if (fc.dropped !== drop_expected)
+        fail($sformatf("drop pulse %0b, expected %0b", fc.dropped, drop_expected));
+      drop_expected = 1'b0;
       // Sent events and drops reach the rate counters one edge later
       if (fc.event_sent !== last_beat_taken)
         fail($sformatf("event_sent %0b, expected %0b", fc.event_sent, last_beat_taken));
       last_beat_taken = m_axis_tvalid && m_axis_tready && m_axis_tlast;
       if (fc.dropped) dropped_pulses++;
+      if (m_axis_tvalid && at_header && header_first < 0) header_first = cycle;
       if (m_axis_tvalid && m_axis_tready) check_beat();
+      if (m_axis_tvalid && m_axis_tready && m_axis_tlast) schedule_sent++;
       if (fc.l1a && accept_probe_armed) begin
         accept_probe_cycle = cycle;
         accept_probe_armed = 1'b0;
       end
       if (fc.l1a) expect_accept();
       if (fc.counter_reset) event_number = 0;
+      if (schedule_kept - schedule_sent >= shadow_high) schedule_level = 1'b1;
+      else if (schedule_kept - schedule_sent <= shadow_low) schedule_level = 1'b0;
       if (cfg.valid && cfg.write) begin
         case (cfg.addr)
           RegL1aLatency: shadow_latency = int'(cfg.wdata[8:0]);
@@ -521,8 +653,11 @@ module tb_l1c_readout;
         history_serial[latest_serial%HistorySpan] = latest_serial;
         history_crossing[latest_serial%HistorySpan] = latest_crossing;
         history_epoch[latest_serial%HistorySpan] = epoch;
+        history_edge[latest_serial%HistorySpan] = cycle;
         mark_lost_in_queue();
       end
+      record_previous = record.valid;
+      latest_after[cycle%8] = latest_serial;
       if (lifetime_armed && lifetime_cross < 0 && latest_serial - lifetime_serial >= 384)
         lifetime_cross = cycle;
       if (outstanding() >= shadow_high) level_model = 1'b1;
@@ -679,7 +814,7 @@ module tb_l1c_readout;
     end
     tick(4);
     while (expected_q.size() > 0) begin
-      if (expected_q[0].may_drop) begin
+      if (expected_q[0].dropped) begin
         dropped_seen++;
         cover_drops++;
       end else fail($sformatf("event %0d never sent", expected_q[0].number));
@@ -964,6 +1099,30 @@ module tb_l1c_readout;
     if (fc.busy) fail("busy still high after draining");
     check_counters(0, no_data_sent);
 
+    // A later window past the lifetime behind an older one that waits for its own records
+    start_phase("lifetime behind a waiting window");
+    configure(128, 1, 0, 63, 62);
+    clear_counters();
+    ready_percent = 100;
+    accept_age(-15);
+    tick(30);
+    accept_age(400);
+    tick(30);
+    begin
+      int busy_low;
+      busy_low = 0;
+      while (expected_q.size() > 0 && latest_serial < expected_q[0].first_serial) begin
+        tick();
+        if (!fc.busy) busy_low++;
+      end
+      if (busy_low > 0)
+        fail($sformatf("busy low for %0d cycles with a later window past the lifetime", busy_low));
+    end
+    drain();
+    tick(5);
+    if (fc.busy) fail("busy still high after draining");
+    check_counters(0, no_data_sent);
+
     // Orbit length and region changed while events wait, with the readout disabled
     start_phase("settings under pending events");
     configure(128, 5, 0, 63, 62);
@@ -1092,7 +1251,8 @@ module tb_l1c_readout;
       tick(BeatsPerCrossing - 1);
     end
     first = expected_q[DerandEvents].first_serial;
-    wait_serial(first + RingRecords, RingRecords * BeatsPerCrossing);
+    wait_serial(first + LifetimeRecords, RingRecords * BeatsPerCrossing);
+    tick(3);
     begin
       int busy_low;
       busy_low = 0;
@@ -1101,7 +1261,7 @@ module tb_l1c_readout;
         if (!fc.busy) busy_low++;
       end
       if (busy_low > 0)
-        fail($sformatf("busy low for %0d cycles with a queued window past the ring", busy_low));
+        fail($sformatf("busy low for %0d cycles with a queued window past the lifetime", busy_low));
     end
     $display("[%0d] long stall: sink released %0d serials after the first queued window", cycle,
              latest_serial - first);
@@ -1184,6 +1344,9 @@ module tb_l1c_readout;
       fail("a required case was not reached");
     $display("[%0d] %0d events sent in all, %0d with no data, %0d drops", cycle, events_sent,
              cover_no_data, cover_drops);
+    $display("schedule: %0d copy edges checked, %0d edges of busy from the ring lifetime alone",
+             copy_edges_checked, lifetime_busy_edges);
+    if (copy_edges_checked < events_sent) fail("an event sent without a copy edge check");
     if (errors == 0) begin
       $display("PASS");
       $finish(0);
