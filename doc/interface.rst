@@ -952,9 +952,11 @@ of ``A + 14`` and the fourth edge after the latest record reaches serial ``f + 3
 resync, while readout is disabled, during a fast-command phase error and until the first BC0
 after reset or a phase relearn.
 
-An accept that finds the descriptor queue full is dropped, counted in ``CNT_DROPPED``, and its
-event number is used up, so the loss shows in the event stream. Every accept that arrives while
-busy is low yields exactly one event, in order.
+An accept is dropped when the descriptor queue is full at the third edge after its strobe, which
+is when 32 kept events before it have not started their copies by the second edge after its
+strobe (their ``P`` is ``A + 3`` or later). The drop is counted in ``CNT_DROPPED`` at ``A + 3``,
+and its event number is used up, so the loss shows in the event stream. Every accept that arrives
+while busy is low yields exactly one event, in order.
 
 The readout target is judged with this L1 accept model: bursts of eight accepts spaced by the
 window length in crossings, burst starts drawn from a Poisson process with a mean spacing of
@@ -1514,7 +1516,8 @@ Requests that meet
    * - bank switch requested while pending
      - no effect, no error
    * - L1 accept with the descriptor queue full
-     - dropped and counted, event number advances
+     - dropped and counted at the third edge after its strobe, event number advances (see Busy
+       and drops)
    * - L1 accept of a window whose first crossing is 512 or more serials behind the latest record
      - taken, copied in its turn and sent without data, with busy set until its copy (see Copy
        timing)
