@@ -1121,6 +1121,22 @@ module tb_l1c_readout;
     drain();
     tick(5);
     if (fc.busy) fail("busy still high after draining");
+
+    // The same with the later window reaching the lifetime in the queue behind a full
+    // derandomizer, while the head of the queue is still recent
+    ready_percent = 0;
+    repeat (DerandEvents + 1) begin
+      accept_age(0);
+      tick(BeatsPerCrossing - 1);
+    end
+    accept_age(300);
+    first = expected_q[$].first_serial;
+    wait_serial(first + LifetimeRecords + 20, RingRecords * BeatsPerCrossing);
+    if (!fc.busy) fail("busy low with a queued window past the lifetime behind a recent one");
+    ready_percent = 100;
+    drain();
+    tick(5);
+    if (fc.busy) fail("busy still high after draining");
     check_counters(0, no_data_sent);
 
     // Orbit length and region changed while events wait, with the readout disabled
