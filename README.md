@@ -314,8 +314,6 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | Halo sites of the window are undefined | The window does not clear the rows outside the crossing, so the sites of halo rows (chip rows 0 to 3 and 22 to 25) carry sums and maxima over towers of the beats before and after the crossing. The jet finder and the cluster finder read core sites only, and the window's unit testbench and checker check core sites only. |
 | The window's full-size synthesis predates its current parts | The figures of Synthesis are from the window before it was regrouped into register-bounded parts, took the quadrant and the η side through the configuration interface and dropped the clearing of rows outside the crossing. The window has not been synthesized at full size since, and neither has the linked top. The regrouping moves no register across a stage, so the fixed latency stays 32 cycles, and at the reduced geometry the whole window went from 63,159 cells (+558 ps) to 61,586 cells (+567 ps). |
 | Review findings left in the shared definitions | The readout modport of `l1c_fc_if` still carries `counter_reset` and `resync`, which the readout no longer uses, busy for a disabled readout is set both in the readout and in the control unit, the window field positions and the orbit count width are defined in both the control and the readout packages, and the quadrant width in the control, readout and window engine packages (each unit is synthesized from its own area), and `fc_word_i`, `pstrb_i` and the orbit count of `l1c_fc_if` have no named widths. A change to an interface or to `l1c_pkg.sv` re-synthesizes every unit, so these wait for the next change of the shared definitions. |
-| Busy from the ring lifetime watches the oldest window only | It watches the oldest event not yet copied and the last two stages of the accept pipeline. The case that the Busy and drops section fixes (16 older events pending) is covered, but a later window past the lifetime behind an older event that still waits for its own records holds busy for those two stages only. No test builds that case. |
-| The readout's unit test checks busy in its long stall from 512 serials | The Busy and drops section sets busy from 384 serials behind. The top-level `readout_lifetime` and `pending_busy_edge` tests check the 384 rule against the C model. |
 | The reduced build differs in its registers | The lane and crossing fields of `SPY_ADDR` take the widths of the reduced build (3 and 4 bits), and the reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8), so that build does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
 | The sink service proof is bounded | `dv/formal/readout_serve.sby` is a bounded proof of 50 cycles. The other eight proofs are unbounded. |
 | The lane alignment proof's skew properties have no simulation form | They rest on the proof's lane model (offsets, lock and mask held, orbits at least 160 cycles apart). In simulation the checker tests the window membership, the 16 quiet cycles before the window and the start of the first aligned crossing instead. |
@@ -323,5 +321,5 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. CI was not measured on a 2-core machine. |
 | Rate results never saturate in a test | A 32-bit result cannot fill within one interval of at most 65,535 orbits, so only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
 | The testbench's own HT evaluation uses the frame's twelve jets | The C model computes HT over all 24 candidates and every sums word is compared with it. The testbench's cross-check of the model is exact only when a crossing has fewer than twelve jets, so it is skipped on the others. |
-| The C model learns some drops from the event stream | Which accepts taken while busy are dropped depends on the copy edge, which the specification leaves open. The model decides a drop at its third edge only with fewer than 32 older events pending (kept), or after 64 edges without a fetch with every older window in the ring (dropped from 48 older events on). Other accepts stay open until a later event shows, so a resync that ends with such an accept last would leave the model's `STATUS.resync_active` set. `resync_drop_status` keeps its drops in the decided case. In that test the block keeps 48 pending events and drops the others, as the model decides. |
-| An overwritten window can have an open form | The Copy timing section gives no copy edge, so an event whose window is first overwritten at or after the earliest edge at which it can be copied (its accept, or the last beat that leaves it fewer than 16 older events pending) and before its header beat first appears may be sent in either form. The C model marks such an event open, and the top-level testbench then follows the form sent and checks its words. `readout_harsh` has 117 such events and `readout_lifetime` 30. The `readout_overwrite` tests keep every overwrite outside that span and fail on an open event. |
+| The C model does not follow the copy schedule yet | The Copy timing and Busy and drops sections give the copy edge of every event, the drop of every accept and busy from the ring lifetime on every edge, and the readout unit testbench follows them edge by edge. The C model still decides a drop at its third edge only with fewer than 32 older events pending (kept), or after 64 edges without a fetch with every older window in the ring (dropped from 48 older events on), and learns the others from the event stream, so a resync that ends with such an accept last would leave the model's `STATUS.resync_active` set. `resync_drop_status` keeps its drops in the decided case. |
+| The C model leaves some forms open | The model marks an event open when its window is first overwritten at or after the earliest edge at which it can be copied and before its header beat first appears, although the Copy timing section fixes its form from the copy edge. The top-level testbench then follows the form sent and checks its words. `readout_harsh` has 117 such events and `readout_lifetime` 30. The `readout_overwrite` tests keep every overwrite outside that span and fail on an open event. The model checks busy from the ring lifetime only for the event behind a full derandomizer and once every pending window is within the lifetime, not on every edge. |
