@@ -622,7 +622,7 @@ from zero, and ``φ_r = (18 q + r − 4) mod 72``:
    :header-rows: 1
 
    * - Sum
-     - Value, before saturation
+     - Value
    * - ET
      - ``(Σ_r Y_r + 64) >> 7``, 24 bits unsigned
    * - HT
@@ -634,8 +634,9 @@ from zero, and ``φ_r = (18 q + r − 4) mod 72``:
      - ``floor((−Σ_r S[φ_r] × Y_r + 2^16) / 2^17)``, 24 bits two's complement
 
 Each sum word carries the value in bits 23:0, zero in bits 30:24 and a saturation flag in bit
-31. The flag is set when a contributing tower or jet is saturated. The value is not clamped,
-because no sum can leave its 24 bits on the 18 × 28 core towers of a chip:
+31. The flag of ET, MEx and MEy is set when a contributing tower is saturated, and the flag of HT
+when a contributing jet has ``sat9`` set. Only a saturated contribution sets a flag. The value is
+never clamped, because no sum can leave its 24 bits on the 18 × 28 core towers of a chip:
 
 .. list-table:: Largest sums
    :header-rows: 1
@@ -653,9 +654,11 @@ because no sum can leave its 24 bits on the 18 × 28 core towers of a chip:
      - 516,088, with ``|C[φ]|`` and ``|S[φ]|`` bounded by 1024
      - −8,388,608 to 8,388,607
 
-The energy sums unit (``l1c_energy_sums``) computes these bounds from the tower and jet formats
-and the grid, and stops elaboration with an error when one of them no longer fits its field. A
-larger grid or a wider format therefore needs a clamp before it builds.
+The energy sums unit (``l1c_energy_sums``) computes these bounds at elaboration from the grid and
+the formats: ET from every core tower at ``T = 2 × (2^16 − 1)`` with the rounding above, HT from
+every jet slot at ``ET = 0xFFF``, and MEx and MEy from the same towers with a coefficient of 1024.
+Elaboration stops with an error when the ET or HT bound reaches 2^24 or the MEx and MEy bound
+reaches 2^23. A larger grid or a wider format therefore needs a clamp before it builds.
 
 Sort order
 ~~~~~~~~~~
