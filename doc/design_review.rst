@@ -27,12 +27,12 @@ names in ``make test``.
        crossing serial and are read with the consumer's own tag. Every store has a serial-match
        assertion.
      - The serial-match assertions of the jet finder's ρ store, the merge sorters' ρ stores, the
-       energy sums' tower store and HT input, and the framer's stores, on in every top-level
-       test, with ρ different on every crossing in ``pileup_short``. ``pileup_iso`` compares
-       every e/γ and τ isolation flag with the model and with the testbench's own evaluation,
-       and fails unless some flags would flip with the ρ of the previous or next crossing. The
-       ``sums_q*`` tests and every pileup test compare words 7 and 8 of every crossing with the
-       model, and HT changes from crossing to crossing there.
+       energy sums' tower store and HT input, and the framer's five input stores, on for every
+       read in every top-level test, with ρ different on every crossing in ``pileup_short``.
+       ``pileup_iso`` compares every e/γ and τ isolation flag with the model and with the
+       testbench's own evaluation, and fails unless some flags would flip with the ρ of the
+       previous or next crossing. The ``sums_q*`` tests and every pileup test compare words 7
+       and 8 of every crossing with the model, and HT changes from crossing to crossing there.
    * - 2
      - With every tower saturated, each core site has an equal tower in its strict half, so no
        chip reports any object. Three equal towers at (10,12), (9,13) and (10,14) gave two

@@ -744,6 +744,14 @@ first header after reset carries zero in the CRC field.
 ``tx_valid_o`` is set on every word of a frame. It is clear in reset, before the first frame
 after reset, and during the idle gap at alignment, which is shorter than one frame.
 
+Every frame carries the objects, the sums and the link status of its own crossing. Reset clears
+every unit together and drops the crossings in flight. A frame cut by reset is not finished, and
+the next frame is that of the first crossing read after reset. Every crossing that the read
+timebase reads after reset passes whole through every unit, so no frame lacks an input, before
+the first alignment and after it alike. A class without candidates in a crossing is sent as
+twelve zero object words, and a crossing without a contributing tower or jet has sums of zero with
+clear flags.
+
 A crossing read with ``aligned`` clear (see Alignment) still gets a full frame at its slot, with
 its crossing number and serial in the header and the CRC of the previous frame. Words 1 to 8 are
 zero. Its link quality word has every lane missing and no CRC error, aligned clear, the realign

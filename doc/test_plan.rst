@@ -127,7 +127,13 @@ Features and targets
      - ``sum_saturated_flag``
    * - Output framing, CRC and link quality word
      - ``l1c_out_framer``, every top-level test
-     - none, every frame is compared with the model
+     - ``frame_sent_not_aligned``, and every frame is compared with the model
+   * - Every input of every frame, with the serial-match assertion of each result store on every
+       read the store's reader takes
+     - ``l1c_out_framer``, ``l1c_energy_sums``, ``l1c_jet_finder``, ``l1c_merge_sort``, every
+       top-level test
+     - ``store_missed_before_first_write``, the one miss allowed, which only the energy sums
+       store may take
    * - Fixed latency of 32 cycles, independent of skew and occupancy
      - every top-level test (checked on every crossing), ``links``, ``saturated``
      - ``skew_zero``, ``skew_sixteen``
@@ -478,6 +484,13 @@ and they are tested in the same way: alone, in mid-traffic, followed by an acces
        ``l1c_merge_sort``, ``l1c_energy_sums``, ``l1c_spy``
      - ``reset_during_readout``, ``apb_access_first_cycle_after_reset``,
        ``spy_reset_while_capturing``
+   * - A crossing cut by reset: the frame on the lanes is cut, and a unit whose input bus runs on
+       through reset drops the crossing, so that the energy sums store misses the crossing's jets
+       before its first write
+     - ``spy_reset`` and ``rates_reset`` for the frame, ``l1c_merge_sort`` and
+       ``l1c_energy_sums`` for the units, whose testbenches keep the bus running through reset
+     - ``frame_cut_by_reset``, ``merge_crossing_cut_by_reset``,
+       ``store_missed_before_first_write``
    * - Resync by fast command and by ``CONTROL.resync`` under traffic
      - ``commands``, ``spy_resync``, ``resync_queued``, ``orbit_change``, ``l1c_readout``,
        ``l1c_ctrl``. The frames read in the first 20 edges after a resync are compared with the
@@ -734,6 +747,20 @@ then showed, so they confirm a case at the ports rather than a condition inside 
    * - ``sum_saturated_flag``
      - ``l1c_energy_sums_checker``
      - a sum word carries its saturation flag
+   * - ``merge_crossing_cut_by_reset``
+     - ``l1c_merge_sort_checker``
+     - the last beat of a crossing whose first beat came before reset ended passes, and no
+       objects are sent for it
+   * - ``store_missed_before_first_write``
+     - ``l1c_serial_store_checker``
+     - a store that allows it (the energy sums store) misses a read before its first write after
+       reset
+   * - ``frame_sent_not_aligned``
+     - ``l1c_out_framer_checker``
+     - the header of a crossing read with ``aligned`` clear is sent
+   * - ``frame_cut_by_reset``
+     - ``l1c_out_framer_checker``
+     - reset is asserted while words 1 to 8 of a frame are on the lanes
    * - ``l1a_window_1``, ``l1a_window_2``, ``l1a_window_3``, ``l1a_window_4``,
        ``l1a_window_5``
      - ``l1c_readout_checker``

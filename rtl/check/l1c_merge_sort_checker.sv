@@ -229,6 +229,11 @@ module l1c_merge_sort_checker
   merge_twelve_sent :
   cover property (@(posedge clk_i) disable iff (!rst_ni) objects_valid_i && &sent);
 
+  // A crossing whose first beat came before reset ended is not sent
+  merge_crossing_cut_by_reset :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      cand_valid_i && cand_beat_i == LastBeat && !open_q);
+
 endmodule
 
 bind l1c_merge_sort l1c_merge_sort_checker #(

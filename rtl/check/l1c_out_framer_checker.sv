@@ -30,10 +30,22 @@ module l1c_out_framer_checker
   logic lanes_agree;
   logic headers_good;
   logic idle_zero;
+  logic mid_frame;
+  // Starts clear in every simulation, because reset cannot clear it and keep its meaning
+  /* verilator lint_off PROCASSINIT */
+  logic clocked_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
   assign tx_crossing = tx_data_i[0][HdrCrossingLsb+:CrossingWidth];
   assign lanes_agree = tx_valid_i == {OutputLanes{tx_valid_i[0]}} &&
       tx_ctrl_i == {OutputLanes{tx_ctrl_i[0]}};
+
+  assign mid_frame = in_frame_q && word_q < LastWord;
+
+  // Mark the first edge, whose past value is not a sampled one
+  always_ff @(posedge clk_i) begin
+    clocked_q <= 1'b1;
+  end
 
   // Compare the header fields and idle words of every lane
   always_comb begin
@@ -135,6 +147,14 @@ module l1c_out_framer_checker
       tx_valid_i[0] && tx_ctrl_i[0] && tx_aligned_q && header_aligned_q &&
       cycles_since_header == BeatsPerCrossing |->
       tx_crossing == header_crossing_q + 1'b1 || tx_crossing == '0);
+
+  // Frames of crossings read while not aligned, and a frame cut by reset
+  frame_sent_not_aligned :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      tx_valid_i[0] && tx_ctrl_i[0] && !tx_aligned_q);
+
+  frame_cut_by_reset :
+  cover property (@(posedge clk_i) clocked_q && $past(rst_ni && mid_frame) && !rst_ni);
 
 endmodule
 

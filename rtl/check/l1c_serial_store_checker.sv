@@ -3,8 +3,7 @@
 module l1c_serial_store_checker
   import l1c_pkg::*;
 #(
-    parameter bit MissUntilWritten = 1'b0,
-    parameter bit MayMiss          = 1'b0
+    parameter bit MissUntilWritten = 1'b0
 ) (
     input logic    clk_i,
     input logic    rst_ni,
@@ -28,14 +27,18 @@ module l1c_serial_store_checker
   // Every read finds the serial it asks for
   serial_match :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      read_i && !MayMiss && (written_q || !MissUntilWritten) |-> read_hit_i)
+      read_i && (written_q || !MissUntilWritten) |-> read_hit_i)
   else $error("l1c_serial_store: read of serial %0d missed", read_serial_i);
+
+  // Allowed miss before the first write
+  store_missed_before_first_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      read_i && MissUntilWritten && !written_q && !read_hit_i);
 
 endmodule
 
 bind l1c_serial_store l1c_serial_store_checker #(
-    .MissUntilWritten(MissUntilWritten),
-    .MayMiss         (MayMiss)
+    .MissUntilWritten(MissUntilWritten)
 ) u_serial_store_checker (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),

@@ -5,11 +5,9 @@ module l1c_serial_store
 #(
     parameter  int unsigned IndexBits        = 1,
     parameter  int unsigned Width            = 1,
-    // Set where a crossing cut by reset is never written, so reads before the first write may miss
+    // Set where the first crossing read after reset may have been cut by reset and never written
     /* verilator lint_off UNUSEDPARAM */
     parameter  bit          MissUntilWritten = 1'b0,
-    // Set where the writer may skip a crossing, so any read may miss
-    parameter  bit          MayMiss          = 1'b0,
     /* verilator lint_on UNUSEDPARAM */
     // Set where a crossing may be read in the cycle it is written
     parameter  bit          Bypass           = 1'b0,

@@ -113,8 +113,8 @@ module l1c_out_framer
     end
   end
 
-  // Keep every input by serial. Jets and link status arrive for every crossing, while e/γ, τ and
-  // sums may skip one, which then reads as zeros.
+  // Keep every input by serial. Every input arrives for every crossing read after reset, and the
+  // bound checker of each store flags a miss, which reads as zeros.
   l1c_serial_store #(
       .IndexBits(JetStoreBits),
       .Width    (ObjectBits)
@@ -132,8 +132,7 @@ module l1c_out_framer
 
   l1c_serial_store #(
       .IndexBits(ClusterStoreBits),
-      .Width    (ObjectBits),
-      .MayMiss  (1'b1)
+      .Width    (ObjectBits)
   ) u_egamma_store (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -148,8 +147,7 @@ module l1c_out_framer
 
   l1c_serial_store #(
       .IndexBits(ClusterStoreBits),
-      .Width    (ObjectBits),
-      .MayMiss  (1'b1)
+      .Width    (ObjectBits)
   ) u_tau_store (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -166,7 +164,6 @@ module l1c_out_framer
   l1c_serial_store #(
       .IndexBits(SumsStoreBits),
       .Width    (SumsBits),
-      .MayMiss  (1'b1),
       .Bypass   (1'b1)
   ) u_sums_store (
       .clk_i         (clk_i),

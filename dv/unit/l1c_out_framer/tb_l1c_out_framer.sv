@@ -41,9 +41,6 @@ module tb_l1c_out_framer;
   objects_t egamma_of[Crossings];
   objects_t tau_of[Crossings];
   logic [3:0][31:0] sums_of[Crossings];
-  bit egamma_sent[Crossings];
-  bit tau_sent[Crossings];
-  bit sums_sent[Crossings];
   lane_status_t [InputLanes-1:0] lanes_of[Crossings];
   logic realign_of[Crossings];
   frame_t frame_of[Crossings];
@@ -189,9 +186,6 @@ module tb_l1c_out_framer;
       egamma_of[serial] = draw_objects();
       tau_of[serial] = draw_objects();
       sums_of[serial] = {$urandom(), $urandom(), $urandom(), $urandom()};
-      egamma_sent[serial] = $urandom_range(0, 4) != 0;
-      tau_sent[serial] = $urandom_range(0, 4) != 0;
-      sums_sent[serial] = $urandom_range(0, 4) != 0;
       for (int lane = 0; lane < InputLanes; lane++) begin
         lanes_of[serial][lane] = lane_status_t'($urandom_range(0, 2));
       end
@@ -216,18 +210,12 @@ module tb_l1c_out_framer;
     // Inputs arrive at their own times after the header beat
     for (int serial = 0; serial < Crossings; serial++) begin
       plan_once(jets_at, first_edge[serial] + JetOffset, serial, "jet");
-      if (egamma_sent[serial]) begin
-        plan_once(egamma_at, first_edge[serial] + 64'($urandom_range(
-                  ClusterOffsetMin, ClusterOffsetMax)), serial, "e/gamma");
-      end
-      if (tau_sent[serial]) begin
-        plan_once(tau_at, first_edge[serial] + 64'($urandom_range(ClusterOffsetMin, ClusterOffsetMax
-                  )), serial, "tau");
-      end
-      if (sums_sent[serial]) begin
-        plan_once(sums_at, first_edge[serial] + 64'($urandom_range(SumsOffsetMin, SumsOffsetMax)),
-                  serial, "sums");
-      end
+      plan_once(egamma_at, first_edge[serial] + 64'($urandom_range(
+                ClusterOffsetMin, ClusterOffsetMax)), serial, "e/gamma");
+      plan_once(tau_at, first_edge[serial] + 64'($urandom_range(ClusterOffsetMin, ClusterOffsetMax
+                )), serial, "tau");
+      plan_once(sums_at, first_edge[serial] + 64'($urandom_range(SumsOffsetMin, SumsOffsetMax)),
+                serial, "sums");
       // Link status comes with the next header beat
       plan_once(status_at,
                 serial + 1 < Crossings ? first_edge[serial+1] : first_edge[serial] + FrameEdges,
@@ -245,8 +233,8 @@ module tb_l1c_out_framer;
     for (int serial = 0; serial < Crossings; serial++) begin
       // Crossings read while not aligned carry no objects and no sums
       lane_objects[0] = aligned_of[serial] ? jets_of[serial] : '0;
-      lane_objects[1] = aligned_of[serial] && egamma_sent[serial] ? egamma_of[serial] : '0;
-      lane_objects[2] = aligned_of[serial] && tau_sent[serial] ? tau_of[serial] : '0;
+      lane_objects[1] = aligned_of[serial] ? egamma_of[serial] : '0;
+      lane_objects[2] = aligned_of[serial] ? tau_of[serial] : '0;
       quality = '0;
       for (int lane = 0; lane < InputLanes; lane++) begin
         quality[2*lane]   = lanes_of[serial][lane].missing;
@@ -268,10 +256,10 @@ module tb_l1c_out_framer;
             lane_objects[lane][2*word-1], lane_objects[lane][2*word-2]
           };
         end
-        frame_of[serial][lane][7] = aligned_of[serial] && sums_sent[serial] ?
-            {sums_of[serial][1], sums_of[serial][0]} : '0;
-        frame_of[serial][lane][8] = aligned_of[serial] && sums_sent[serial] ?
-            {sums_of[serial][3], sums_of[serial][2]} : '0;
+        frame_of[serial][lane][7] = aligned_of[serial] ? {sums_of[serial][1], sums_of[serial][0]} :
+            '0;
+        frame_of[serial][lane][8] = aligned_of[serial] ? {sums_of[serial][3], sums_of[serial][2]} :
+            '0;
         frame_of[serial][lane][9] = quality;
         for (int word = 0; word < PayloadWords; word++) begin
           previous[lane][word] = frame_of[serial][lane][word+1];

@@ -45,8 +45,10 @@ above, or at any size with `ForceMacros`, as for the lane elastic buffers). The 
 stays a flop array outside the wrappers. Per-crossing results that wait for a later stage (the ρ
 of the jet finder and of the merge sorters, the towers of the energy sums and the five inputs of
 the framer) sit in `l1c_serial_store`, which indexes an `l1c_ram_dp` by the low bits of the
-crossing serial and carries a bound serial-match assertion. The framer's sums store also passes a
-write through to a read of the same cycle.
+crossing serial and carries a bound serial-match assertion, which fires on any read that misses.
+The energy sums store alone may miss a read before its first write after reset, which happens
+only when its tower bus runs on through reset, as in its unit testbench. The framer's sums store
+also passes a write through to a read of the same cycle.
 
 The C register header is `sw/l1c_regs.h`.
 
