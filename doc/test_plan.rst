@@ -471,7 +471,8 @@ Error cases
      - ``l1c_ctrl``
      - The testbench checks the event number that the accept carries to the readout and the
        ``EVENT_COUNT`` and ``ORBIT_COUNT`` reads after it. The checker ``l1c_ctrl_checker``
-       asserts that every accept carries the count before its own step
+       asserts that every accept carries the count before its own step, and that the accepts
+       are numbered one by one from each counter reset, dropped ones included
 
 
 Resets

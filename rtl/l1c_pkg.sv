@@ -8,6 +8,10 @@ package l1c_pkg;
   localparam int unsigned CrossingWidth = 12;
   localparam int unsigned SerialWidth = 16;
   localparam int unsigned OrbitLengthDefault = 3564;
+  localparam int unsigned OrbitCountWidth = 32;
+
+  // Fast commands
+  localparam int unsigned FcWordWidth = 8;
 
   // Build geometry
   //
@@ -36,6 +40,7 @@ package l1c_pkg;
   localparam int unsigned RowsPerGroup = 3;
   localparam int unsigned TowersPerBeat = RowsPerGroup * Columns;
   localparam int unsigned GlobalPhiPositions = 72;
+  localparam int unsigned QuadrantWidth = 2;
 
   // Core positions
   localparam int unsigned CorePositionWidth = $clog2((CoreRows > CoreColumns) ? CoreRows :
@@ -107,6 +112,11 @@ package l1c_pkg;
   localparam int unsigned BeatsPerRecord = RecordWidth / AxisWidth;
   localparam int unsigned EventNumberWidth = 24;
 
+  // Readout window register fields
+  localparam int unsigned WindowFieldWidth = 3;
+  localparam int unsigned WindowLengthLsb = 0;
+  localparam int unsigned WindowPreLsb = 4;
+
   // Spy buffer
   localparam int unsigned SpyRows = SpyCrossings * BeatsPerCrossing;
 
@@ -119,6 +129,7 @@ package l1c_pkg;
   // Configuration bus and the units that answer it
   localparam int unsigned CfgAddrWidth = 16;
   localparam int unsigned CfgDataWidth = 32;
+  localparam int unsigned ApbStrbWidth = CfgDataWidth / 8;
   localparam int unsigned CfgUnits = 8;
   localparam int unsigned CfgLinkRx = 0;
   localparam int unsigned CfgTowerCal = 1;
@@ -132,6 +143,7 @@ package l1c_pkg;
   typedef logic [CrossingWidth-1:0] crossing_t;
   typedef logic [SerialWidth-1:0] serial_t;
   typedef logic [BeatWidth-1:0] beat_t;
+  typedef logic [QuadrantWidth-1:0] quadrant_t;
 
   // Crossing tag carried by every beat of the trigger path
   typedef struct packed {

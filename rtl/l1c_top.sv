@@ -17,8 +17,8 @@ module l1c_top
     output logic [OutputLanes-1:0][LaneWordWidth-1:0] tx_data_o,
 
     // Fast commands
-    input logic       fc_valid_i,
-    input logic [7:0] fc_word_i,
+    input logic                   fc_valid_i,
+    input logic [FcWordWidth-1:0] fc_word_i,
 
     // Readout
     output logic                 busy_o,
@@ -33,7 +33,7 @@ module l1c_top
     input  logic                    pwrite_i,
     input  logic [CfgAddrWidth-1:0] paddr_i,
     input  logic [CfgDataWidth-1:0] pwdata_i,
-    input  logic [             3:0] pstrb_i,
+    input  logic [ApbStrbWidth-1:0] pstrb_i,
     output logic [CfgDataWidth-1:0] prdata_o,
     output logic                    pready_o,
     output logic                    pslverr_o

@@ -15,11 +15,10 @@ module l1c_readout_formal
     input crossing_t                    orbit_length_i,
 
     // Fast commands
-    input logic             l1a_i,
-    input crossing_t        l1a_crossing_i,
-    input logic      [31:0] orbit_count_i,
-    input logic             counter_reset_i,
-    input logic             readout_enable_i,
+    input logic                            l1a_i,
+    input crossing_t                       l1a_crossing_i,
+    input logic      [OrbitCountWidth-1:0] orbit_count_i,
+    input logic                            counter_reset_i,
 
     // Crossing records
     input logic                                           record_valid_i,
@@ -63,9 +62,6 @@ module l1c_readout_formal
   assign fc.l1a_crossing = l1a_crossing_i;
   assign fc.event_number = event_number_q;
   assign fc.orbit_count = orbit_count_i;
-  assign fc.resync = 1'b0;
-  assign fc.counter_reset = counter_reset_i;
-  assign fc.readout_enable = readout_enable_i;
 
   assign record.valid = record_valid_i;
   assign record.serial = record_serial_i;

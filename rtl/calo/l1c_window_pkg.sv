@@ -34,11 +34,6 @@ package l1c_window_pkg;
   typedef logic [Sum9Width-1:0] sum9_t;
   typedef logic [Sum5Width-1:0] sum5_t;
 
-  // Quadrant of the chip in phi
-  localparam int unsigned QuadrantWidth = 2;
-
-  typedef logic [QuadrantWidth-1:0] quadrant_t;
-
   // One tower of a row
   typedef struct packed {
     total_t total;

@@ -26,6 +26,7 @@ module l1c_ctrl_checker
     input logic                                                        refused_i,
     input logic                                                        drained_i,
     input logic                                                        resync_i,
+    input logic                                                        counter_reset_i,
     input logic                                                        rate_close_i,
     input logic          [    CtrlCounters-1:0][ErrorCounterWidth-1:0] counter_i,
     input logic          [    CtrlCounters-1:0]                        count_i,
@@ -163,11 +164,27 @@ module l1c_ctrl_checker
   apb_error_response :
   cover property (@(posedge clk_i) disable iff (!rst_ni) pready_i && pslverr_i);
 
+  // Starts clear in every simulation, because reset cannot clear it and keep its meaning
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  // Mark the first sampled reset, so a past value from before the first edge never counts
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) reset_seen_q <= 1'b1;
+  end
+
   apb_access_first_cycle_after_reset :
-  cover property (@(posedge clk_i) $past(!rst_ni) && rst_ni && psel_i && !penable_i);
+  cover property (@(posedge clk_i) reset_seen_q && $past(
+      !rst_ni
+  ) && rst_ni && psel_i && !penable_i);
 
   reset_during_readout :
-  cover property (@(posedge clk_i) $past(rst_ni) && !rst_ni && $past(readout_enable_i));
+  cover property (@(posedge clk_i) reset_seen_q && $past(
+      rst_ni
+  ) && !rst_ni && $past(
+      readout_enable_i
+  ));
 
   // Counts arrive a fixed number of edges after the strobe at the ports
   count_latency :
@@ -186,6 +203,19 @@ module l1c_ctrl_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) l1a_i |-> event_number_i == $past(
       event_count_i
   ));
+
+  // Number accepts in order from each counter reset, dropped ones included
+  logic [EventNumberWidth-1:0] expected_number_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) expected_number_q <= '0;
+    else if (counter_reset_i) expected_number_q <= '0;
+    else if (l1a_i) expected_number_q <= expected_number_q + 1'b1;
+  end
+
+  accepts_numbered_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      l1a_i |-> event_number_i == expected_number_q);
 
   // Control error counters at saturation, then cleared by a write
   for (genvar counter = 0; counter < CtrlCounters; counter++) begin : g_counter
@@ -242,6 +272,7 @@ bind l1c_ctrl l1c_ctrl_checker u_checker (
     .refused_i       (refused),
     .drained_i       (fc.drained),
     .resync_i        (fc.resync),
+    .counter_reset_i (fc.counter_reset),
     .rate_close_i    (u_rate_counters.close),
     .counter_i       (u_regs.counter_q),
     .count_i         (count),

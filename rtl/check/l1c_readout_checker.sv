@@ -15,7 +15,6 @@ module l1c_readout_checker
 
     // Accepts
     input logic          l1a_i,
-    input logic          counter_reset_i,
     input logic          kept_i,
     input event_number_t event_number_i,
 
@@ -140,17 +139,6 @@ module l1c_readout_checker
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) level_busy_i |-> busy_i)
   else $error("level busy not on the busy output");
-
-  // Number accepts in order, dropped ones included
-  event_number_t expected_count_q;
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) expected_count_q <= '0;
-    else if (counter_reset_i) expected_count_q <= '0;
-    else if (l1a_i) expected_count_q <= expected_count_q + 1'b1;
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) l1a_i |-> event_number_i == expected_count_q)
-  else $error("event number does not follow the accepts");
 
   // Send kept events in accept order
   event_number_t order_q[OrderDepth];
@@ -322,7 +310,6 @@ bind l1c_readout l1c_readout_checker u_readout_checker (
     .tdata_i             (m_axis_tdata_o),
     .tlast_i             (m_axis_tlast_o),
     .l1a_i               (fc.l1a),
-    .counter_reset_i     (fc.counter_reset),
     .kept_i              (kept),
     .event_number_i      (fc.event_number),
     .push_i              (push),

@@ -157,8 +157,22 @@ module l1c_spy_checker
   spy_read_refused_while_settling :
   cover property (@(posedge clk_i) disable iff (!rst_ni) refused_read_i && settling_i);
 
+  // Starts clear in every simulation, because reset cannot clear it and keep its meaning
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  // Mark the first sampled reset, so a past value from before the first edge never counts
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) reset_seen_q <= 1'b1;
+  end
+
   spy_reset_while_capturing :
-  cover property (@(posedge clk_i) $past(rst_ni) && !rst_ni && $past(state_i) == StateCapturing);
+  cover property (@(posedge clk_i) reset_seen_q && $past(
+      rst_ni
+  ) && !rst_ni && $past(
+      state_i
+  ) == StateCapturing);
 
 endmodule
 

@@ -74,6 +74,7 @@ module l1c_ctrl
   logic          [    CtrlCounters-1:0] count;
   logic                                 bank_flip;
   logic          [EventNumberWidth-1:0] event_number;
+  logic                                 enabled_q;
   logic                                 busy_q;
 
   // Collect the read data of every unit
@@ -220,12 +221,16 @@ module l1c_ctrl
 
   assign local_rdata = regs_rdata | rate_rdata;
 
-  // Raise busy in reset and whenever accepts cannot be served
+  // Raise busy in reset and whenever accepts cannot be served. Busy rises one edge after the
+  // readout is disabled and falls two edges after it is enabled.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      busy_q <= 1'b1;
+      enabled_q <= 1'b0;
+      busy_q    <= 1'b1;
     end else begin
-      busy_q <= resync_active || !readout_enable || phase_error || !bc0_seen || fc.busy;
+      enabled_q <= readout_enable;
+      busy_q <= resync_active || !readout_enable || !enabled_q || phase_error || !bc0_seen ||
+          fc.busy;
     end
   end
 
@@ -250,6 +255,5 @@ module l1c_ctrl
   assign fc.orbit_count = l1a_orbit;
   assign fc.resync = resync;
   assign fc.counter_reset = counter_reset;
-  assign fc.readout_enable = readout_enable;
 
 endmodule

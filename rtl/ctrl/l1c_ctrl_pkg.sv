@@ -3,15 +3,7 @@
 package l1c_ctrl_pkg;
   import l1c_pkg::*;
 
-  // Fields that the readout package repeats, because each unit is synthesized from its own area
-  localparam int unsigned WindowLengthLsb = 0;
-  localparam int unsigned WindowPreLsb = 4;
-  localparam int unsigned WindowFieldWidth = 3;
-  localparam int unsigned OrbitCountWidth = 32;
-  localparam int unsigned QuadrantWidth = 2;
-
   // Fast-command code word
-  localparam int unsigned FcWordWidth = 8;
   localparam int unsigned FcBitP1 = 0;
   localparam int unsigned FcBitP2 = 1;
   localparam int unsigned FcBitBc0 = 2;
@@ -31,7 +23,6 @@ package l1c_ctrl_pkg;
   // APB access
   localparam int unsigned ApbAddrWidth = 16;
   localparam int unsigned ApbDataWidth = 32;
-  localparam int unsigned ApbStrbWidth = ApbDataWidth / 8;
 
   // Register fields
   localparam int unsigned ControlReadoutEnable = 0;

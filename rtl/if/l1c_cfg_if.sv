@@ -4,18 +4,18 @@ interface l1c_cfg_if;
   import l1c_pkg::*;
 
   // Register access, one cycle wide; each unit returns read data on its own port one cycle later
-  logic                    valid;
-  logic                    write;
-  logic [CfgAddrWidth-1:0] addr;
-  logic [CfgDataWidth-1:0] wdata;
-  logic                    bank;
+  logic                         valid;
+  logic                         write;
+  logic      [CfgAddrWidth-1:0] addr;
+  logic      [CfgDataWidth-1:0] wdata;
+  logic                         bank;
 
   // Block-wide settings
-  logic [1:0]              quadrant;
-  logic                    eta_side;
-  crossing_t               orbit_length;
-  logic                    realign;
-  logic                    switch_request;
+  quadrant_t                    quadrant;
+  logic                         eta_side;
+  crossing_t                    orbit_length;
+  logic                         realign;
+  logic                         switch_request;
 
   modport ctrl(
       output valid,

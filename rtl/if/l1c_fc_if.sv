@@ -3,17 +3,16 @@
 interface l1c_fc_if;
   import l1c_pkg::*;
 
-  logic      l1a;
-  crossing_t l1a_crossing;
-  logic [EventNumberWidth-1:0] event_number;
-  logic [31:0] orbit_count;
-  logic      resync;
-  logic      counter_reset;
-  logic      readout_enable;
-  logic      busy;
-  logic      drained;
-  logic      dropped;
-  logic      event_sent;
+  logic                             l1a;
+  crossing_t                        l1a_crossing;
+  logic      [EventNumberWidth-1:0] event_number;
+  logic      [ OrbitCountWidth-1:0] orbit_count;
+  logic                             resync;
+  logic                             counter_reset;
+  logic                             busy;
+  logic                             drained;
+  logic                             dropped;
+  logic                             event_sent;
 
   modport ctrl(
       output l1a,
@@ -22,7 +21,6 @@ interface l1c_fc_if;
       output orbit_count,
       output resync,
       output counter_reset,
-      output readout_enable,
       input busy,
       input drained,
       input dropped,
@@ -33,9 +31,6 @@ interface l1c_fc_if;
       input l1a_crossing,
       input event_number,
       input orbit_count,
-      input resync,
-      input counter_reset,
-      input readout_enable,
       output busy,
       output drained,
       output dropped,

@@ -18,7 +18,7 @@ module l1c_readout
 
   // Inputs the readout does not use
   logic unused_inputs;
-  assign unused_inputs = ^{cfg.bank, cfg.realign, cfg.switch_request, fc.resync, fc.counter_reset};
+  assign unused_inputs = ^{cfg.bank, cfg.realign, cfg.switch_request};
 
   // Settings and counters
   logic [LatencyWidth-1:0] latency;
@@ -227,7 +227,6 @@ module l1c_readout
   l1c_readout_busy u_busy (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
-      .readout_enable_i     (fc.readout_enable),
       .high_i               (high),
       .low_i                (low),
       .kept_i               (kept),

@@ -7,7 +7,6 @@ module l1c_readout_busy
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                  readout_enable_i,
     input logic [LevelWidth-1:0] high_i,
     input logic [LevelWidth-1:0] low_i,
 
@@ -63,7 +62,7 @@ module l1c_readout_busy
       level_busy_q <= level_busy_d;
       lifetime_q <= accept_behind_i || queue_behind_i || (oldest_valid_i && !oldest_no_record_i &&
           (oldest_overwritten_i || (!behind[SerialWidth-1] && behind >= serial_t'(LifetimeLimit))));
-      busy_q <= level_busy_d || lifetime_q || !readout_enable_i;
+      busy_q <= level_busy_d || lifetime_q;
       drained_q <= pending_d == '0;
     end
   end

@@ -24,14 +24,9 @@ package l1c_readout_pkg;
 
   // Register fields
   localparam int unsigned LatencyWidth = 9;
-  localparam int unsigned WindowFieldWidth = 3;
-  localparam int unsigned WindowLengthLsb = 0;
-  localparam int unsigned WindowPreLsb = 4;
   localparam int unsigned LevelWidth = 6;
   localparam int unsigned LevelLowLsb = 8;
   localparam int unsigned CounterWidth = 16;
-  localparam int unsigned OrbitCountWidth = 32;
-  localparam int unsigned QuadrantWidth = 2;
   localparam int unsigned PendingWidth = 7;
   localparam logic [LatencyWidth-1:0] LatencyReset = 9'd128;
   localparam logic [WindowFieldWidth-1:0] LengthReset = 3'd5;
@@ -63,7 +58,6 @@ package l1c_readout_pkg;
 
   typedef logic [EventNumberWidth-1:0] event_number_t;
   typedef logic [WindowFieldWidth-1:0] window_field_t;
-  typedef logic [QuadrantWidth-1:0] quadrant_t;
   typedef logic [RecordWidth-1:0] record_t;
   typedef logic [AxisWidth-1:0] beat_data_t;
 

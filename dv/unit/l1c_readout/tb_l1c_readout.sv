@@ -308,9 +308,7 @@ module tb_l1c_readout;
   bit check_levels_loose = 1'b0;
   bit level_model = 1'b0;
   bit level_model_q = 1'b0;
-  bit enable_q = 1'b0;
   bit reset_q = 1'b0;
-  bit reset_seen = 1'b0;
   bit check_drained = 1'b0;
   bit check_never_busy = 1'b0;
   int peak_outstanding = 0;
@@ -548,8 +546,7 @@ module tb_l1c_readout;
 
     // Outputs that follow the previous edge
     if (reset_q && (m_axis_tvalid || !fc.busy)) fail("stream valid or busy low after reset");
-    if (reset_seen && !reset_q && !enable_q && !fc.busy) fail("busy low while readout is disabled");
-    if (!reset_q && check_levels_exact && fc.busy != (level_model_q || !enable_q))
+    if (!reset_q && check_levels_exact && fc.busy != level_model_q)
       fail($sformatf(
            "busy %0b, expected %0b (outstanding %0d)", fc.busy, level_model_q, outstanding()));
     if (!reset_q && check_levels_loose && accepts_while_busy == 0 && level_model_q && !fc.busy)
@@ -582,11 +579,9 @@ module tb_l1c_readout;
       fail($sformatf("busy under the accept model, %0d outstanding", outstanding()));
     if (outstanding() > peak_outstanding) peak_outstanding = outstanding();
 
-    reset_q  <= !rst_ni;
-    enable_q <= fc.readout_enable;
+    reset_q <= !rst_ni;
 
     if (!rst_ni) begin
-      reset_seen = 1'b1;
       expected_q.delete();
       in_flight = 1'b0;
       at_header = 1'b1;
@@ -604,10 +599,10 @@ module tb_l1c_readout;
       header_first = -1;
       latest_after = '{default: -1};
     end else begin
-      // Busy of this edge from the schedule, the level of the previous edge and the enable
+      // Busy of this edge from the schedule and the level of the previous edge
       schedule_step(cycle);
-      busy_expected = schedule_level || schedule_lifetime(cycle) || !enable_q;
-      if (schedule_lifetime(cycle) && !schedule_level && enable_q) lifetime_busy_edges++;
+      busy_expected = schedule_level || schedule_lifetime(cycle);
+      if (schedule_lifetime(cycle) && !schedule_level) lifetime_busy_edges++;
       if (!reset_q && fc.busy !== busy_expected)
         fail($sformatf("busy %0b, expected %0b from the schedule", fc.busy, busy_expected));
       if (fc.dropped !== drop_expected)
@@ -735,9 +730,8 @@ module tb_l1c_readout;
     if (cfg_rdata !== '0) fail("read data not zero after a write");
   endtask
 
-  // Settings change only while the readout is disabled
+  // Write the settings and read them back
   task automatic configure(int latency, int length, int pre, int high, int low);
-    fc.readout_enable <= 1'b0;
     tick(2);
     cfg_write(RegL1aLatency, unsigned'(latency));
     cfg_write(RegWindow, unsigned'(length) | (unsigned'(pre) << 4));
@@ -745,7 +739,6 @@ module tb_l1c_readout;
     cfg_read_check(RegL1aLatency, unsigned'(latency), "L1A_LATENCY");
     cfg_read_check(RegWindow, unsigned'(length) | (unsigned'(pre) << 4), "WINDOW");
     cfg_read_check(RegBusyLevels, unsigned'(high) | (unsigned'(low) << 8), "BUSY_LEVELS");
-    fc.readout_enable <= 1'b1;
     tick(2);
   endtask
 
@@ -856,7 +849,6 @@ module tb_l1c_readout;
                              bit run_source = 1'b1);
     source_start = start_serial;
     rst_ni <= 1'b0;
-    fc.readout_enable <= 1'b0;
     source_run = 1'b0;
     tick(cycles);
     epoch++;
@@ -877,7 +869,7 @@ module tb_l1c_readout;
     cfg_read_check(RegEventCount, '0, "EVENT_COUNT, a register of the control unit");
     cfg_read_check(RegCntL1a, '0, "CNT_L1A, a register of the control unit");
     check_counters(0, 0);
-    if (!fc.busy || !fc.drained) fail("busy low or drained low after reset");
+    if (!fc.drained) fail("drained low after reset");
     source_run = run_source;
   endtask
 
@@ -935,7 +927,6 @@ module tb_l1c_readout;
     fc.event_number = '0;
     fc.resync = 1'b0;
     fc.counter_reset = 1'b0;
-    fc.readout_enable = 1'b0;
     record.valid = 1'b0;
     record.serial = '0;
     record.crossing = '0;
@@ -1154,7 +1145,6 @@ module tb_l1c_readout;
     accept_age(latest_crossing - 1004);
     tick(20);
     if (expected_q[$].first_crossing != 1000) fail("window not on crossings 1000 to 1004");
-    fc.readout_enable <= 1'b0;
     tick(4);
     cfg.orbit_length <= 12'd200;
     cfg.quadrant <= 2'd1;
@@ -1171,7 +1161,6 @@ module tb_l1c_readout;
     cfg.orbit_length <= 12'd3564;
     cfg.quadrant <= 2'd2;
     cfg.eta_side <= 1'b1;
-    fc.readout_enable <= 1'b1;
     tick(4);
     check_counters(0, 0);
 

@@ -315,7 +315,6 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | Gate-level runs cover part of the units | The linked top has 1,418,476 cells, more than one Verilator build takes on this machine, so `make gls` is run with the units outside each group named in `GLS_RTL_UNITS`, which takes them from the elaborated RTL. On the netlists of this release (the `make synth` run of Synthesis), `jet_single` passed in Verilator (613 crossings, latency 32, every frame and event compared with the C model) with `l1c_ctrl`, `l1c_spy`, `l1c_out_framer`, `l1c_readout`, `l1c_link_rx`, `l1c_jet_sort` and `l1c_energy_sums` at gate level, and again with `l1c_cluster` and both `l1c_merge_sort` instances at gate level. The Icarus reset from X passed with the first group at gate level, with every control output known in reset and for 200 cycles after it (build 687 s at 3.7 GB, run 75 s at 1.4 GB). The first group's Verilator build ran with line counters, as `make gls` then did: its front end took 47 minutes at about 6 GB and its compile ran one job at a time, so the compile was finished by hand with more jobs after the Verilator process had been stopped, and the test was run by hand on the binary it left (12 s, 0.2 GB). The second group's build took 32 minutes at 6.2 GB without line counters (`COVERAGE=`), and its test 18 s at 0.1 GB, run by hand on the binary because the script had been stopped. `make gls` now builds without line counters and with four compile jobs (`GLS_BUILD_JOBS`). `l1c_tower_cal`, `l1c_pileup`, `l1c_jet_finder` and `l1c_window` have not passed a gate-level run. Their builds were made again with `make gls COVERAGE=`, the first three in one group and the window alone, beside layouts and a CI run, and the kernel ended both Verilator front ends when memory ran out: the group's at 8.4 GB after 175 minutes, most of them held while memory was short, and the window's first build at 4.7 GB. The window's second build was still in its front end when this list was written. Each of these builds needs most of the machine's memory, beside one layout at most. |
 | Halo sites of the window are undefined | The window does not clear the rows outside the crossing, so the sites of halo rows (chip rows 0 to 3 and 22 to 25) carry sums and maxima over towers of the beats before and after the crossing. The jet finder and the cluster finder read core sites only, and the window's unit testbench and checker check core sites only. |
 | The window's full-size synthesis predates its current parts | The figures of Synthesis are from the window before it was regrouped into register-bounded parts, took the quadrant and the η side through the configuration interface and dropped the clearing of rows outside the crossing. The window has not been synthesized at full size since, and neither has the linked top. The regrouping moves no register across a stage, so the fixed latency stays 32 cycles, and at the reduced geometry the whole window went from 63,159 cells (+558 ps) to 61,586 cells (+567 ps). |
-| Review findings left in the shared definitions | The readout modport of `l1c_fc_if` still carries `counter_reset` and `resync`, which the readout no longer uses, busy for a disabled readout is set both in the readout and in the control unit, the window field positions and the orbit count width are defined in both the control and the readout packages, and the quadrant width in the control, readout and window engine packages (each unit is synthesized from its own area), and `fc_word_i`, `pstrb_i` and the orbit count of `l1c_fc_if` have no named widths. A change to an interface or to `l1c_pkg.sv` re-synthesizes every unit, so these wait for the next change of the shared definitions. |
 | The reduced build differs in its registers | The lane and crossing fields of `SPY_ADDR` take the widths of the reduced build (3 and 4 bits), and the reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8), so that build does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
 | The sink service proof is bounded | `dv/formal/readout_serve.sby` is a bounded proof of 50 cycles. The other eight proofs are unbounded. |
 | The lane alignment proof's skew properties have no simulation form | They rest on the proof's lane model (offsets, lock and mask held, orbits at least 160 cycles apart). In simulation the checker tests the window membership, the 16 quiet cycles before the window and the start of the first aligned crossing instead. |
