@@ -113,12 +113,16 @@ module l1c_readout_formal
   count_t queue_index;
   logic order_data_ok;
 
-  assign last_response = (u_readout.u_copy.pending_valid_q && u_readout.u_copy.pending_last_q) ||
-      (u_readout.u_copy.response_valid_q && u_readout.u_copy.response_last_q);
-  assign copy_busy = u_readout.u_copy.state_q != CopyIdle || last_response;
-  assign allocated = u_readout.u_copy.alloc_pointer_q - u_readout.u_stream.sent_pointer_q;
-  assign done = u_readout.u_copy.done_pointer_q - u_readout.u_stream.sent_pointer_q;
-  assign loaded = u_readout.u_stream.load_pointer_q - u_readout.u_stream.sent_pointer_q;
+  assign last_response =
+      (u_readout.u_events.u_copy.pending_valid_q && u_readout.u_events.u_copy.pending_last_q) ||
+      (u_readout.u_events.u_copy.response_valid_q && u_readout.u_events.u_copy.response_last_q);
+  assign copy_busy = u_readout.u_events.u_copy.state_q != CopyIdle || last_response;
+  assign allocated =
+      u_readout.u_events.u_copy.alloc_pointer_q - u_readout.u_events.u_stream.sent_pointer_q;
+  assign done =
+      u_readout.u_events.u_copy.done_pointer_q - u_readout.u_events.u_stream.sent_pointer_q;
+  assign loaded =
+      u_readout.u_events.u_stream.load_pointer_q - u_readout.u_events.u_stream.sent_pointer_q;
   assign sent_index = u_readout.u_readout_flow_checker.sent_count_q -
       count_t'(!u_readout.u_readout_flow_checker.at_header_q);
   assign queue_index = sent_index + count_t'(allocated);
@@ -126,7 +130,7 @@ module l1c_readout_formal
   always_comb begin
     stages_valid = '0;
     for (int stage = 0; stage < AcceptStages; stage++) begin
-      stages_valid = stages_valid + count_t'(u_readout.u_accept.stage_q[stage].valid);
+      stages_valid = stages_valid + count_t'(u_readout.u_events.u_accept.stage_q[stage].valid);
     end
   end
 
@@ -143,8 +147,9 @@ module l1c_readout_formal
     order_data_ok = 1'b1;
 
     // Output register
-    if (u_readout.u_stream.tvalid_q && u_readout.u_readout_flow_checker.at_header_q && !holds_watch(
-            sent_index, u_readout.u_stream.tdata_q[EventNumberWidth-1:0]
+    if (u_readout.u_events.u_stream.tvalid_q && u_readout.u_readout_flow_checker.at_header_q &&
+        !holds_watch(
+            sent_index, u_readout.u_events.u_stream.tdata_q[EventNumberWidth-1:0]
         )) begin
       order_data_ok = 1'b0;
     end
@@ -155,8 +160,8 @@ module l1c_readout_formal
         index = sent_index + count_t'(offset);
         if (!holds_watch(
                 index,
-                u_readout.u_derand.headers_q[SlotWidth'(
-                u_readout.u_stream.sent_pointer_q + pointer_t'(offset))].info.event_number
+                u_readout.u_events.u_derand.headers_q[SlotWidth'(
+                u_readout.u_events.u_stream.sent_pointer_q + pointer_t'(offset))].info.event_number
             )) begin
           order_data_ok = 1'b0;
         end
@@ -165,16 +170,16 @@ module l1c_readout_formal
 
     // Event being copied
     if (copy_busy && !holds_watch(
-            queue_index - 1'b1, u_readout.u_copy.work_q.info.event_number
+            queue_index - 1'b1, u_readout.u_events.u_copy.work_q.info.event_number
         )) begin
       order_data_ok = 1'b0;
     end
 
     // Descriptor queue
     for (int offset = 0; offset < DescriptorDepth; offset++) begin
-      if (QueueCountWidth'(offset) < u_readout.u_queue.count_q) begin
-        entry = u_readout.u_queue.u_ram.g_flops.memory[QueueIndexWidth'(
-            u_readout.u_queue.read_index_q + QueueIndexWidth'(offset))];
+      if (QueueCountWidth'(offset) < u_readout.u_events.u_queue.count_q) begin
+        entry = u_readout.u_events.u_queue.u_ram.g_flops.memory[QueueIndexWidth'(
+            u_readout.u_events.u_queue.read_index_q + QueueIndexWidth'(offset))];
         if (!holds_watch(queue_index + count_t'(offset), entry.event_number)) begin
           order_data_ok = 1'b0;
         end
@@ -182,10 +187,10 @@ module l1c_readout_formal
     end
 
     // Accept pipeline, oldest stage first
-    index = queue_index + count_t'(u_readout.u_queue.count_q);
+    index = queue_index + count_t'(u_readout.u_events.u_queue.count_q);
     for (int stage = AcceptStages - 1; stage >= 0; stage--) begin
-      if (u_readout.u_accept.stage_q[stage].valid) begin
-        if (!holds_watch(index, u_readout.u_accept.stage_q[stage].info.event_number)) begin
+      if (u_readout.u_events.u_accept.stage_q[stage].valid) begin
+        if (!holds_watch(index, u_readout.u_events.u_accept.stage_q[stage].info.event_number)) begin
           order_data_ok = 1'b0;
         end
         index = index + 1'b1;
@@ -195,26 +200,27 @@ module l1c_readout_formal
 
   queue_counts_agree :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_readout.u_queue.count_q <= u_readout.u_queue.reserved_q &&
-      u_readout.u_queue.reserved_q <= QueueCountWidth'(DescriptorDepth) &&
-      u_readout.u_queue.write_index_q ==
-      u_readout.u_queue.read_index_q + QueueIndexWidth'(u_readout.u_queue.count_q) &&
-      count_t'(u_readout.u_queue.reserved_q) ==
-      count_t'(u_readout.u_queue.count_q) + stages_valid);
+      u_readout.u_events.u_queue.count_q <= u_readout.u_events.u_queue.reserved_q &&
+      u_readout.u_events.u_queue.reserved_q <= QueueCountWidth'(DescriptorDepth) &&
+      u_readout.u_events.u_queue.write_index_q ==
+      u_readout.u_events.u_queue.read_index_q +
+      QueueIndexWidth'(u_readout.u_events.u_queue.count_q) &&
+      count_t'(u_readout.u_events.u_queue.reserved_q) ==
+      count_t'(u_readout.u_events.u_queue.count_q) + stages_valid);
 
   copy_holds_one_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_readout.u_copy.alloc_pointer_q - u_readout.u_copy.done_pointer_q ==
+      u_readout.u_events.u_copy.alloc_pointer_q - u_readout.u_events.u_copy.done_pointer_q ==
       pointer_t'(copy_busy) &&
-      (!last_response || u_readout.u_copy.state_q == CopyIdle) &&
-      (!copy_busy || u_readout.u_copy.slot_q ==
-       SlotWidth'(u_readout.u_copy.alloc_pointer_q - 1'b1)) &&
-      (!u_readout.u_copy.pending_valid_q ||
-       u_readout.u_copy.pending_row_q[DerandAddrWidth-1:RecordIndexWidth] ==
-       u_readout.u_copy.slot_q) &&
-      (!u_readout.u_copy.response_valid_q ||
-       u_readout.u_copy.response_row_q[DerandAddrWidth-1:RecordIndexWidth] ==
-       u_readout.u_copy.slot_q));
+      (!last_response || u_readout.u_events.u_copy.state_q == CopyIdle) &&
+      (!copy_busy || u_readout.u_events.u_copy.slot_q ==
+       SlotWidth'(u_readout.u_events.u_copy.alloc_pointer_q - 1'b1)) &&
+      (!u_readout.u_events.u_copy.pending_valid_q ||
+       u_readout.u_events.u_copy.pending_row_q[DerandAddrWidth-1:RecordIndexWidth] ==
+       u_readout.u_events.u_copy.slot_q) &&
+      (!u_readout.u_events.u_copy.response_valid_q ||
+       u_readout.u_events.u_copy.response_row_q[DerandAddrWidth-1:RecordIndexWidth] ==
+       u_readout.u_events.u_copy.slot_q));
 
   pointers_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -226,9 +232,9 @@ module l1c_readout_formal
   logic loading_records;
 
   assign at_header = u_readout.u_readout_flow_checker.at_header_q;
-  assign out_valid = u_readout.u_stream.tvalid_q;
-  assign out_last = u_readout.u_stream.tlast_q;
-  assign loading_records = u_readout.u_stream.phase_q == LoadRecords;
+  assign out_valid = u_readout.u_events.u_stream.tvalid_q;
+  assign out_last = u_readout.u_events.u_stream.tlast_q;
+  assign loading_records = u_readout.u_events.u_stream.phase_q == LoadRecords;
 
   stream_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -242,7 +248,7 @@ module l1c_readout_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       u_readout.u_readout_flow_checker.kept_count_q -
       u_readout.u_readout_flow_checker.sent_count_q ==
-      count_t'(u_readout.u_queue.reserved_q) + count_t'(allocated) -
+      count_t'(u_readout.u_events.u_queue.reserved_q) + count_t'(allocated) -
       count_t'(!u_readout.u_readout_flow_checker.at_header_q));
 
   event_numbers_in_place :

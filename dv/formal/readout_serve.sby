@@ -18,8 +18,8 @@ abc bmc3
 read_slang --no-synthesis-define -D FORMAL -F rtl/l1c.f rtl/check/l1c_readout_flow_checker.sv l1c_formal_reset.sv l1c_readout_formal.sv --top l1c_readout_formal
 setundef -anyconst a:anyconst %ci1 t:$buf %i
 prep -top l1c_readout_formal
-cutpoint w:u_readout.u_ring.read_data_o w:u_readout.u_derand.u_ram.rdata_o
-cutpoint w:u_readout.u_copy.window_written w:u_readout.u_copy.in_range w:u_readout.u_copy.mismatch w:u_readout.u_busy.behind
+cutpoint w:u_readout.u_ring.read_data_o w:u_readout.u_events.u_derand.u_ram.rdata_o
+cutpoint w:u_readout.u_events.u_copy.window_written w:u_readout.u_events.u_copy.in_range w:u_readout.u_events.u_copy.mismatch w:u_readout.u_events.u_busy.behind
 memory_map
 techmap t:$shiftx
 opt -fast

@@ -50,6 +50,8 @@ module l1c_readout_checker
 
     // Copy engine
     input logic copy_wait_i,
+    input logic copy_read_i,
+    input logic ring_read_i,
     input logic window_overwritten_i,
     input logic header_write_i,
     input logic header_no_record_i,
@@ -220,6 +222,10 @@ module l1c_readout_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) record_valid_i |=> !ring_grant_i)
   else $error("copy read granted while the ring is written");
 
+  // Request ring reads exactly in the copy engine's read state
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ring_read_i == copy_read_i)
+  else $error("ring read request differs from the copy state");
+
   // Send an overwritten window at once, even when its distance reads as ahead after a long wait
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       copy_wait_i && ring_written_i && window_overwritten_i |=> !copy_wait_i)
@@ -323,35 +329,37 @@ bind l1c_readout l1c_readout_checker u_readout_checker (
     .tlast_i             (m_axis_tlast_o),
     .l1a_i               (fc.l1a),
     .counter_reset_i     (fc.counter_reset),
-    .kept_i              (kept),
+    .kept_i              (u_events.kept),
     .event_number_i      (fc.event_number),
-    .push_i              (push),
-    .pop_i               (pop),
-    .queue_reserved_i    (u_queue.reserved_q),
-    .queue_count_i       (u_queue.count_q),
-    .alloc_pointer_i     (u_copy.alloc_pointer_q),
-    .done_pointer_i      (done_pointer),
-    .fetch_pointer_i     (u_stream.fetch_pointer_q),
-    .load_pointer_i      (u_stream.load_pointer_q),
-    .sent_pointer_i      (sent_pointer),
-    .derand_write_i      (derand_write),
-    .derand_grant_i      (derand_grant),
-    .pending_i           (u_busy.pending_q),
-    .level_busy_i        (u_busy.level_busy_q),
-    .high_i              (high),
-    .low_i               (low),
+    .push_i              (u_events.push),
+    .pop_i               (u_events.pop),
+    .queue_reserved_i    (u_events.u_queue.reserved_q),
+    .queue_count_i       (u_events.u_queue.count_q),
+    .alloc_pointer_i     (u_events.u_copy.alloc_pointer_q),
+    .done_pointer_i      (u_events.done_pointer),
+    .fetch_pointer_i     (u_events.u_stream.fetch_pointer_q),
+    .load_pointer_i      (u_events.u_stream.load_pointer_q),
+    .sent_pointer_i      (u_events.sent_pointer),
+    .derand_write_i      (u_events.derand_write),
+    .derand_grant_i      (u_events.derand_grant),
+    .pending_i           (u_events.u_busy.pending_q),
+    .level_busy_i        (u_events.u_busy.level_busy_q),
+    .high_i              (u_events.high),
+    .low_i               (u_events.low),
     .busy_i              (fc.busy),
     .drained_i           (fc.drained),
     .record_valid_i      (record.valid),
     .record_serial_i     (record.serial),
-    .ring_grant_i        (ring_grant),
+    .ring_grant_i        (u_events.ring_grant),
     .ring_written_i      (ring_written),
-    .copy_wait_i         (u_copy.state_q == u_copy.CopyWait),
-    .window_overwritten_i(u_copy.overwritten_q),
-    .header_write_i      (header_write),
-    .header_no_record_i  (header.info.no_record),
-    .header_no_data_i    (header.no_data),
-    .length_i            (length),
-    .drop_i              (drop),
-    .no_data_i           (no_data_sent)
+    .copy_wait_i         (u_events.u_copy.state_q == u_events.u_copy.CopyWait),
+    .copy_read_i         (u_events.u_copy.state_q == u_events.u_copy.CopyRead),
+    .ring_read_i         (ring_read),
+    .window_overwritten_i(u_events.u_copy.overwritten_q),
+    .header_write_i      (u_events.header_write),
+    .header_no_record_i  (u_events.header.info.no_record),
+    .header_no_data_i    (u_events.header.no_data),
+    .length_i            (u_events.length),
+    .drop_i              (u_events.drop),
+    .no_data_i           (u_events.no_data_sent)
 );

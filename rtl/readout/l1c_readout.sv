@@ -16,31 +16,8 @@ module l1c_readout
     output logic                                 m_axis_tlast_o
 );
 
-  // Inputs the readout does not use
-  logic unused_inputs;
-  assign unused_inputs = ^{cfg.bank, cfg.realign, cfg.switch_request, fc.resync, fc.counter_reset};
-
-  // Settings and counters
-  logic [LatencyWidth-1:0] latency;
-  window_field_t length;
-  window_field_t pre;
-  logic [LevelWidth-1:0] high;
-  logic [LevelWidth-1:0] low;
-  logic drop;
-  logic kept;
-  logic no_data_sent;
-  logic push_reserve;
-
-  // Descriptor queue
-  logic queue_full;
-  logic queue_empty;
-  logic push;
-  descriptor_t push_descriptor;
-  logic pop;
-  descriptor_t queue_head;
-  logic queue_head_overwritten;
-
   // Ring
+  logic ring_write;
   logic ring_written;
   serial_t latest_serial;
   crossing_t latest_crossing;
@@ -48,93 +25,11 @@ module l1c_readout
   logic [WrittenCountWidth-1:0] written_count;
   logic ring_read;
   logic [RingAddrWidth-1:0] ring_addr;
-  logic ring_grant;
-  record_t ring_data;
+  logic [StoredWidth-1:0] ring_data;
 
-  // Derandomizer
-  logic derand_write;
-  logic [DerandAddrWidth-1:0] derand_write_addr;
-  record_t derand_write_data;
-  logic derand_read;
-  logic [DerandAddrWidth-1:0] derand_read_addr;
-  logic derand_grant;
-  record_t derand_read_data;
-  logic header_write;
-  logic [SlotWidth-1:0] header_slot;
-  slot_header_t header;
-  logic [SlotWidth-1:0] fetch_slot;
-  slot_header_t fetch_header;
-  logic [SlotWidth-1:0] load_slot;
-  slot_header_t load_header;
-  logic [SlotPointerWidth-1:0] done_pointer;
-  logic [SlotPointerWidth-1:0] sent_pointer;
-
-  // Busy
-  logic accept_behind;
-  logic oldest_valid;
-  logic oldest_no_record;
-  serial_t oldest_first_serial;
-  logic oldest_overwritten;
-  logic event_sent;
-
-  assign kept = push_reserve;
-
-  l1c_readout_regs u_regs (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cfg_valid_i   (cfg.valid),
-      .cfg_write_i   (cfg.write),
-      .cfg_addr_i    (cfg.addr),
-      .cfg_wdata_i   (cfg.wdata),
-      .cfg_rdata_o   (cfg_rdata_o),
-      .latency_o     (latency),
-      .length_o      (length),
-      .pre_o         (pre),
-      .high_o        (high),
-      .low_o         (low),
-      .drop_i        (drop),
-      .no_data_sent_i(no_data_sent)
-  );
-
-  l1c_readout_accept u_accept (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .l1a_i            (fc.l1a),
-      .l1a_crossing_i   (fc.l1a_crossing),
-      .event_number_i   (fc.event_number),
-      .orbit_count_i    (fc.orbit_count),
-      .latency_i        (latency),
-      .length_i         (length),
-      .pre_i            (pre),
-      .orbit_length_i   (cfg.orbit_length),
-      .quadrant_i       (cfg.quadrant),
-      .eta_side_i       (cfg.eta_side),
-      .written_i        (ring_written),
-      .latest_serial_i  (latest_serial),
-      .latest_crossing_i(latest_crossing),
-      .queue_full_i     (queue_full),
-      .reserve_o        (push_reserve),
-      .push_o           (push),
-      .push_descriptor_o(push_descriptor),
-      .behind_o         (accept_behind),
-      .drop_o           (drop)
-  );
-
-  l1c_readout_queue u_queue (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .reserve_i           (push_reserve),
-      .push_i              (push),
-      .push_descriptor_i   (push_descriptor),
-      .pop_i               (pop),
-      .full_o              (queue_full),
-      .empty_o             (queue_empty),
-      .head_o              (queue_head),
-      .head_overwritten_o  (queue_head_overwritten),
-      .written_i           (ring_written),
-      .latest_serial_i     (latest_serial),
-      .overwritten_serial_i(overwritten_serial)
-  );
+  // Words past the integrity word are not stored
+  logic unused_words;
+  assign unused_words = ^record.word[RecordWords-1:IntegrityWord];
 
   l1c_readout_ring u_ring (
       .clk_i               (clk_i),
@@ -142,10 +37,10 @@ module l1c_readout
       .record_valid_i      (record.valid),
       .record_serial_i     (record.serial),
       .record_crossing_i   (record.crossing),
-      .record_word_i       (record.word),
+      .record_word_i       (record.word[IntegrityWord-1:0]),
+      .write_o             (ring_write),
       .read_i              (ring_read),
       .read_addr_i         (ring_addr),
-      .read_grant_o        (ring_grant),
       .read_data_o         (ring_data),
       .written_o           (ring_written),
       .latest_serial_o     (latest_serial),
@@ -154,101 +49,25 @@ module l1c_readout
       .written_count_o     (written_count)
   );
 
-  l1c_readout_copy u_copy (
-      .clk_i                   (clk_i),
-      .rst_ni                  (rst_ni),
-      .queue_empty_i           (queue_empty),
-      .queue_head_i            (queue_head),
-      .queue_head_overwritten_i(queue_head_overwritten),
-      .pop_o                   (pop),
-      .ring_written_i          (ring_written),
-      .latest_serial_i         (latest_serial),
-      .overwritten_serial_i    (overwritten_serial),
-      .written_count_i         (written_count),
-      .ring_read_o             (ring_read),
-      .ring_addr_o             (ring_addr),
-      .ring_grant_i            (ring_grant),
-      .ring_data_i             (ring_data),
-      .sent_pointer_i          (sent_pointer),
-      .derand_write_o          (derand_write),
-      .derand_addr_o           (derand_write_addr),
-      .derand_data_o           (derand_write_data),
-      .header_write_o          (header_write),
-      .header_slot_o           (header_slot),
-      .header_o                (header),
-      .done_pointer_o          (done_pointer),
-      .oldest_valid_o          (oldest_valid),
-      .oldest_no_record_o      (oldest_no_record),
-      .oldest_first_serial_o   (oldest_first_serial),
-      .oldest_overwritten_o    (oldest_overwritten)
+  l1c_readout_events u_events (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cfg                 (cfg),
+      .cfg_rdata_o         (cfg_rdata_o),
+      .fc                  (fc),
+      .ring_write_i        (ring_write),
+      .ring_written_i      (ring_written),
+      .latest_serial_i     (latest_serial),
+      .latest_crossing_i   (latest_crossing),
+      .overwritten_serial_i(overwritten_serial),
+      .written_count_i     (written_count),
+      .ring_read_o         (ring_read),
+      .ring_addr_o         (ring_addr),
+      .ring_data_i         (ring_data),
+      .m_axis_tvalid_o     (m_axis_tvalid_o),
+      .m_axis_tready_i     (m_axis_tready_i),
+      .m_axis_tdata_o      (m_axis_tdata_o),
+      .m_axis_tlast_o      (m_axis_tlast_o)
   );
-
-  l1c_readout_derand u_derand (
-      .clk_i         (clk_i),
-      .write_i       (derand_write),
-      .write_addr_i  (derand_write_addr),
-      .write_data_i  (derand_write_data),
-      .read_i        (derand_read),
-      .read_addr_i   (derand_read_addr),
-      .read_grant_o  (derand_grant),
-      .read_data_o   (derand_read_data),
-      .header_write_i(header_write),
-      .header_slot_i (header_slot),
-      .header_i      (header),
-      .fetch_slot_i  (fetch_slot),
-      .fetch_header_o(fetch_header),
-      .load_slot_i   (load_slot),
-      .load_header_o (load_header)
-  );
-
-  l1c_readout_stream u_stream (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .done_pointer_i (done_pointer),
-      .read_o         (derand_read),
-      .read_addr_o    (derand_read_addr),
-      .read_grant_i   (derand_grant),
-      .read_data_i    (derand_read_data),
-      .fetch_slot_o   (fetch_slot),
-      .fetch_header_i (fetch_header),
-      .load_slot_o    (load_slot),
-      .load_header_i  (load_header),
-      .sent_pointer_o (sent_pointer),
-      .event_sent_o   (event_sent),
-      .no_data_sent_o (no_data_sent),
-      .m_axis_tvalid_o(m_axis_tvalid_o),
-      .m_axis_tready_i(m_axis_tready_i),
-      .m_axis_tdata_o (m_axis_tdata_o),
-      .m_axis_tlast_o (m_axis_tlast_o)
-  );
-
-  l1c_readout_busy u_busy (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .readout_enable_i     (fc.readout_enable),
-      .high_i               (high),
-      .low_i                (low),
-      .kept_i               (kept),
-      .sent_i               (event_sent),
-      .accept_behind_i      (accept_behind),
-      .oldest_valid_i       (oldest_valid),
-      .oldest_no_record_i   (oldest_no_record),
-      .oldest_first_serial_i(oldest_first_serial),
-      .oldest_overwritten_i (oldest_overwritten),
-      .latest_serial_i      (latest_serial),
-      .busy_o               (fc.busy),
-      .drained_o            (fc.drained)
-  );
-
-  // Tell the rate counters of drops and of events sent
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      fc.dropped    <= 1'b0;
-      fc.event_sent <= 1'b0;
-    end else begin
-      fc.dropped    <= drop;
-      fc.event_sent <= event_sent;
-    end
-  end
 
 endmodule

@@ -47,6 +47,7 @@ module l1c_readout_copy
   } copy_state_e;
 
   copy_state_e state_q;
+  logic read_q;
   descriptor_t work_q;
   logic overwritten_q;
   serial_t last_serial_q;
@@ -111,7 +112,7 @@ module l1c_readout_copy
   // Hold the next event until the last read of this one reaches the response stage, because
   // its slot header still needs the working event.
   assign pop_o = (state_q == CopyIdle) && !queue_empty_i && slot_free && !pending_valid_q;
-  assign ring_read_o = state_q == CopyRead;
+  assign ring_read_o = read_q;
   assign ring_addr_o = expected_serial_q[RingAddrWidth-1:0];
 
   // Step through the window
@@ -136,6 +137,15 @@ module l1c_readout_copy
         default: state_q <= CopyIdle;
       endcase
     end
+  end
+
+  // Keep the read request in a flop of its own, set exactly while the state is CopyRead, because
+  // the ring takes it straight to its macro selects
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) read_q <= 1'b0;
+    else if (state_q == CopyWait) read_q <= window_written;
+    else if (state_q == CopyRead) read_q <= !(ring_grant_i && last_record);
+    else read_q <= 1'b0;
   end
 
   // Working event

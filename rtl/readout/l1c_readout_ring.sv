@@ -8,16 +8,16 @@ module l1c_readout_ring
     input logic rst_ni,
 
     // Crossing records
-    input logic                                           record_valid_i,
-    input serial_t                                        record_serial_i,
-    input crossing_t                                      record_crossing_i,
-    input logic      [RecordWords-1:0][LaneWordWidth-1:0] record_word_i,
+    input logic                                             record_valid_i,
+    input serial_t                                          record_serial_i,
+    input crossing_t                                        record_crossing_i,
+    input logic      [IntegrityWord-1:0][LaneWordWidth-1:0] record_word_i,
 
-    // Copy reads, granted on cycles without a record
-    input  logic                        read_i,
-    input  logic    [RingAddrWidth-1:0] read_addr_i,
-    output logic                        read_grant_o,
-    output record_t                     read_data_o,
+    // Copy reads, served on cycles without a record write
+    output logic                     write_o,
+    input  logic                     read_i,
+    input  logic [RingAddrWidth-1:0] read_addr_i,
+    output logic [  StoredWidth-1:0] read_data_o,
 
     // Latest record
     output logic                              written_o,
@@ -38,9 +38,8 @@ module l1c_readout_ring
   crossing_t record_crossing_q;
   logic [IntegrityWord-1:0][LaneWordWidth-1:0] record_word_q;
   stored_t bank_data[RingBanks];
-  stored_t bank_data_q[RingBanks];
+  stored_t read_data_q;
   logic [RingBankWidth-1:0] read_bank_q;
-  logic [RingBankWidth-1:0] read_bank_qq;
   logic written_q;
   serial_t latest_serial_q;
   crossing_t latest_crossing_q;
@@ -60,12 +59,8 @@ module l1c_readout_ring
   always_ff @(posedge clk_i) begin
     record_serial_q   <= record_serial_i;
     record_crossing_q <= record_crossing_i;
-    record_word_q     <= record_word_i[IntegrityWord-1:0];
+    record_word_q     <= record_word_i;
   end
-
-  // Words past the integrity word are not stored
-  logic unused_words;
-  assign unused_words = ^record_word_i[RecordWords-1:IntegrityWord];
 
   // Build the stored record with its integrity word
   always_comb begin
@@ -77,8 +72,8 @@ module l1c_readout_ring
     write_data[IntegrityWord*LaneWordWidth+IntegritySerialLsb+:SerialWidth] = record_serial_q;
   end
 
-  // Give the port to the record, else to the copy engine
-  assign read_grant_o = read_i && !record_valid_q;
+  // Give the port to the record, else to the copy engine, which sees its grant from write_o
+  assign write_o = record_valid_q;
   assign ram_request = record_valid_q || read_i;
   assign ram_addr = record_valid_q ? record_serial_q[RingAddrWidth-1:0] : read_addr_i;
 
@@ -88,10 +83,6 @@ module l1c_readout_ring
     assign ram_bank = '0;
   end
 
-  // Register each bank's read data at its macros, ahead of the bank select. The select and the
-  // copy engine's checks then start from flops beside the macro pins, and the read takes two
-  // cycles. The registers take the macro outputs on every cycle without an enable to save area,
-  // because the copy engine uses a word only in the cycle after it is registered.
   for (genvar b = 0; b < RingBanks; b++) begin : g_banks
     logic select;
 
@@ -108,22 +99,18 @@ module l1c_readout_ring
         .wdata_i(write_data),
         .rdata_o(bank_data[b])
     );
-
-    always_ff @(posedge clk_i) begin
-      bank_data_q[b] <= bank_data[b];
-    end
   end
 
-  // Select the bank read two cycles ago
+  // Register the read data after the bank select, so that every port of the ring part starts at
+  // a flop. The read still takes two cycles. The register takes the selected bank on every cycle
+  // without an enable to save area, because the copy engine uses a word only in the cycle after
+  // it is registered.
   always_ff @(posedge clk_i) begin
-    read_bank_q  <= ram_bank;
-    read_bank_qq <= read_bank_q;
+    read_bank_q <= ram_bank;
+    read_data_q <= bank_data[read_bank_q];
   end
 
-  always_comb begin
-    read_data_o = '0;
-    read_data_o[StoredWidth-1:0] = bank_data_q[read_bank_qq];
-  end
+  assign read_data_o = read_data_q;
 
   // Follow the latest record, the serial it replaces in the ring, and count records since reset
   always_ff @(posedge clk_i) begin

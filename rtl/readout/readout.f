@@ -7,4 +7,5 @@ l1c_readout_copy.sv
 l1c_readout_derand.sv
 l1c_readout_stream.sv
 l1c_readout_busy.sv
+l1c_readout_events.sv
 l1c_readout.sv
