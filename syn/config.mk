@@ -75,16 +75,31 @@ ifneq ($(filter l1c_window_buffer l1c_window_centre,$(DESIGN_NAME)),)
   export CORE_UTILIZATION = 3
 endif
 
-# The readout's ring and derandomizer macros are placed by hand in column stacks, each with a
-# channel on the side of its pins for the read registers and the bank select, because global
-# routing could not clear the ring's read data around the macros the macro placer had set. The
-# flatter core gives the channels more width. A larger core made congestion worse: global
-# placement left the top half percent of routing tiles at 1.08 times their capacity at 35% and at
-# 1.60 or more at 28%.
-ifeq ($(DESIGN_NAME),l1c_readout)
+# Readout parts
+#
+# The readout is laid out in two parts that meet at registers: the ring and the events part,
+# which holds the derandomizer. Both place their macros by hand in column stacks, each with a
+# channel on the side of its pins, because global routing could not clear the ring's read data
+# around the macros the macro placer had set. Each die is sized by the width of its six stacks and
+# their channels, which must be at least 21.6 um wide. The ring's core is 375 um wide at 45%. The
+# events part's works out to about 360 um at 30% at the reduced geometry. The ring has 2,849 port
+# bits and the events part 1,911, so neither needs pins on adjacent tracks.
+#
+# The gaps between the macros of a stack and below it are 4.3 to 4.6 um tall, so rows are cut up
+# to 5 um above and below a macro. With the default 2 um, the placer trapped port and hold
+# buffers in the rows left in those gaps, and detailed placement failed in clock tree synthesis.
+ifeq ($(DESIGN_NAME),l1c_readout_ring)
   export MACRO_PLACEMENT_TCL = $(L1C_SYN_DIR)/readout_macros.tcl
-  export CORE_UTILIZATION = 35
-  export CORE_ASPECT_RATIO = 0.7
+  export MACRO_ROWS_HALO_Y = 5
+  export CORE_UTILIZATION = 45
+  export CORE_ASPECT_RATIO = 0.55
+  export PLACE_DENSITY = 0.50
+endif
+ifeq ($(DESIGN_NAME),l1c_readout_events)
+  export MACRO_PLACEMENT_TCL = $(L1C_SYN_DIR)/readout_macros.tcl
+  export MACRO_ROWS_HALO_Y = 5
+  export CORE_UTILIZATION = 30
+  export CORE_ASPECT_RATIO = 0.35
   export PLACE_DENSITY = 0.50
 endif
 

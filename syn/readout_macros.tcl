@@ -1,11 +1,11 @@
 # Readout macro placement
 #
-# Every macro column of the record (256 bits) gets one stack: ring bank 0 at the bottom, the
-# derandomizer rows in the middle and ring bank 1 on top, so that the bank read registers, the
-# bank select and the derandomizer write data of a column all sit in the channel beside it.
-# The pins of these macros are on their left edge only, so every stack keeps the R0
-# orientation and has its channel on its left. The stacks are spread evenly over the core width
-# and start at the bottom of the core, leaving the top strip to the control logic.
+# Every macro column of the record (256 bits) gets one stack, so that the bank read registers,
+# the bank select and the write data of a column all sit in the channel beside it. In the ring
+# part a stack holds ring bank 0 under ring bank 1, and in the events part the derandomizer rows.
+# The pins of these macros are on their left edge only, so every stack keeps the R0 orientation
+# and has its channel on its left. The stacks are spread evenly over the core width and start at
+# the bottom of the core, leaving the top strip to the control logic.
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -23,7 +23,7 @@ foreach inst [$block getInsts] {
     continue
   }
   set name [$inst getName]
-  if { [regexp {u_ring\.g_banks\\?\[(\d+)\\?\]\.u_ram\.g_rows\\?\[0\\?\]\.g_columns\\?\[(\d+)\\?\]} \
+  if { [regexp {(?:^|u_ring\.)g_banks\\?\[(\d+)\\?\]\.u_ram\.g_rows\\?\[0\\?\]\.g_columns\\?\[(\d+)\\?\]} \
           $name -> bank column] } {
     set level [expr {$bank == 0 ? 0 : 1000}]
   } elseif { [regexp {u_derand\.u_ram\.g_rows\\?\[(\d+)\\?\]\.g_columns\\?\[(\d+)\\?\]} \

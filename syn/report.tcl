@@ -112,6 +112,55 @@ puts $out ""
 puts $out [format "worst hold slack at BC (ideal clock): %.1f ps" \
   [worst_slack -corner BC -min]]
 
+# Port boundary
+#
+# A layout part must meet its neighbours at registers: no input may reach an output without a
+# register, and every output should leave a register, through buffers at most.
+set data_inputs {}
+foreach port [all_inputs] {
+  if { [get_full_name $port] ne "clk_i" } {
+    lappend data_inputs $port
+  }
+}
+set through 0
+if { [llength $data_inputs] > 0 && [llength [all_outputs]] > 0 } {
+  set through [llength [find_timing_paths -from $data_inputs -to [all_outputs] -path_delay max \
+    -corner $corner -group_path_count 1000000 -endpoint_path_count 1]]
+}
+set logic_outputs {}
+foreach port [all_outputs] {
+  set path_end [lindex [find_timing_paths -to $port -path_delay max -corner $corner] 0]
+  if { $path_end eq "" } {
+    continue
+  }
+  set start [get_property $path_end startpoint]
+  set start_cell ""
+  if { ![sta::Pin_is_top_level_port $start] } {
+    set start_cell [get_full_name [get_cells -of_objects $start]]
+  }
+  set logic 0
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    if { [sta::Pin_is_top_level_port $pin] || [get_property $pin direction] ne "output" } {
+      continue
+    }
+    set cell [get_cells -of_objects $pin]
+    if { [get_full_name $cell] ne $start_cell &&
+         ![string match BUF* [get_property [get_lib_cells -of_objects $cell] name]] } {
+      incr logic
+    }
+  }
+  if { $logic > 0 } {
+    lappend logic_outputs [get_full_name $port]
+  }
+}
+puts $out ""
+puts $out "input-to-output paths: $through"
+puts $out "outputs with logic after their register: [llength $logic_outputs]"
+foreach name [lrange $logic_outputs 0 9] {
+  puts $out "  $name"
+}
+
 # Cells and area
 set block [ord::get_db_block]
 set dbu [$block getDefUnits]

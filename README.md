@@ -186,7 +186,9 @@ Units are laid out one at a time with `make pnr DESIGN=<unit>` from the one `syn
 `syn/constraints.sdc`, at the WC and BC corners with hold repaired to 20 ps, because detailed
 routing lost about 11 ps of hold at the spy's macro data pins after the last repair. A unit past
 40,000 cells is laid out at the reduced geometry, where it passes its own unit testbench, and the
-window, which stays past it there, is laid out in parts (see Window in parts below).
+window, which stays past it there, is laid out in parts (see Window in parts below). The
+readout, whose ring macros could not be placed and routed in one layout, is laid out in parts
+too (see Readout in parts below).
 `make pnr-table` reads the finished layouts named in `syn/pnr_units.txt` and fails on a missing
 report or section, an unparsed line, any violation, or a layout whose constraints differ from
 `syn/constraints.sdc`.
@@ -248,7 +250,7 @@ Cells after synthesis at the reduced geometry:
 | `l1c_merge_sort` | 20,517 | +1094 ps | `make synth DESIGN=l1c_merge_sort GEOMETRY=reduced` |
 | `l1c_link_rx` | 23,737 and 12 register-file macros | not timed alone | `make pnr DESIGN=l1c_link_rx GEOMETRY=reduced`, its synthesis step |
 | `l1c_pileup` | 30,560 | +830 ps | `make synth DESIGN=l1c_pileup GEOMETRY=reduced` |
-| `l1c_readout` | 35,766 and 18 SRAM macros | not timed alone | `make pnr DESIGN=l1c_readout GEOMETRY=reduced`, its synthesis step |
+| `l1c_readout` | 35,404 and 18 SRAM macros | +973 ps | `make synth DESIGN=l1c_readout GEOMETRY=reduced` |
 | `l1c_out_framer` | 36,187 | +1463 ps | `make synth DESIGN=l1c_out_framer GEOMETRY=reduced` |
 | `l1c_tower_cal` | 45,931 | +977 ps | `make synth DESIGN=l1c_tower_cal GEOMETRY=reduced` |
 | `l1c_window` | 63,159 | +558 ps | `make synth DESIGN=l1c_window GEOMETRY=reduced` |
@@ -301,6 +303,52 @@ netlist holds the parts flattened, and at the reduced geometry by
 `make synth DESIGN=l1c_window GEOMETRY=reduced`. Both time the netlist after synthesis, without
 the wires of a layout. No layout times these paths.
 
+### Readout in parts
+
+The readout is laid out in two parts, each a submodule of `l1c_readout` laid out as a design of
+its own from the same `syn/config.mk` and `syn/constraints.sdc`. `l1c_readout` holds only the
+wiring between them. The parts meet at registers: every signal from one part to the other leaves
+a register, through buffers at most, and meets logic only on the receiving side. The 500 ps of
+input and output delay that the SDC gives a part's ports therefore stand for a real register,
+and each part's layout times all of the logic of a path that crosses between them.
+
+| Part | Contents | Cells | Registers | Macros | Port bits | Worst setup slack |
+|---|---|---|---|---|---|---|
+| `l1c_readout_ring` | latency ring: two banks of six SRAM macros, the record registers on their write side, the bank select and the read data register | 6,164 | 2,828 | 12 | 2,849 | +1542 ps |
+| `l1c_readout_events` | register file, accept pipeline, descriptor queue, copy engine, derandomizer with its SRAM macros, stream and busy | 29,054 | 6,126 | 6 | 1,911 | +907 ps |
+
+The figures are after synthesis at the reduced geometry, measured by
+`make synth DESIGN=<part> GEOMETRY=reduced`. The ring holds 512 records at either geometry and
+is the same at full size. The events part holds 12 derandomizer macros at full size. The two
+parts add up to 35,218 cells, against 35,404 for the readout synthesized whole at the reduced
+geometry (+973 ps, `make synth DESIGN=l1c_readout GEOMETRY=reduced`). In the
+report of `make synth`, both parts show no path from an input port to an output port and no
+output port driven through logic.
+
+Four changes give the parts their register boundary. None of them changes the cycle at which
+anything happens, at the readout's ports or between the parts:
+
+- The ring registers its read data once, after the bank select, instead of once per bank ahead of
+  it. The read still takes two cycles.
+- The ring hands its registered record strobe to the events part, which grants the copy engine's
+  read on a cycle without a record write. The grant used to cross the ring without a register.
+- The copy engine drives its ring read request from a flop of its own, set exactly while the
+  engine is in its read state, instead of from a decode of that state. The readout checker
+  asserts that the two agree.
+- The record words past the integrity word, which the ring does not store, end at
+  `l1c_readout`.
+
+`syn/readout_macros.tcl` places the macros of either part in six column stacks, one for each
+256-bit macro column, with a channel on the left of each stack, where the macro pins are. Rows
+are cut up to 5 µm above and below every macro, so that no cell can sit in the gaps between the
+macros of a stack or below it. The first layout of the ring kept the default 2 µm, and its
+detailed placement failed in clock tree synthesis on port and hold buffers trapped in those
+gaps. The second blocked placement over each stack instead, and failed the check after detailed
+placement on the tap cells left in the blocked rows. The die of each part is sized by the width of its stacks and channels: 45% utilization
+and an aspect ratio of 0.55 for the ring (a core of 375 by 206 µm and channels of 29.3 µm), and
+30% and 0.35 for the events part, which works out to a core of about 360 by 126 µm with channels
+of about 27 µm. The events part's floorplan has not been tried yet.
+
 ## Known issues
 
 Each line is a missing feature, a missed target or a weakness, with its reason. Failing tests
@@ -308,7 +356,7 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 
 | Issue | Reason |
 |---|---|
-| Units without a layout of this release | `make pnr-table` fails on this machine. It reads clean layouts of this release for the control unit, the spy, the jet sorter, the jet finder, the energy sums, the pileup unit and the window's row stage. The link receiver changed after its clean layout, and its layout of this release was still in detailed routing when this list was written, with 5,352 violations after the first iteration and 559 after the third. The cluster finder and the merge sorter were laid out clean under the constraints before the SDC's last change (see Layout), but those layouts are not on this machine and have not been made again. The readout has no layout after three attempts: hold in clock tree synthesis, then global-routing overflow around the ring's read data, then, with the read data registered per macro bank and the 18 macros placed by `syn/readout_macros.tcl`, a placement congestion of 1.08 in the top 0.5% of routing tiles at the macros' pin edges (worse, 1.60 to 1.80, at 28% utilization). A layout of the ring as a unit of its own is the next step. The framer has no layout after three attempts. The best, at 30% utilization and a density of 0.50, finished global routing with no overflow and +565 ps at WC, but detailed routing left 6,747 violations after its first iteration (2,994 of them M2 end-of-line keep-out, 1,183 M2 rechecks) and about 5,000 during its second, at 12.2 GB. Utilization is not the cure, and cell padding or another pin-access setting is the next step. The calibration (45,931 cells) has no layout after two attempts. Placement, clock tree synthesis and global routing finish with no overflow and +631 ps at WC after global routing. Detailed routing left 17,255 violations after its first iteration, at a peak of 15.8 GB, and was stopped in its second iteration to free memory for the synthesis of this release (the first attempt was stopped in its first iteration at 5.1 GB). A layout in parts, as for the window, is the next step. The window's shared stage has no layout after two attempts. In the second, detailed routing was down to 2 M5 metal-spacing violations (the clock net against `run_max_o`) by its sixth iteration and kept them for 40 more, at 9.2 GB, and was stopped. Its worst setup slack after global routing is −276 ps at WC, on paths that cross the part without a register and so carry both the input and the output delay of the part's ports (see Window in parts). The window's line buffer has no layout after one attempt. Its detailed routing held 14.2 GB after 25 minutes, at 10% of its first iteration with no violation reported so far, and was stopped so that the gate-level builds could run. Its die is sized by its 7,468 port bits at 3% utilization, and its router took three times the 4.5 GB of the row stage, whose die is at 15%. The centre rows carry about as many port bits at the same utilization, and none has a layout: the first attempt at centre row 2 was stopped in clock tree synthesis together with the line buffer. |
+| Units without a layout of this release | `make pnr-table` fails on this machine. It reads clean layouts of this release for the control unit, the spy, the jet sorter, the jet finder, the energy sums, the pileup unit and the window's row stage. The link receiver changed after its clean layout, and its layout of this release was still in detailed routing when this list was written, with 5,352 violations after the first iteration and 559 after the third. The cluster finder and the merge sorter were laid out clean under the constraints before the SDC's last change (see Layout), but those layouts are not on this machine and have not been made again. The readout failed three layouts as a whole unit (hold in clock tree synthesis, then global-routing overflow around the ring's read data, then a placement congestion of 1.08 in the top 0.5% of routing tiles at the macros' pin edges) and is now laid out in two parts (see Readout in parts). The ring part's third layout was in progress when this list was written, after the first two failed in detailed placement. The events part has no layout, and its floorplan has not been tried. The framer has no layout after three attempts. The best, at 30% utilization and a density of 0.50, finished global routing with no overflow and +565 ps at WC, but detailed routing left 6,747 violations after its first iteration (2,994 of them M2 end-of-line keep-out, 1,183 M2 rechecks) and about 5,000 during its second, at 12.2 GB. Utilization is not the cure, and cell padding or another pin-access setting is the next step. The calibration (45,931 cells) has no layout after two attempts. Placement, clock tree synthesis and global routing finish with no overflow and +631 ps at WC after global routing. Detailed routing left 17,255 violations after its first iteration, at a peak of 15.8 GB, and was stopped in its second iteration to free memory for the synthesis of this release (the first attempt was stopped in its first iteration at 5.1 GB). A layout in parts, as for the window, is the next step. The window's shared stage has no layout after two attempts. In the second, detailed routing was down to 2 M5 metal-spacing violations (the clock net against `run_max_o`) by its sixth iteration and kept them for 40 more, at 9.2 GB, and was stopped. Its worst setup slack after global routing is −276 ps at WC, on paths that cross the part without a register and so carry both the input and the output delay of the part's ports (see Window in parts). The window's line buffer has no layout after one attempt. Its detailed routing held 14.2 GB after 25 minutes, at 10% of its first iteration with no violation reported so far, and was stopped so that the gate-level builds could run. Its die is sized by its 7,468 port bits at 3% utilization, and its router took three times the 4.5 GB of the row stage, whose die is at 15%. The centre rows carry about as many port bits at the same utilization, and none has a layout: the first attempt at centre row 2 was stopped in clock tree synthesis together with the line buffer. |
 | Gate-level runs cover part of the units | The linked top has 1,418,476 cells, more than one Verilator build takes on this machine, so `make gls` is run with the units outside each group named in `GLS_RTL_UNITS`, which takes them from the elaborated RTL. On the netlists of this release (the `make synth` run of Synthesis), `jet_single` passed in Verilator (613 crossings, latency 32, every frame and event compared with the C model) with `l1c_ctrl`, `l1c_spy`, `l1c_out_framer`, `l1c_readout`, `l1c_link_rx`, `l1c_jet_sort` and `l1c_energy_sums` at gate level, and again with `l1c_cluster` and both `l1c_merge_sort` instances at gate level. The Icarus reset from X passed with the first group at gate level, with every control output known in reset and for 200 cycles after it (build 687 s at 3.7 GB, run 75 s at 1.4 GB). The first group's Verilator build ran with line counters, as `make gls` then did: its front end took 47 minutes at about 6 GB and its compile ran one job at a time, so the compile was finished by hand with more jobs after the Verilator process had been stopped, and the test was run by hand on the binary it left (12 s, 0.2 GB). The second group's build took 32 minutes at 6.2 GB without line counters (`COVERAGE=`), and its test 18 s at 0.1 GB, run by hand on the binary because the script had been stopped. `make gls` now builds without line counters and with four compile jobs (`GLS_BUILD_JOBS`). `l1c_tower_cal`, `l1c_pileup`, `l1c_jet_finder` and `l1c_window` have not passed a gate-level run. Their builds were made again with `make gls COVERAGE=`, the first three in one group and the window alone, beside layouts and a CI run, and the kernel ended both Verilator front ends when memory ran out: the group's at 8.4 GB after 175 minutes, most of them held while memory was short, and the window's first build at 4.7 GB. The window's second build was still in its front end when this list was written. Each of these builds needs most of the machine's memory, beside one layout at most. |
 | Review findings left in the window | The window takes the quadrant and the η side as two flat ports instead of through the configuration interface, its quadrant fields are written `[1:0]` without a named width, and the arrival clear, the row mask and the run mask change halo sites only, which the jet and cluster finders never read (the window's unit testbench checks halo sites). A change to the window means a full-size synthesis of about 80 minutes, so these wait for its next change. |
 | Review findings left in the shared definitions | The readout modport of `l1c_fc_if` still carries `counter_reset` and `resync`, which the readout no longer uses, busy for a disabled readout is set both in the readout and in the control unit, the window field positions, orbit count width and quadrant width are defined in both the control and the readout packages (each unit is synthesized from its own area), and `fc_word_i`, `pstrb_i` and the orbit count of `l1c_fc_if` have no named widths. A change to an interface or to `l1c_pkg.sv` re-synthesizes every unit, so these wait for the next change of the shared definitions. |
