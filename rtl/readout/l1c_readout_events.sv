@@ -1,4 +1,4 @@
-// Readout events: accepts, copies, derandomizer and stream
+// Readout event side
 
 module l1c_readout_events
   import l1c_pkg::*;
