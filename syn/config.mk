@@ -42,68 +42,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and placement
+# Floorplan and placement of each design
 #
-# Low utilization leaves room on the die edge for the wide interface ports of
-# the units.
-export CORE_UTILIZATION ?= 40
-export CORE_ASPECT_RATIO ?= 1
-export CORE_MARGIN ?= 2
-export PLACE_DENSITY ?= 0.60
-
-# The framer's many small cells left thousands of M2 end-of-line and spacing violations in
-# detailed routing at 40% utilization, so it is placed more loosely.
-ifeq ($(DESIGN_NAME),l1c_out_framer)
-  export CORE_UTILIZATION = 30
-  export PLACE_DENSITY = 0.50
-endif
-
-# Window parts
-#
-# A part of the window has many port bits for its cells, so its die is sized by its pins rather
-# than its cells. Pins may sit on adjacent tracks. Each part's utilization gives every port bit
-# at least the die edge that the row stage has at 15%: the field parts with about 1,000 port bits
-# for 2,000 um^2 of cells take 35%, and those with about 1,900 port bits take 10%.
-ifneq ($(filter l1c_window_%,$(DESIGN_NAME)),)
-  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-endif
-ifeq ($(DESIGN_NAME),l1c_window_row)
-  export CORE_UTILIZATION = 15
-endif
-ifneq ($(filter l1c_window_sum9 l1c_window_max9,$(DESIGN_NAME)),)
-  export CORE_UTILIZATION = 35
-endif
-ifneq ($(filter l1c_window_sum3 l1c_window_max3,$(DESIGN_NAME)),)
-  export CORE_UTILIZATION = 10
-endif
-
-# Readout parts
-#
-# The readout is laid out in two parts that meet at registers: the ring and the events part,
-# which holds the derandomizer. Both place their macros by hand in column stacks, each with a
-# channel on the side of its pins, because global routing could not clear the ring's read data
-# around the macros the macro placer had set. Each die is sized by the width of its six stacks and
-# their channels, which must be at least 21.6 um wide. The ring's core is 375 um wide at 45%. The
-# events part's works out to about 360 um at 30% at the reduced geometry. The ring has 2,849 port
-# bits and the events part 1,911, so neither needs pins on adjacent tracks.
-#
-# The gaps between the macros of a stack and below it are 4.3 to 4.6 um tall, so rows are cut up
-# to 5 um above and below a macro. With the default 2 um, the placer trapped port and hold
-# buffers in the rows left in those gaps, and detailed placement failed in clock tree synthesis.
-ifeq ($(DESIGN_NAME),l1c_readout_ring)
-  export MACRO_PLACEMENT_TCL = $(L1C_SYN_DIR)/readout_macros.tcl
-  export MACRO_ROWS_HALO_Y = 5
-  export CORE_UTILIZATION = 45
-  export CORE_ASPECT_RATIO = 0.55
-  export PLACE_DENSITY = 0.50
-endif
-ifeq ($(DESIGN_NAME),l1c_readout_events)
-  export MACRO_PLACEMENT_TCL = $(L1C_SYN_DIR)/readout_macros.tcl
-  export MACRO_ROWS_HALO_Y = 5
-  export CORE_UTILIZATION = 30
-  export CORE_ASPECT_RATIO = 0.35
-  export PLACE_DENSITY = 0.50
-endif
+# These settings act from the floorplan step on, so synth.sh leaves floorplan.mk out of the hash
+# that marks a netlist stale, and a floorplan change does not synthesize a unit again.
+include $(L1C_SYN_DIR)/floorplan.mk
 
 # Hold margin
 #
