@@ -43,20 +43,16 @@ extern "C" {
  *  - The crossing record is in the ring, and is the latest record, from the
  *    edge at which word 9 of its frame is sent (output header edge + 9), as
  *    the specification gives. An accept at that edge sees it.
- *  - Drops of accepts taken while busy: see l1c_model_busy_ring.
  * The alignment, the read beats of a realignment and of a cancelled switch,
  * the bank flip, the LANE_MASK edge and the register read edges follow the
  * specification.
  *  - A frame is read when its header was recorded (lane locked at arrival)
  *    and on time, even if the lane lost lock before the read. This matters
  *    only with LOCK_CONFIG.loss below 3.
- *  - The form of an event is judged from the edge of its first overwrite:
- *    without data when it is at or before the accept, or before the first
- *    edge at which the event has fewer than 16 older events pending (the
- *    fetch that frees its derandomizer slot), and with data when it is at
- *    or after the edge at which the header beat first appeared
- *    (l1c_model_event_header, or the fetch when that edge was not
- *    reported). An overwrite in between leaves the form open.
+ *  - The copy edge of each event, its form, the drops and busy from the
+ *    ring lifetime follow the Copy timing and Busy and drops sections from
+ *    the accept edges, the record edges and the edges at which the last
+ *    beat of each event is taken (l1c_model_next_event).
  */
 
 /* Setup */
@@ -200,8 +196,10 @@ int l1c_model_frame_residual(int cls, int index, double *fixed_et,
  * block refuses it (before the first BC0, phase error, readout disabled).
  * The model adds the resync, from its start edge up to the edge before its
  * end, and returns 1 when the accept is refused. busy is busy_o at the
- * accept: only such an accept may be dropped. When an accept and a counter
- * reset or a resync come in one word, call this function first. */
+ * accept, which the model does not need: an accept is dropped at its third
+ * edge when 32 older kept events have not started their copy by the edge
+ * before. When an accept and a counter reset or a resync come in one word,
+ * call this function first. */
 int l1c_model_l1a(long long edge, int local_crossing, long long orbit_count,
                   int refused, int busy);
 
@@ -209,18 +207,16 @@ int l1c_model_l1a(long long edge, int local_crossing, long long orbit_count,
  * before the first. */
 long long l1c_model_resync_end(void);
 
-/* Accepts found dropped since reset, at their third edge or from the
- * stream. */
+/* Accepts dropped since reset, each at its third edge. */
 int l1c_model_accepts_dropped(void);
 
 /* Fetches the expected event for the event number seen in the block's
  * header beat, at the edge at which its last beat is taken and after
  * l1c_model_advance of that edge, because that edge frees a derandomizer
- * slot. Accepts taken while busy that the block skipped are counted as
- * drops. Returns the number of dropped events skipped (0 or more), -1
- * when an event that cannot be dropped was skipped (the expected event is
- * returned anyway), -2 when no event is expected. *beats counts the header
- * beat, *event_number is the expected number. */
+ * slot. Returns the number of dropped accepts skipped (0 or more), -1 when
+ * a kept event was skipped or the event seen was dropped (the expected
+ * event is returned anyway), -2 when no event is expected. *beats counts
+ * the header beat, *event_number is the expected number. */
 int l1c_model_next_event(int seen_event_number, int *beats,
                          int *event_number);
 
@@ -236,60 +232,50 @@ long long l1c_model_event_word(int beat, int word);
 int l1c_model_event_behind(void);
 
 /* Reports the edge at which the header beat of event_number first appears
- * on m_axis_tdata_o, before l1c_model_next_event of that event. Older
- * events without a header that were accepted while busy count as dropped. */
+ * on m_axis_tdata_o, before l1c_model_next_event of that event. */
 void l1c_model_event_header(long long edge, int event_number);
 
-/* Form of the event just fetched: L1C_MODEL_WITH_DATA or
- * L1C_MODEL_WITHOUT_DATA where the specification fixes it, and
- * L1C_MODEL_FORM_OPEN when the first overwrite of its window falls after
- * the earliest edge at which it can be copied and before its header beat.
- * Without data is fixed when a crossing of the window was never written,
- * holds another crossing, or was overwritten at or before the accept or
- * while 16 older events were pending. With data is fixed when every record
- * still held its crossing at the header edge. An open event's words are
- * those of the form with data until l1c_model_event_sent_without_data is
- * called. */
+/* Form of the event just fetched, from its copy edge: L1C_MODEL_WITHOUT_DATA
+ * when the ring held no record at its accept, a crossing of its window was
+ * not written or holds another crossing, or its first crossing was
+ * overwritten at or before its copy edge, L1C_MODEL_WITH_DATA otherwise. */
 #define L1C_MODEL_WITH_DATA 1
 #define L1C_MODEL_WITHOUT_DATA 2
-#define L1C_MODEL_FORM_OPEN 3
 int l1c_model_event_forms(void);
 
-/* The block sent the event just fetched without data. Returns 1 when that
- * form is allowed, and then the event words and CNT_NODATA follow it, or 0
- * when it is not, which changes nothing. CNT_NODATA counts an event fixed
- * without data at its fetch. */
-int l1c_model_event_sent_without_data(void);
+/* Edges of the event just fetched: the edge at which its copy started, its
+ * copy edge (-1 when the model had not finished its copy at the fetch),
+ * the first overwrite of its window (-1 when none) and the header edge
+ * reported. Returns 1 when the window has been overwritten. */
+int l1c_model_event_copy_edges(long long *copy_start, long long *copy_edge,
+                               long long *overwritten, long long *header_edge);
 
-/* Edges of the event just fetched: the earliest edge at which its window
- * can be copied and the first overwrite of its window. Returns 1 when the
- * window has been overwritten, 0 when not (or it had no record). */
-int l1c_model_event_copy_edges(long long *copy_from, long long *overwritten);
+/* Copy edge of a pending kept event, or -1 while it is not copied or the
+ * event is not pending. */
+long long l1c_model_copy_edge(int event_number);
 
 /* Edge at which the first crossing of the window of a pending event is
  * overwritten, or -1 while the model does not know it yet (the record 512
  * serials later is not evaluated) or the event is not pending. */
 long long l1c_model_window_overwrite(int event_number);
 
-/* Busy from the ring lifetime at edge: 1 when busy_o must be set because
- * the event with 16 older events pending, which waits for a derandomizer
- * slot, has its first crossing 384 or more serials behind the latest record
- * (from the fourth edge after the record that puts it there, and from the
- * fourteenth edge after the strobe of its accept), 0 from the third edge
- * after every pending event whose header has not appeared is fewer than
- * 384 behind, and -1 when either is allowed. Call it on every edge after the header and fetch
- * calls of that edge. */
+/* Busy from the ring lifetime at edge, 1 or 0. A kept event whose accept
+ * found a record sets it from the fourteenth edge after its strobe and the
+ * fourth edge after the record that puts its first crossing 384 serials
+ * behind, through the third edge after its copy edge. Call it on every
+ * edge after the fetch and accept calls of that edge. */
 int l1c_model_busy_ring(long long edge);
 
-/* Busy as the pending events set it with BUSY_LEVELS, at edge: 1 when busy_o
- * must be set, 0 when the pending events leave it clear, -1 when the port
- * may still be settling (the pending count changed within the last 16
- * edges, or the hysteresis state since then is unknown). An event is
- * pending from its accept to the fetch of its event, so call this after
- * l1c_model_l1a and l1c_model_next_event of the same edge. The other causes
- * of busy (reset, resync, readout disabled, phase error, no BC0 yet, an old
- * uncopied window) are not included, and an accept that the model cannot
- * yet tell kept or dropped stays pending until the event stream shows. */
+/* 1 when the last l1c_model_busy_ring answered 1 only because of events
+ * behind an older kept event that was not yet copied. */
+int l1c_model_busy_ring_younger(void);
+
+/* Busy as the pending events set it with BUSY_LEVELS, at edge, 1 or 0. An
+ * event is pending from the third edge after its accept up to the edge
+ * before the fetch of its event, a dropped accept never, and busy_o at edge
+ * shows the hysteresis state of edge - 2. Call it after l1c_model_advance of
+ * the edge. The other causes of busy (reset, resync, readout disabled,
+ * phase error, no BC0 yet, the ring lifetime) are not included. */
 int l1c_model_busy_level(long long edge);
 
 /* Accepted events whose last beat has not been fetched. */

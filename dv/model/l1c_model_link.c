@@ -14,14 +14,16 @@
 #define APB_LIST_MAX 1024
 #define RING_DEPTH 512
 #define DEFAULT_ORBIT 3564
-#define BUSY_SETTLE 16
 #define REALIGN_QUEUE 4
 #define RECORD_WORD9 9
 #define ACCEPT_RECORD 2
 #define BUSY_BEHIND 384
 #define DERANDOMIZER 16
 #define DESCRIPTORS 32
-#define DROP_QUIET 64
+#define COPY_AFTER_ACCEPT 13
+#define LIFETIME_AFTER_ACCEPT 14
+#define LIFETIME_AFTER_RECORD 4
+#define LIFETIME_AFTER_COPY 3
 
 enum { HUNT, VERIFY, LOCKED };
 enum { NEXT_UNKNOWN, NEXT_GOOD, NEXT_BAD };
@@ -72,10 +74,10 @@ typedef struct {
 } slot_entry;
 
 typedef struct {
-  long long edge, orbit_count, last_serial, latest_serial, header_edge, copy_from;
-  int local_crossing, event_number, droppable, first_crossing, length, orbit, quadrant, side;
-  int no_record, behind, dropped, drop_counted, window_bad;
-  long long first_over;
+  long long edge, orbit_count, last_serial, latest_serial, header_edge;
+  long long copy_start, copy_edge, first_over, lifetime_from;
+  int local_crossing, event_number, first_crossing, length, orbit, quadrant, side;
+  int no_record, behind, dropped, window_bad, reads;
 } accept_entry;
 
 static struct {
@@ -144,15 +146,18 @@ static struct {
   int event_counter;
   uint64_t event_words[1 + 6 * 5][4];
   int event_beats, event_behind, event_forms;
-  long long event_copy_from, event_over;
-  accept_entry event_copy;
+  long long event_copy_start, event_copy_edge, event_over, event_header_edge;
+  int ring_younger_only;
 
-  /* busy from the ring lifetime */
-  long long ring_clear_since, ring_last_query;
+  /* copy edge of the last event copied */
+  long long last_copy_edge;
 
   /* busy from the pending events */
-  int pending, busy_level;
-  long long pending_since;
+  int pending;
+
+  /* pending count of the Busy and drops section, from the third edge after the accept up to the
+   * edge before the last beat, and its hysteresis state at the last two edges */
+  int level_count, level_state, level_before;
 
   /* STATUS: link status of the last crossing that left the receiver, and the resync */
   int status_aligned, status_realign;
@@ -169,8 +174,7 @@ static struct {
   int due_addr;
   uint32_t due_value, due_bytes;
 
-  /* drops found at the third edge after the accept, and the last fetch */
-  long long last_fetch;
+  /* drops decided at the third edge after the accept */
   int accepts_dropped;
 
   /* fast-command decoder and local timebase */
@@ -183,8 +187,10 @@ static struct {
 } m;
 
 static void fc_reset(void);
-static void pending_change(long long edge, int amount);
+static void pending_change(int amount);
+static void level_step(void);
 static const slot_entry *latest_record(long long edge);
+static int record_written_at(long long edge);
 
 /* Scene store */
 static crossing_entry *store_get(long long seq) {
@@ -706,41 +712,58 @@ static void resync_end_step(long long edge) {
   }
 }
 
-/* Judge the drop of each accept at the third edge after its strobe. The queue holds at most the
- * pending events, so fewer than 32 older ones keep it. With nothing fetched for DROP_QUIET edges
- * and every older window in the ring, the 16 oldest fill the derandomizer and the queue holds
- * the rest, so 48 or more drop it. Otherwise the stream tells. */
+/* An accept is dropped at its third edge when 32 older kept events have not started their copy
+ * by the edge before */
 static void drop_step(long long edge) {
-  long long drop_edge = edge - 1;
-  const slot_entry *settled = latest_record(drop_edge - DROP_QUIET);
-  int older = 0, open = 0, unsettled = 0;
+  int waiting = 0;
   for (int i = 0; i < m.accept_count; i++) {
     accept_entry *a = &m.accepts[(m.accept_head + i) % ACCEPT_QUEUE];
     if (a->dropped) continue;
-    if (a->edge + 3 > drop_edge) break;
-    if (a->edge + 3 == drop_edge && a->droppable) {
-      int fetched_here = m.last_fetch == drop_edge;
-      int quiet = m.last_fetch < drop_edge - DROP_QUIET && !open && !unsettled && settled;
-      if (older + open + fetched_here < DESCRIPTORS) {
-        a->droppable = 0;
-      } else if (quiet && older >= DESCRIPTORS + DERANDOMIZER) {
-        a->dropped = a->drop_counted = 1;
-        m.accepts_dropped++;
-        m.count_dropped = saturating_increment(m.count_dropped);
-        pending_change(drop_edge, -1);
-        continue;
-      } else if (quiet) {
-        a->droppable = 0;
-      }
+    if (a->edge + 3 > edge) break;
+    if (a->edge + 3 == edge && waiting >= DESCRIPTORS) {
+      a->dropped = 1;
+      m.accepts_dropped++;
+      m.count_dropped = saturating_increment(m.count_dropped);
+      pending_change(-1);
+      continue;
     }
-    if (a->droppable && a->header_edge < 0) open++;
-    else older++;
-    if (a->no_record || !settled || a->last_serial > settled->serial) unsettled = 1;
+    if (a->edge + 3 == edge) m.level_count++;
+    if (a->copy_start < 0 || a->copy_start >= edge) waiting++;
   }
 }
 
+/* Start and read the copy of the oldest kept event not yet copied, one event at a time */
+static void copy_step(long long edge) {
+  accept_entry *a = NULL;
+  int ahead = 0;
+  for (int i = 0; i < m.accept_count && !a; i++) {
+    accept_entry *entry = &m.accepts[(m.accept_head + i) % ACCEPT_QUEUE];
+    if (entry->dropped) continue;
+    if (entry->copy_edge < 0) a = entry;
+    else ahead++;
+  }
+  if (!a) return;
+  if (a->copy_start < 0) {
+    if (edge >= a->edge + COPY_AFTER_ACCEPT && edge >= m.last_copy_edge + 2 && ahead < DERANDOMIZER)
+      a->copy_start = edge;
+    return;
+  }
+
+  /* Skip the edge after each record write, and wait for the last crossing of a window ahead */
+  if (edge < a->copy_start + 2 || record_written_at(edge - 1)) return;
+  if (!a->no_record) {
+    const slot_entry *latest = latest_record(edge - 2);
+    if (!latest || latest->serial < a->last_serial) return;
+  }
+  if (++a->reads < a->length) return;
+  a->copy_edge = edge;
+  m.last_copy_edge = edge;
+}
+
 static void step(long long edge) {
+  level_step();
   drop_step(edge);
+  copy_step(edge);
   resync_end_step(edge);
 
   /* Take the new orbit length after the writes of the edge of the first new crossing's last beat */
@@ -873,17 +896,15 @@ void l1c_model_reset(long long edge_r0) {
   memset(m.out_crc, 0, sizeof(m.out_crc));
   m.accept_head = m.accept_count = 0;
   m.event_counter = 0;
-  m.ring_clear_since = m.ring_last_query = -1;
+  m.last_copy_edge = edge_r0 - 100;
   m.pending = 0;
-  m.busy_level = 0;
-  m.pending_since = edge_r0;
+  m.level_count = m.level_state = m.level_before = 0;
   m.status_aligned = m.status_realign = 0;
   m.resync_active = m.resync_saw_unaligned = 0;
   m.accept_edge = -1;
   m.accepts_at_edge = 0;
   m.resync_end = -1;
   m.due_edge = -1;
-  m.last_fetch = edge_r0 - 2 * DROP_QUIET;
   m.accepts_dropped = 0;
   fc_reset();
 }
@@ -1250,24 +1271,23 @@ int l1c_model_frame_residual(int cls, int index, double *fixed_et, double *doubl
 
 /* Readout */
 
-/* Follow the level part of busy. A level that the pending count held for less than BUSY_SETTLE
- * edges may or may not have reached the port, so the state it leaves becomes unknown. */
-static void pending_change(long long edge, int amount) {
-  int high = (int)(m.global[L1C_G_BUSY] & 0x3Fu), low = (int)((m.global[L1C_G_BUSY] >> 8) & 0x3Fu);
-  int settled = edge - m.pending_since >= BUSY_SETTLE;
-  if (m.pending >= high) m.busy_level = settled || m.busy_level == 1 ? 1 : -1;
-  else if (m.pending <= low) m.busy_level = settled || m.busy_level == 0 ? 0 : -1;
+static void pending_change(int amount) {
   m.pending += amount;
   if (m.pending < 0) m.pending = 0;
-  m.pending_since = edge;
 }
 
-int l1c_model_busy_level(long long edge) {
+/* Hysteresis state of the pending count at the edge before this one, whose fetches are all in */
+static void level_step(void) {
   int high = (int)(m.global[L1C_G_BUSY] & 0x3Fu), low = (int)((m.global[L1C_G_BUSY] >> 8) & 0x3Fu);
-  if (edge - m.pending_since < BUSY_SETTLE) return -1;
-  if (m.pending >= high) return 1;
-  if (m.pending <= low) return 0;
-  return m.busy_level;
+  m.level_before = m.level_state;
+  if (m.level_count >= high) m.level_state = 1;
+  else if (m.level_count <= low) m.level_state = 0;
+}
+
+/* busy_o at edge shows the state at edge - 2 */
+int l1c_model_busy_level(long long edge) {
+  (void)edge;
+  return m.level_before;
 }
 
 int l1c_model_pending(void) { return m.pending; }
@@ -1281,6 +1301,11 @@ static const slot_entry *latest_record(long long edge) {
     if (record_edge(slot) <= edge) return slot;
   }
   return NULL;
+}
+
+static int record_written_at(long long edge) {
+  const slot_entry *slot = latest_record(edge);
+  return slot && record_edge(slot) == edge;
 }
 
 static const slot_entry *slot_of(long long serial) {
@@ -1298,29 +1323,19 @@ static void window_slot(accept_entry *a, const slot_entry *slot) {
   if (i >= 0 && i < a->length && slot->crossing != (a->first_crossing + (int)i) % a->orbit)
     a->window_bad = 1;
   if (slot->serial == first + RING_DEPTH && a->first_over < 0) a->first_over = record_edge(slot);
+  if (slot->serial == first + BUSY_BEHIND && a->lifetime_from < 0)
+    a->lifetime_from = record_edge(slot) + LIFETIME_AFTER_RECORD;
 }
 
 static void readout_slot_written(const slot_entry *slot) {
   for (int i = 0; i < m.accept_count; i++) window_slot(&m.accepts[(m.accept_head + i) % ACCEPT_QUEUE], slot);
 }
 
-/* An event with 16 older events pending is not copied yet, and the first edge at which it has
- * fewer is the earliest edge at which it can be. An accept taken while busy counts only once its
- * header has shown that it was kept, which can only bring that edge forward. */
-static void update_copy_from(long long edge) {
-  int position = 0;
-  for (int i = 0; i < m.accept_count; i++) {
-    accept_entry *a = &m.accepts[(m.accept_head + i) % ACCEPT_QUEUE];
-    if (position >= DERANDOMIZER) break;
-    if (a->copy_from < 0) a->copy_from = edge;
-    if (!a->dropped && (!a->droppable || a->header_edge >= 0)) position++;
-  }
-}
-
 /* An accept is refused from the resync's start edge up to the edge before its end. Judge the end at
  * this edge first, because an accept at the edge at which the resync ends is taken. */
 int l1c_model_l1a(long long edge, int local_crossing, long long orbit_count, int refused,
                   int busy) {
+  (void)busy;
   simulate_to(edge);
   if (m.resync_active && m.done >= edge) resync_end_step(edge + 1);
   if (m.resync_active && edge >= m.resync_start) refused = 1;
@@ -1333,7 +1348,7 @@ int l1c_model_l1a(long long edge, int local_crossing, long long orbit_count, int
   if (m.accept_edge != edge) m.accepts_at_edge = 0;
   m.accept_edge = edge;
   m.accepts_at_edge++;
-  pending_change(edge, 1);
+  pending_change(1);
   if (m.accept_count == ACCEPT_QUEUE) {
     fprintf(stderr, "l1c_model: accept queue full\n");
     return 0;
@@ -1349,11 +1364,9 @@ int l1c_model_l1a(long long edge, int local_crossing, long long orbit_count, int
   a->orbit_count = orbit_count;
   a->event_number = m.event_counter;
   m.event_counter = (m.event_counter + 1) & 0xFFFFFF;
-  a->droppable = busy;
   a->header_edge = -1;
-  a->copy_from = -1;
-  a->first_over = -1;
-  update_copy_from(edge);
+  a->copy_start = a->copy_edge = -1;
+  a->first_over = a->lifetime_from = -1;
   a->first_crossing = ((accepted - pre) % orbit + orbit) % orbit;
   a->length = length;
   a->orbit = orbit;
@@ -1381,24 +1394,21 @@ int l1c_model_l1a(long long edge, int local_crossing, long long orbit_count, int
   }
   const slot_entry *over = slot_of(first + RING_DEPTH);
   if (over) window_slot(a, over);
+  if (first + BUSY_BEHIND <= latest->serial) a->lifetime_from = edge + LIFETIME_AFTER_ACCEPT;
+  const slot_entry *behind = slot_of(first + BUSY_BEHIND);
+  if (behind) window_slot(a, behind);
   return 0;
 }
 
 /* Edge of the first overwrite of a window, or -1 when none is known yet */
 static long long first_overwrite(const accept_entry *a) { return a->no_record ? -1 : a->first_over; }
 
-/* Form of an event as the Copy timing section fixes it. It goes without data when a crossing of
- * its window was never written, holds another crossing, was overwritten before the accept or
- * before the earliest edge at which the window can be copied, and with data when no record is
- * overwritten before its header beat first appears (edge). The section leaves the form open
- * when the first overwrite falls between these two edges. */
-static int event_forms(const accept_entry *a, long long edge) {
-  if (a->no_record || a->window_bad || a->last_serial >= m.slots_evaluated) return L1C_MODEL_WITHOUT_DATA;
-  if (a->last_serial - (a->length - 1) <= a->latest_serial - RING_DEPTH) return L1C_MODEL_WITHOUT_DATA;
-  long long first_over = a->first_over;
-  if (first_over < 0 || first_over >= edge) return L1C_MODEL_WITH_DATA;
-  if (a->copy_from >= 0 && first_over < a->copy_from) return L1C_MODEL_WITHOUT_DATA;
-  return L1C_MODEL_FORM_OPEN;
+/* Form of an event as the Copy timing section fixes it from its copy edge */
+static int event_forms(const accept_entry *a, long long copy_edge) {
+  if (a->no_record || a->window_bad) return L1C_MODEL_WITHOUT_DATA;
+  if (a->last_serial - (a->length - 1) + RING_DEPTH <= a->latest_serial) return L1C_MODEL_WITHOUT_DATA;
+  if (a->first_over >= 0 && a->first_over <= copy_edge) return L1C_MODEL_WITHOUT_DATA;
+  return L1C_MODEL_WITH_DATA;
 }
 
 static void build_event(const accept_entry *a, int no_data) {
@@ -1443,57 +1453,46 @@ int l1c_model_next_event(int seen_event_number, int *beats, int *event_number) {
     found = 0;
     result = -1;
   }
-  int counted = 0;
+
+  /* Skipped accepts must be the ones dropped at their third edge */
+  int kept_skipped = 0;
   for (int i = 0; i < found; i++) {
     const accept_entry *skipped = &m.accepts[(m.accept_head + i) % ACCEPT_QUEUE];
-    if (skipped->drop_counted) {
-      counted++;
-      if (result >= 0) result++;
-    } else if (skipped->droppable) {
-      m.count_dropped = saturating_increment(m.count_dropped);
-      m.accepts_dropped++;
+    if (skipped->dropped) {
       if (result >= 0) result++;
     } else {
+      kept_skipped++;
       result = -1;
     }
   }
   m.accept_head = (m.accept_head + found) % ACCEPT_QUEUE;
   m.accept_count -= found;
   const accept_entry *a = &m.accepts[m.accept_head];
-  m.event_copy_from = a->copy_from;
+  if (a->dropped) result = -1;
+  pending_change(-(kept_skipped + (a->dropped ? 0 : 1)));
+  m.level_count -= kept_skipped + (a->dropped ? 0 : 1);
+
+  /* An event taken before the model has copied it is an error, and its form is judged at the fetch */
+  m.event_copy_start = a->copy_start;
+  m.event_copy_edge = a->copy_edge;
   m.event_over = first_overwrite(a);
-
-  /* An event that the model found dropped came out after all */
-  if (a->drop_counted) {
-    counted++;
-    result = -1;
-  }
-  pending_change(m.done, counted - (found + 1));
-  m.last_fetch = m.done;
-
-  /* Without a reported header edge the fetch stands for it */
-  m.event_forms = event_forms(a, a->header_edge >= 0 ? a->header_edge : m.done + 1);
-  build_event(a, !(m.event_forms & L1C_MODEL_WITH_DATA));
-  m.event_copy = *a;
+  if (a->copy_edge < 0)
+    fprintf(stderr, "l1c_model: ERROR: event %d taken at edge %lld before its copy edge\n", a->event_number,
+            m.done);
+  m.event_forms = event_forms(a, a->copy_edge >= 0 ? a->copy_edge : m.done);
+  build_event(a, m.event_forms == L1C_MODEL_WITHOUT_DATA);
   m.event_behind = a->behind;
+  m.event_header_edge = a->header_edge;
   *beats = m.event_beats;
   *event_number = a->event_number;
   m.accept_head = (m.accept_head + 1) % ACCEPT_QUEUE;
   m.accept_count--;
-  update_copy_from(m.done);
   return result;
 }
 
 int l1c_model_event_behind(void) { return m.event_behind; }
 
 int l1c_model_event_forms(void) { return m.event_forms; }
-
-int l1c_model_event_sent_without_data(void) {
-  if (m.event_forms != L1C_MODEL_FORM_OPEN) return m.event_forms == L1C_MODEL_WITHOUT_DATA;
-  build_event(&m.event_copy, 1);
-  m.event_forms = L1C_MODEL_WITHOUT_DATA;
-  return 1;
-}
 
 long long l1c_model_window_overwrite(int event_number) {
   for (int i = 0; i < m.accept_count; i++) {
@@ -1503,62 +1502,62 @@ long long l1c_model_window_overwrite(int event_number) {
   return -1;
 }
 
-int l1c_model_event_copy_edges(long long *copy_from, long long *overwritten) {
-  *copy_from = m.event_copy_from;
+int l1c_model_event_copy_edges(long long *copy_start, long long *copy_edge, long long *overwritten,
+                               long long *header_edge) {
+  *copy_start = m.event_copy_start;
+  *copy_edge = m.event_copy_edge;
   *overwritten = m.event_over;
+  *header_edge = m.event_header_edge;
   return m.event_over >= 0;
+}
+
+long long l1c_model_copy_edge(int event_number) {
+  for (int i = 0; i < m.accept_count; i++) {
+    const accept_entry *a = &m.accepts[(m.accept_head + i) % ACCEPT_QUEUE];
+    if (a->event_number == (event_number & 0xFFFFFF) && !a->dropped) return a->copy_edge;
+  }
+  return -1;
 }
 
 void l1c_model_event_header(long long edge, int event_number) {
   for (int i = 0; i < m.accept_count; i++) {
     accept_entry *a = &m.accepts[(m.accept_head + i) % ACCEPT_QUEUE];
-    if (a->event_number == (event_number & 0xFFFFFF)) {
+    if (a->event_number == (event_number & 0xFFFFFF) && !a->dropped) {
       if (a->header_edge < 0) a->header_edge = edge;
       return;
     }
-    /* Events come out in order, so an older one without a header was dropped */
-    if (a->header_edge < 0 && a->droppable) a->dropped = 1;
   }
 }
 
-/* Busy from the ring lifetime. An event with 16 older events pending waits for a derandomizer slot,
- * so it is not copied yet. */
+/* Whether the ring lifetime of one event sets busy at edge: from the fourteenth edge after its
+ * strobe and the fourth after the record that puts its first crossing 384 behind, through the third
+ * edge after its copy edge */
+static int lifetime_busy(const accept_entry *a, long long edge) {
+  if (a->dropped || a->no_record || a->lifetime_from < 0) return 0;
+  long long from = a->edge + LIFETIME_AFTER_ACCEPT;
+  if (a->lifetime_from > from) from = a->lifetime_from;
+  return edge >= from && (a->copy_edge < 0 || edge <= a->copy_edge + LIFETIME_AFTER_COPY);
+}
+
 int l1c_model_busy_ring(long long edge) {
-  const slot_entry *latest = latest_record(edge);
-  const accept_entry *waiting = NULL;
-  int position = 0, clear = latest != NULL, known = 1;
+  m.ring_younger_only = 0;
+  int oldest_waiting = 1, set = 0, by_oldest = 0;
   for (int i = 0; i < m.accept_count; i++) {
     const accept_entry *a = &m.accepts[(m.accept_head + i) % ACCEPT_QUEUE];
     if (a->dropped) continue;
-    int shown = a->header_edge >= 0 && a->header_edge <= edge;
-
-    /* An accept taken while busy may have been dropped, which leaves the count unknown */
-    if (position <= DERANDOMIZER && a->droppable && !shown) known = 0;
-    if (position == DERANDOMIZER) waiting = a;
-    position++;
-    if (shown) continue;
-    if (a->no_record || (latest && latest->serial - (a->last_serial - (a->length - 1)) >= BUSY_BEHIND))
-      clear = 0;
+    int waiting = a->copy_edge < 0 || a->copy_edge >= edge;
+    if (lifetime_busy(a, edge)) {
+      set = 1;
+      if (waiting && oldest_waiting) by_oldest = 1;
+      if (!waiting) by_oldest = 1;
+    }
+    if (waiting) oldest_waiting = 0;
   }
-
-  /* Clear from the third edge after the condition holds */
-  if (!clear) m.ring_clear_since = -1;
-  else if (m.ring_clear_since < 0 || m.ring_last_query < edge - 1) m.ring_clear_since = edge;
-  m.ring_last_query = edge;
-  if (waiting && known && latest && !waiting->no_record) {
-    long long first = waiting->last_serial - (waiting->length - 1);
-    const slot_entry *behind = slot_of(first + BUSY_BEHIND);
-
-    /* A record that has left the history was written thousands of edges ago */
-    int long_ago = !behind && first + BUSY_BEHIND >= 0 &&
-                   first + BUSY_BEHIND < m.slots_evaluated - SLOT_HISTORY;
-    if (latest->serial - first >= BUSY_BEHIND && (long_ago || (behind && edge >= record_edge(behind) + 4)) &&
-        edge >= waiting->edge + 14)
-      return 1;
-  }
-  if (clear && edge - m.ring_clear_since >= 3) return 0;
-  return -1;
+  m.ring_younger_only = set && !by_oldest;
+  return set;
 }
+
+int l1c_model_busy_ring_younger(void) { return m.ring_younger_only; }
 
 long long l1c_model_event_word(int beat, int word) {
   if (beat < 0 || beat >= m.event_beats || word < 0 || word > 3) return 0;

@@ -919,9 +919,10 @@ static void test_copy_forms(const char *cfg) {
 
   int count = 0, aligned = 0, latest_index = -1;
   long long made = -1, accept_edge = base + 10 * 700 + 5, overwrite = -1, late_header = -1;
-  long long first_serial = -1;
-  int forms[3] = {0, 0, 0}, beats[3] = {0, 0, 0}, behind_old = 0, allowed = 0;
-  int ring_before = 2, ring_after[4] = {2, 2, 2, 2};
+  long long first_serial = -1, old_copy = -1, old_start = -1, copy_edges[3] = {-1, -1, -1};
+  int forms[3] = {0, 0, 0}, beats[3] = {0, 0, 0}, behind_old = 0;
+  static signed char ring[6000];
+  memset(ring, -1, sizeof(ring));
   long long end = base + 10LL * (crossings - 10);
   for (long long edge = r0; edge < end; edge++) {
     send_crossing(edge, base, crossings, start, orbit, &made);
@@ -939,7 +940,7 @@ static void test_copy_forms(const char *cfg) {
     l1c_model_advance(edge);
     long long frame_edge;
     int crossing, serial;
-    while (l1c_model_frames_due(edge + 40) > 0 && l1c_model_next_frame(&frame_edge, &crossing, &serial) &&
+    while (l1c_model_frames_due(edge) > 0 && l1c_model_next_frame(&frame_edge, &crossing, &serial) &&
            count < 4096) {
       kept_frame *f = &kept[count++];
       f->edge = frame_edge;
@@ -949,55 +950,63 @@ static void test_copy_forms(const char *cfg) {
       if (first_serial >= 0 && serial == first_serial + 512) overwrite = frame_edge + 9;
     }
 
-    /* Event 0 shown at once, event 1 just after its first record is overwritten */
+    /* Event 0 shown at once, event 1 just after its first record is overwritten, after its copy */
     if (edge == accept_edge + 50) {
       int number;
+      long long over, header;
       l1c_model_event_header(edge, 0);
       l1c_model_next_event(0, &beats[0], &number);
       forms[0] = l1c_model_event_forms();
+      l1c_model_event_copy_edges(&old_start, &copy_edges[0], &over, &header);
     }
     if (overwrite >= 0 && edge == overwrite + 1) {
       int number;
+      long long over, header;
       l1c_model_event_header(edge, 1);
       l1c_model_next_event(1, &beats[1], &number);
       forms[1] = l1c_model_event_forms();
-      allowed = l1c_model_event_sent_without_data();
-      beats[1] = (int)(((uint64_t)l1c_model_event_word(0, 0) >> 59) & 1) ? 1 : beats[1];
+      l1c_model_event_copy_edges(&old_start, &copy_edges[1], &over, &header);
       late_header = edge + 20;
     }
 
-    /* Event 2, its window overwritten before the accept, holds busy until its header shows */
+    /* Event 2, its window overwritten before the accept, holds busy through its copy edge + 3 */
     if (late_header >= 0 && edge == late_header) l1c_model_event_header(edge, 2);
-    int ring = l1c_model_busy_ring(edge);
-    if (late_header >= 0 && edge == late_header - 1) ring_before = ring;
-    if (late_header >= 0 && edge >= late_header && edge <= late_header + 3)
-      ring_after[edge - late_header] = ring;
+    if (edge >= accept_edge + 20 && edge < accept_edge + 20 + 6000)
+      ring[edge - accept_edge - 20] = (signed char)l1c_model_busy_ring(edge);
+    if (old_copy < 0) old_copy = l1c_model_copy_edge(2);
     if (late_header >= 0 && edge == late_header + 4) {
       int number;
+      long long over, header;
       l1c_model_next_event(2, &beats[2], &number);
       forms[2] = l1c_model_event_forms();
       behind_old = l1c_model_event_behind();
+      l1c_model_event_copy_edges(&old_start, &copy_edges[2], &over, &header);
     }
   }
-  printf("    busy from the ring lifetime %d before the header, %d %d %d %d from it\n", ring_before,
-         ring_after[0], ring_after[1], ring_after[2], ring_after[3]);
+  long long copy_offset = copy_edges[2] - accept_edge - 20;
+  int span_good = copy_edges[2] >= 0 && copy_edges[2] == old_copy && copy_offset + 4 < 6000;
+  for (long long k = 0; span_good && k <= copy_offset + 4; k++)
+    if (ring[k] != (k >= 14 && k <= copy_offset + 3)) span_good = 0;
+  printf("    copy edges %lld %lld %lld after their accepts, event 1 overwritten %lld edges after its copy\n",
+         copy_edges[0] - accept_edge, copy_edges[1] - accept_edge - 10, copy_offset,
+         overwrite - copy_edges[1]);
   printf("    forms %d %d %d, beats %d %d %d, window 600 behind starts %d serials behind\n", forms[0],
          forms[1], forms[2], beats[0], beats[1], beats[2], behind_old);
   check(apb_errors == 0 && aligned, "aligned before the accepts");
   check(forms[0] == 1 && beats[0] == 31, "event shown before any overwrite goes with data");
-  check(forms[1] == 3 && allowed == 1 && beats[1] == 1,
-        "event shown after an overwrite may go without data");
+  check(forms[1] == 1 && beats[1] == 31 && overwrite > copy_edges[1],
+        "event overwritten after its copy edge and before its header goes with data");
   check(forms[2] == 2 && beats[2] == 1 && behind_old >= 512,
         "window overwritten before the accept goes without data");
-  check(l1c_model_counter(0x0068) == 2, "CNT_NODATA follows the forms sent");
-  check(ring_before == -1 && ring_after[0] == -1 && ring_after[2] == -1 && ring_after[3] == 0,
-        "busy from the ring lifetime clear from the third edge after the last old header");
+  check(l1c_model_counter(0x0068) == 1, "CNT_NODATA counts the event without data");
+  check(span_good, "busy from the ring lifetime set from the fourteenth edge after the old accept through its copy edge + 3");
 }
 
 /* Seventeen accepts into a stalled sink. Event 16 waits for a derandomizer slot, and the last beat
- * of event 0 frees one at slack edges after the first record of event 16 is overwritten. Returns
- * the form of event 16, with the forms of events 0 and 1 in first and second. */
-static int full_derandomizer_form(const char *cfg, int slack, int *first, int *second) {
+ * of event 0 is taken offset edges from the overwrite of the first crossing of event 16. Returns
+ * the form of event 16, with its copy edge less the overwrite in copy and the forms of events 0 and
+ * 1 in first and second. */
+static int full_derandomizer_form(const char *cfg, int offset, long long *copy, int *first, int *second) {
   if (l1c_model_init(cfg, "readout", 9, -1, -1, -1, 0, 0)) return -1;
   const long long r0 = 500, base = 700, accept_edge = base + 10 * 700 + 5;
   const int orbit = 1000, start = orbit - 100, crossings = 1400, latency = 128, events = 17;
@@ -1005,7 +1014,7 @@ static int full_derandomizer_form(const char *cfg, int slack, int *first, int *s
   if (l1c_model_apb_write(r0 + 2, 0x0014, orbit, 0xF) || l1c_model_apb_write(r0 + 5, 0x0008, 1, 0xF))
     return -1;
   int count = 0, fetched = 0, forms[17] = {0};
-  long long made = -1, next_fetch = -1, overwrite = -1, first_serial = -1;
+  long long made = -1, next_fetch = -1, overwrite = -1, start_edge = -1, copy_edge = -1;
   long long end = base + 10LL * (crossings - 10);
   for (long long edge = r0; edge < end && fetched < events; edge++) {
     send_crossing(edge, base, crossings, start, orbit, &made);
@@ -1015,7 +1024,6 @@ static int full_derandomizer_form(const char *cfg, int slack, int *first, int *s
     if (edge >= accept_edge && (edge - accept_edge) % 10 == 0 && k < events) {
       const kept_frame *latest = latest_record_kept(count, edge);
       if (!latest) return -1;
-      if (k == events - 1) first_serial = latest->serial - 9;
       l1c_model_l1a(edge, ((latest->crossing - 7 + latency) % orbit + orbit) % orbit, 1, 0, 0);
     }
     l1c_model_advance(edge);
@@ -1027,74 +1035,74 @@ static int full_derandomizer_form(const char *cfg, int slack, int *first, int *s
       f->edge = frame_edge;
       f->crossing = crossing;
       f->serial = serial;
-      if (first_serial >= 0 && serial == first_serial + 512) {
-        overwrite = frame_edge + 9;
-        next_fetch = overwrite + slack;
-      }
+    }
+    if (overwrite < 0 && edge > accept_edge + 10 * (events - 1)) {
+      overwrite = l1c_model_window_overwrite(events - 1);
+      if (overwrite >= 0) next_fetch = overwrite + offset;
     }
 
     /* Header of event 0 at once, then every event taken one edge after its header */
     if (edge == accept_edge + 50) l1c_model_event_header(edge, 0);
     if (next_fetch >= 0 && edge == next_fetch) {
       int beats, number;
+      long long over, header;
       if (fetched > 0) l1c_model_event_header(edge - 1, fetched);
       l1c_model_next_event(fetched, &beats, &number);
       forms[fetched] = l1c_model_event_forms();
-      if (forms[fetched] == L1C_MODEL_FORM_OPEN) l1c_model_event_sent_without_data();
+      if (fetched == events - 1) l1c_model_event_copy_edges(&start_edge, &copy_edge, &over, &header);
       fetched++;
       next_fetch = edge + 2;
     }
   }
   *first = forms[0];
   *second = forms[1];
+  *copy = copy_edge - overwrite;
+  if (start_edge != overwrite + offset + 1) return -1;
   return fetched == events ? forms[events - 1] : -1;
 }
 
 static void test_full_derandomizer(const char *cfg) {
   printf("full derandomizer\n");
   int first = 0, second = 0;
-  int before = full_derandomizer_form(cfg, 1, &first, &second);
-  check(before == L1C_MODEL_WITHOUT_DATA && first == L1C_MODEL_WITH_DATA && second == L1C_MODEL_FORM_OPEN,
-        "overwrite one edge before a slot frees goes without data");
-  int at = full_derandomizer_form(cfg, 0, &first, &second);
-  printf("    event 16 form %d with the slot freed one edge after the overwrite, %d at it\n", before, at);
-  check(at == L1C_MODEL_FORM_OPEN, "overwrite at the edge a slot frees leaves the form open");
+  long long before_copy = 0, at_copy = 0;
+  int before = full_derandomizer_form(cfg, -8, &before_copy, &first, &second);
+  check(before == L1C_MODEL_WITH_DATA && before_copy == -1 && first == L1C_MODEL_WITH_DATA &&
+            second == L1C_MODEL_WITH_DATA,
+        "last read one edge before the overwrite goes with data");
+  int at = full_derandomizer_form(cfg, -7, &at_copy, &first, &second);
+  printf("    event 16 form %d with its copy edge %lld from the overwrite, %d with it %lld from it\n",
+         before, before_copy, at, at_copy);
+  check(at == L1C_MODEL_WITHOUT_DATA && at_copy == 0, "last read at the overwrite goes without data");
 }
 
-/* Forty-eight accepts into a stalled sink fill the derandomizer and the descriptor queue. One more,
- * taken while busy after more than 64 edges without a fetch, is dropped at its third edge, and the
- * accept after it keeps the next event number. */
-static void test_full_queue(const char *cfg) {
-  printf("full descriptor queue\n");
-  if (l1c_model_init(cfg, "readout", 9, -1, -1, -1, 0, 0)) {
-    check(0, "init");
-    return;
-  }
+/* Forty-eight accepts into a stalled sink fill the derandomizer and the descriptor queue. The last
+ * beat of event 0 is taken slot_after edges after a 49th accept, which is kept with one edge and
+ * dropped with two, and a 50th accept ten edges later goes the other way. Returns the edge of the
+ * drop less the strobe of the 49th accept, with the number of skipped accepts and the order of the
+ * drained events. */
+static long long full_queue_case(const char *cfg, int slot_after, int *skipped_total, int *order_good) {
+  if (l1c_model_init(cfg, "readout", 9, -1, -1, -1, 0, 0)) return -1000;
   const long long r0 = 500, base = 700, accept_edge = base + 10 * 700 + 5;
   const int orbit = 1000, start = orbit - 100, crossings = 900, latency = 128, held = 48;
-  const long long busy_accept = accept_edge + 10 * held + 200, release = busy_accept + 100;
+  const long long release = accept_edge + 10 * (held + 1) + 100;
+  const int dropped_number = slot_after == 1 ? held + 1 : held;
   l1c_model_reset(r0);
-  int apb_errors = l1c_model_apb_write(r0 + 2, 0x0014, orbit, 0xF);
-  apb_errors += l1c_model_apb_write(r0 + 5, 0x0008, 1, 0xF);
-
-  int count = 0, fetched = 0, number = 0, skipped_total = 0, order_good = 1;
-  int dropped_before = -1, dropped_after = -1, counted_after = -1, pending_after = -1;
-  long long made = -1, next_fetch = release;
+  if (l1c_model_apb_write(r0 + 2, 0x0014, orbit, 0xF) || l1c_model_apb_write(r0 + 5, 0x0008, 1, 0xF))
+    return -1000;
+  int count = 0, number = 0;
+  long long made = -1, next_fetch = accept_edge + 10 * held + slot_after, drop_edge = -1;
   long long end = base + 10LL * (crossings - 10);
+  *skipped_total = 0;
+  *order_good = 1;
   for (long long edge = r0; edge < end; edge++) {
     send_crossing(edge, base, crossings, start, orbit, &made);
 
-    /* One accept per crossing, then one while busy and one after it, each five crossings behind */
+    /* One accept per crossing, each window five crossings behind */
     long long k = (edge - accept_edge) / 10;
-    int accept = edge >= accept_edge && (edge - accept_edge) % 10 == 0 && k < held;
-    if (accept || edge == busy_accept || edge == busy_accept + 10) {
+    if (edge >= accept_edge && (edge - accept_edge) % 10 == 0 && k < held + 2) {
       const kept_frame *latest = latest_record_kept(count, edge);
-      if (!latest) {
-        check(0, "a record in the ring before the accepts");
-        return;
-      }
-      l1c_model_l1a(edge, ((latest->crossing - 7 + latency) % orbit + orbit) % orbit, 1, 0,
-                    edge == busy_accept);
+      if (!latest) return -1000;
+      l1c_model_l1a(edge, ((latest->crossing - 7 + latency) % orbit + orbit) % orbit, 1, 0, 1);
     }
     l1c_model_advance(edge);
     long long frame_edge;
@@ -1106,33 +1114,39 @@ static void test_full_queue(const char *cfg) {
       f->crossing = crossing;
       f->serial = serial;
     }
-    if (edge == busy_accept + 3) dropped_before = l1c_model_accepts_dropped();
-    if (edge == busy_accept + 4) {
-      dropped_after = l1c_model_accepts_dropped();
-      counted_after = l1c_model_counter(0x0064);
-      pending_after = l1c_model_pending();
-    }
+    if (drop_edge < 0 && l1c_model_accepts_dropped() > 0) drop_edge = edge;
 
-    /* Release the sink and take every event one edge after its header */
+    /* Event 0 at its chosen edge, the others from the release one edge after their header */
+    if (number == dropped_number) number++;
     if (edge == next_fetch && number <= held + 1) {
       int beats, expected;
       l1c_model_event_header(edge - 1, number);
       int skipped = l1c_model_next_event(number, &beats, &expected);
-      if (skipped < 0 || expected != number || beats != 31) order_good = 0;
-      skipped_total += skipped > 0 ? skipped : 0;
-      fetched++;
-      number += number == held - 1 ? 2 : 1;
-      next_fetch = edge + 2;
+      if (skipped < 0 || expected != number || beats != 31) *order_good = 0;
+      if (skipped > 0) *skipped_total += skipped;
+      number++;
+      next_fetch = edge < release ? release : edge + 2;
     }
   }
-  printf("    drops %d with edges up to the third reported, %d with the fourth, CNT_DROPPED %d, %d pending, %d events taken\n",
-         dropped_before, dropped_after, counted_after, pending_after, fetched);
-  check(apb_errors == 0, "configuration writes accepted");
-  check(dropped_before == 0 && dropped_after == 1 && counted_after == 1 && pending_after == 48,
-        "busy accept behind 48 pending events dropped and counted at its third edge");
-  check(fetched == held + 1 && order_good && skipped_total == 1 && l1c_model_counter(0x0064) == 1 &&
-            l1c_model_pending() == 0,
-        "the 48 events and the one after the drop taken with data, the drop skipped once");
+  if (number != held + 2 || l1c_model_pending() != 0) *order_good = 0;
+  return drop_edge - (accept_edge + 10 * held);
+}
+
+static void test_full_queue(const char *cfg) {
+  printf("full descriptor queue\n");
+  int skipped_kept = 0, skipped_dropped = 0, good_kept = 0, good_dropped = 0;
+  long long kept_case = full_queue_case(cfg, 1, &skipped_kept, &good_kept);
+  int counted_kept = l1c_model_counter(0x0064);
+  long long dropped_case = full_queue_case(cfg, 2, &skipped_dropped, &good_dropped);
+  int counted_dropped = l1c_model_counter(0x0064);
+  printf("    slot freed one edge after the 49th accept: drop at %lld from its strobe, two edges: %lld\n",
+         kept_case, dropped_case);
+  printf("    CNT_DROPPED %d and %d, skipped %d and %d, order %d and %d\n", counted_kept, counted_dropped,
+         skipped_kept, skipped_dropped, good_kept, good_dropped);
+  check(kept_case == 13 && counted_kept == 1 && skipped_kept == 0 && good_kept,
+        "49th accept kept with a slot freed at its first edge, the 50th dropped at its third edge");
+  check(dropped_case == 3 && counted_dropped == 1 && skipped_dropped == 1 && good_dropped,
+        "49th accept dropped at its third edge with a slot freed at its second edge, the 50th kept");
 }
 
 /* Counter width and clearing */

@@ -452,7 +452,7 @@ class l1c_env_base;
     pending = l1c_model_pending();
     if (pending > pending_most) pending_most = pending;
     level = l1c_model_busy_level(e);
-    if (level < 0) return;
+    if (l1c_model_busy_ring(e) != 0) return;
     high = busy_levels & 'h3F;
     low  = (busy_levels >> 8) & 'h3F;
     kind = pending >= high ? 0 : pending <= low ? 3 : level == 1 ? 1 : 2;

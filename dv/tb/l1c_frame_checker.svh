@@ -137,6 +137,7 @@ class l1c_frame_checker;
   int events_overwritten_data = 0;
   int events_overwritten_nodata = 0;
   int form_errors = 0;
+  int copy_errors = 0;
   int last_forms = 0;
 
   // Printing limits

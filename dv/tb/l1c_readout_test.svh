@@ -33,6 +33,7 @@ class l1c_readout_test;
   localparam int SerialWrap = 65536;
   int overwrite_wait = 50;
   int overwrite_slack = 0;
+  bit overwrite_sides = 0;
   int third_burst = 7;
   longint stall_start = -1;
   longint realign_g = -1;
@@ -49,7 +50,8 @@ class l1c_readout_test;
   int past_wrap = 0;
   int overwritten_data = 0;
   int shown_data = 0;
-  int open_forms = 0;
+  int copied_before = 0;
+  int copied_at = 0;
   l1c_fc_source fc;
   l1c_fc_ref fc_ref;
 
@@ -63,7 +65,7 @@ class l1c_readout_test;
   int releases = 0;
 
   // Testbench cover events for the next edge
-  bit [7:0] cover_bits = '0;
+  bit [9:0] cover_bits = '0;
 
   function new(l1c_tb_cfg cfg);
     this.cfg = cfg;
@@ -112,6 +114,8 @@ class l1c_readout_test;
         void'($value$plusargs("OVERWRITE_WAIT=%d", overwrite_wait));
         void'($value$plusargs("OVERWRITE_SLACK=%d", overwrite_slack));
         void'($value$plusargs("THIRD_BURST=%d", third_burst));
+        overwrite_sides = $test$plusargs("OVERWRITE_SIDES=1");
+        if (overwrite_sides && overwrite_slack == 0) overwrite_slack = 1;
         fc.l1a_mean = 100000000;
         busy_checks = 1;
         finished = 0;
@@ -143,7 +147,9 @@ class l1c_readout_test;
     fc.extra[realign_g] = 4'b0001;
     stall_start = fc.start_edge + fc.offset + 10 * g - 50;
     if (overwrite_slack > 0) plan_second(realign_g + 5);
-    if (overwrite_slack > 0)
+    if (overwrite_sides)
+      ending = "each copy edge placed one edge before or at an overwrite";
+    else if (overwrite_slack > 0)
       ending = $sformatf("each slot freed 1 to %0d edges after an overwrite", overwrite_slack);
     else ending = $sformatf("release %0d crossings after the last overwrite", overwrite_wait);
     $display(
@@ -199,14 +205,17 @@ class l1c_readout_test;
     if (release_edge >= 0 && e > release_edge + 2000 && l1c_model_pending() == 0) finished = 1;
   endfunction
 
-  // Take every beat of event drip_event except its last, which waits for its slot's edge
+  // Take every beat of event drip_event except its last, which waits for its slot's edge. A last
+  // beat at the overwrite less the window length less 3 starts the copy of the waiting event so that
+  // its last read falls one edge before the overwrite, and one edge later moves it onto the overwrite.
   function void drip_step(longint e, bit tvalid, bit [255:0] tdata);
     longint over;
     taken_beats = sink.beats_q.size();
     if (taken_beats == 0 && tvalid) event_beats = tdata[59] ? 1 : 1 + 6 * int'(tdata[58:56]);
     if (drip_target < 0) begin
       over = l1c_model_window_overwrite(FirstBurst + drip_event);
-      if (over >= 0) drip_target = over + 1 + drip_event % overwrite_slack;
+      if (over >= 0 && overwrite_sides) drip_target = over - cfg.window - 3 + drip_event % 2;
+      else if (over >= 0) drip_target = over + 1 + drip_event % overwrite_slack;
     end
     if (sink.event_done) begin
       drip_event++;
@@ -237,49 +246,50 @@ class l1c_readout_test;
   // Follow an event that the scoreboard has just compared with the model
   function void event_done(longint e, bit [255:0] header, int forms);
     int behind;
-    longint copy_from;
+    longint copy_start;
+    longint copy_edge;
     longint over;
-    if (forms == 3 && header[59]) cover_bits[2] = 1;
-    if (forms == 3 && !header[59]) cover_bits[1] = 1;
-    if (forms == 3) begin
-      open_forms++;
-      if (test_case == "overwrite" && l1c_model_event_copy_edges(copy_from, over))
-        fail(e, $sformatf(
-             "event %0d overwritten at edge %0d, after its earliest copy edge %0d and before its header, so its form is open",
-             header[23:0],
-             over,
-             copy_from
-             ));
-    end
+    longint header_edge;
+    bit overwritten;
     behind = l1c_model_event_behind();
+    overwritten = l1c_model_event_copy_edges(copy_start, copy_edge, over, header_edge) && over <= e;
 
-    // Windows overwritten after their accept, with the form the specification fixes
-    if (l1c_model_event_copy_edges(
-            copy_from, over
-        ) && (behind == NoRecord || behind < RingDepth)) begin
-      if (forms == 2 && header[59] && over < copy_from) begin
-        waited_nodata++;
+    // Windows overwritten after their accept, in the form that the copy edge fixes
+    if (overwritten && behind < RingDepth && copy_edge >= 0) begin
+      if (forms == 2 && header[59]) begin
         cover_bits[2] = 1;
-        cover_bits[5] = 1;
-        if (copy_from - over <= 3) begin
-          near_slot++;
-          cover_bits[6] = 1;
+        if (over == copy_edge) begin
+          copied_at++;
+          cover_bits[9] = 1;
         end
-        if (e - over >= 10 * longint'(SerialWrap - RingDepth)) begin
-          past_wrap++;
-          cover_bits[7] = 1;
+        if (over < copy_start) begin
+          waited_nodata++;
+          cover_bits[5] = 1;
+          if (copy_start - over <= 4) begin
+            near_slot++;
+            cover_bits[6] = 1;
+          end
+          if (e - over >= 10 * longint'(SerialWrap - RingDepth)) begin
+            past_wrap++;
+            cover_bits[7] = 1;
+          end
+          if (e - over > waits_longest) waits_longest = e - over;
         end
-        if (e - over > waits_longest) waits_longest = e - over;
         if (cfg.verbose > 0 || test_case == "overwrite")
           $display(
-              "[readout] event %0d without data: overwritten at edge %0d, %0d edges before its slot could free, taken at %0d",
-              header[23:0],
-              over,
-              copy_from - over,
-              e
-          );
+              "[readout] event %0d without data: overwritten at edge %0d, copy from %0d to %0d, taken at %0d",
+              header[23:0], over, copy_start, copy_edge, e);
       end else if (forms == 1 && !header[59]) begin
         overwritten_data++;
+        if (over < header_edge) cover_bits[1] = 1;
+        if (over == copy_edge + 1) begin
+          copied_before++;
+          cover_bits[8] = 1;
+        end
+        if (cfg.verbose > 0 || test_case == "overwrite")
+          $display(
+              "[readout] event %0d with data: overwritten at edge %0d, copy from %0d to %0d, header at %0d, taken at %0d",
+              header[23:0], over, copy_start, copy_edge, header_edge, e);
       end
     end else if (forms == 1 && !header[59]) begin
       shown_data++;
@@ -304,7 +314,6 @@ class l1c_readout_test;
   function void step(longint e, bit busy, bit quiet, int busy_levels, bit tvalid,
                      bit [255:0] tdata);
     int ring;
-    int high;
     int pending;
     bit level_clear;
     foreach (stall_from[r]) if (e + 1 >= stall_from[r] && e + 1 < stall_to[r]) sink.ready = 0;
@@ -312,22 +321,20 @@ class l1c_readout_test;
     if (lifetime_end >= 0 && e >= lifetime_end) finished = 1;
     ring = l1c_model_busy_ring(e);
     if (!busy_checks) return;
-    high = busy_levels & 'h3F;
     pending = l1c_model_pending();
     if (pending > pending_peak) pending_peak = pending;
     quiet_edges = quiet ? quiet_edges + 1 : 0;
 
     // The pending events set busy only once they reach the high level
-    level_clear = l1c_model_busy_level(e) == 0 || pending_peak < high;
+    level_clear = l1c_model_busy_level(e) == 0;
     if (ring == 1) begin
       set_checks++;
-      if (!busy)
-        fail(e, "busy_o clear while a window waiting for the derandomizer is 384 serials behind");
+      if (!busy) fail(e, "busy_o clear while the ring lifetime of a window not yet copied sets it");
       else cover_bits[3] = 1;
     end else if (ring == 0 && quiet_edges > QuietEdges && level_clear) begin
       clear_checks++;
       if (busy) begin
-        fail(e, "busy_o set with every window not yet sent fewer than 384 serials behind");
+        fail(e, "busy_o set with neither the ring lifetime nor the pending events setting it");
       end else if (ring_last != 0) begin
         releases++;
         cover_bits[4] = 1;
@@ -346,16 +353,17 @@ class l1c_readout_test;
           "[readout] ERROR: %0d events of windows older than the ring and %0d busy releases checked, 20 and 1 needed",
           old_events, releases);
     end
-    if (test_case == "overwrite" && (open_forms > 0 || waited_nodata < SecondBurst ||
-        (overwrite_slack > 0 && near_slot < SecondBurst) ||
+    if (test_case == "overwrite" && ((!overwrite_sides && waited_nodata < SecondBurst) ||
+        (overwrite_sides && (copied_before < SecondBurst / 2 || copied_at < SecondBurst / 2)) ||
+        (overwrite_slack > 0 && !overwrite_sides && near_slot < SecondBurst) ||
         (overwrite_wait >= SerialWrap - RingDepth && past_wrap < SecondBurst) ||
         shown_data + overwritten_data < (overwrite_slack > 0 ? FirstBurst : third_burst) ||
         fc_ref.accepted_busy > 0)) begin
       total++;
       $display(
-          "[readout] ERROR: %0d events of an open form, %0d waiting windows overwritten without data, %0d within 3 edges of their slot, %0d past the serial wrap, %0d with data, %0d accepts while busy",
-          open_forms, waited_nodata, near_slot, past_wrap, shown_data + overwritten_data,
-          fc_ref.accepted_busy);
+          "[readout] ERROR: %0d waiting windows overwritten without data, %0d within 4 edges of their copy start, %0d past the serial wrap, %0d copied one edge before their overwrite and %0d at it, %0d with data, %0d accepts while busy",
+          waited_nodata, near_slot, past_wrap, copied_before, copied_at,
+          shown_data + overwritten_data, fc_ref.accepted_busy);
     end
     if (test_case == "lifetime" && (set_checks == 0 || releases < 4)) begin
       total++;
@@ -369,8 +377,9 @@ class l1c_readout_test;
   function void summary();
     if (test_case == "") return;
     $display(
-        "[readout] windows overwritten after their accept: %0d without data before their slot freed (%0d within 3 edges, %0d past the serial wrap, longest wait %0d edges), %0d with data, %0d of an open form",
-        waited_nodata, near_slot, past_wrap, waits_longest, overwritten_data, open_forms);
+        "[readout] windows overwritten after their accept: %0d without data before their copy started (%0d within 4 edges, %0d past the serial wrap, longest wait %0d edges), %0d with data, %0d copied one edge before the overwrite, %0d at it",
+        waited_nodata, near_slot, past_wrap, waits_longest, overwritten_data, copied_before,
+        copied_at);
     $display(
         "[readout] windows older than the ring: %0d events, %0d without data, %0d to %0d serials behind",
         old_events, old_nodata, behind_least, behind_most);

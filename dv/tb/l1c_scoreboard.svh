@@ -14,6 +14,10 @@ class l1c_scoreboard extends l1c_frame_checker;
     int result;
     bit [63:0] expected;
     bit [63:0] seen;
+    longint copy_start;
+    longint copy_edge;
+    longint overwritten;
+    longint header_edge;
     l1c_group_e group;
     events++;
     seen_number = int'(beats_q[0][23:0]);
@@ -35,24 +39,28 @@ class l1c_scoreboard extends l1c_frame_checker;
     if (beats_q[0][59]) events_nodata++;
     if (beats_q[0][60]) events_crc_flag++;
 
-    // The specification leaves the form open only for a window overwritten after its earliest
-    // copy edge and before its header beat, so only there the block's choice is followed
+    // The copy edge fixes the form, and the header beat follows it by four edges or more
     last_forms = l1c_model_event_forms();
-    if (last_forms == 3 && beats_q[0][59]) begin
-      void'(l1c_model_event_sent_without_data());
-      beats = 1;
-      events_overwritten_nodata++;
-    end else if (last_forms == 3) begin
+    void'(l1c_model_event_copy_edges(copy_start, copy_edge, overwritten, header_edge));
+    if (overwritten >= 0 && overwritten <= e && copy_edge >= 0 && overwritten > copy_edge)
       events_overwritten_data++;
-    end else if (last_forms == 1 && beats_q[0][59]) begin
-      $display("[sb] ERROR edge %0d: event %0d sent without data, its records were still in the ring",
-               e, seen_number);
+    if (overwritten >= 0 && copy_edge >= 0 && overwritten <= copy_edge) events_overwritten_nodata++;
+    if (last_forms == 1 && beats_q[0][59]) begin
+      $display(
+          "[sb] ERROR edge %0d: event %0d sent without data, its first crossing is overwritten after its copy edge %0d",
+          e, seen_number, copy_edge);
       form_errors++;
     end else if (last_forms == 2 && !beats_q[0][59]) begin
       $display(
-          "[sb] ERROR edge %0d: event %0d sent with data, its window was overwritten before its copy or was not in the ring",
-          e, seen_number);
+          "[sb] ERROR edge %0d: event %0d sent with data, its window was overwritten by its copy edge %0d or was not in the ring",
+          e, seen_number, copy_edge);
       form_errors++;
+    end
+    if (copy_edge < 0 || header_edge < copy_edge + 4) begin
+      $display(
+          "[sb] ERROR edge %0d: event %0d header beat first shown at edge %0d, its copy edge is %0d",
+          e, seen_number, header_edge, copy_edge);
+      copy_errors++;
     end
     if (beats != beats_q.size()) begin
       note(GroupEventHeader, 0, $sformatf(
@@ -101,7 +109,7 @@ class l1c_scoreboard extends l1c_frame_checker;
     total += jet_ref_errors + jet_model_differ;
     return total + crc_chain_errors + valid_errors + sequence_errors + unexpected_frames + missing_frames +
         latency_bad + seed_exclusion_errors + seed_errors + sort_errors + events_lost + events_unexpected +
-        form_errors;
+        form_errors + copy_errors;
   endfunction
 
   function void summary();
@@ -161,8 +169,8 @@ class l1c_scoreboard extends l1c_frame_checker;
              events, events_dropped, events_lost, events_unexpected, events_nodata,
              events_crc_flag);
     $display(
-        "[sb] events of an open form, overwritten after their earliest copy edge and before their header beat: %0d sent with data, %0d without, %0d form errors",
-        events_overwritten_data, events_overwritten_nodata, form_errors);
+        "[sb] events whose window was overwritten after their accept: %0d after their copy edge, %0d at or before it, %0d form errors, %0d headers before their copy edge + 4",
+        events_overwritten_data, events_overwritten_nodata, form_errors, copy_errors);
   endfunction
 
   // Stimulus the test asked for with +REQUIRE=

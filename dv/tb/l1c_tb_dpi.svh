@@ -115,13 +115,16 @@ import "DPI-C" function void l1c_model_event_header(
   input int event_number
 );
 import "DPI-C" function int l1c_model_event_forms();
-import "DPI-C" function int l1c_model_event_sent_without_data();
 import "DPI-C" function int l1c_model_event_copy_edges(
-  output longint copy_from,
-  output longint overwritten
+  output longint copy_start,
+  output longint copy_edge,
+  output longint overwritten,
+  output longint header_edge
 );
+import "DPI-C" function longint l1c_model_copy_edge(input int event_number);
 import "DPI-C" function longint l1c_model_window_overwrite(input int event_number);
 import "DPI-C" function int l1c_model_busy_ring(input longint at_edge);
+import "DPI-C" function int l1c_model_busy_ring_younger();
 import "DPI-C" function int l1c_model_busy_level(input longint at_edge);
 import "DPI-C" function int l1c_model_pending();
 import "DPI-C" function longint l1c_model_resync_end();

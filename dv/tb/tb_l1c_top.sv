@@ -70,6 +70,10 @@ module tb_l1c_top;
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_readout[6]);
   waiting_window_overwritten_past_serial_wrap :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_readout[7]);
+  copy_edge_before_overwrite :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_readout[8]);
+  copy_edge_at_overwrite :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_readout[9]);
 
   // Cover points of the pending readout events
   window_kept_across_orbit_write :
