@@ -250,9 +250,11 @@ int l1c_model_event_forms(void);
 int l1c_model_event_copy_edges(long long *copy_start, long long *copy_edge,
                                long long *overwritten, long long *header_edge);
 
-/* Copy edge of a pending kept event, or -1 while it is not copied or the
- * event is not pending. */
-long long l1c_model_copy_edge(int event_number);
+/* Edge at which the copy of a pending kept event started and its copy edge,
+ * each -1 while not reached. Returns 0, with both -1, when the event is not
+ * pending or was dropped. */
+int l1c_model_pending_copy(int event_number, long long *copy_start,
+                           long long *copy_edge);
 
 /* Edge at which the first crossing of the window of a pending event is
  * overwritten, or -1 while the model does not know it yet (the record 512

@@ -1511,12 +1511,17 @@ int l1c_model_event_copy_edges(long long *copy_start, long long *copy_edge, long
   return m.event_over >= 0;
 }
 
-long long l1c_model_copy_edge(int event_number) {
+int l1c_model_pending_copy(int event_number, long long *copy_start, long long *copy_edge) {
   for (int i = 0; i < m.accept_count; i++) {
     const accept_entry *a = &m.accepts[(m.accept_head + i) % ACCEPT_QUEUE];
-    if (a->event_number == (event_number & 0xFFFFFF) && !a->dropped) return a->copy_edge;
+    if (a->event_number == (event_number & 0xFFFFFF) && !a->dropped) {
+      *copy_start = a->copy_start;
+      *copy_edge = a->copy_edge;
+      return 1;
+    }
   }
-  return -1;
+  *copy_start = *copy_edge = -1;
+  return 0;
 }
 
 void l1c_model_event_header(long long edge, int event_number) {

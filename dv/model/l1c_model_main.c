@@ -973,7 +973,8 @@ static void test_copy_forms(const char *cfg) {
     if (late_header >= 0 && edge == late_header) l1c_model_event_header(edge, 2);
     if (edge >= accept_edge + 20 && edge < accept_edge + 20 + 6000)
       ring[edge - accept_edge - 20] = (signed char)l1c_model_busy_ring(edge);
-    if (old_copy < 0) old_copy = l1c_model_copy_edge(2);
+    long long old_copy_start;
+    if (old_copy < 0) l1c_model_pending_copy(2, &old_copy_start, &old_copy);
     if (late_header >= 0 && edge == late_header + 4) {
       int number;
       long long over, header;

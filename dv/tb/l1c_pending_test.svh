@@ -9,6 +9,16 @@ class l1c_pending_event;
   int hold = -1;
   bit no_data;
   bit no_record;
+
+  // Copy edges from the model, and busy_o at the ends of the ring lifetime
+  longint copy_start = -1;
+  longint copy_edge = -1;
+  bit [3:0] busy_ends = '0;
+  bit [3:0] busy_seen = '0;
+
+  // Start of the copy that decides the drop of this accept, and the model's decision
+  longint deciding_start = -1;
+  bit model_dropped = 0;
 endclass
 
 class l1c_pending_test;
@@ -71,8 +81,33 @@ class l1c_pending_test;
   int hold_worst = 0;
   int region_after = 0;
 
+  // busy_o against the model on every quiet edge: the ring lifetime or the pending events
+  bit busy_exact = 0;
+  int exact_set = 0;
+  int exact_clear = 0;
+  int younger_checks = 0;
+  int younger_rises = 0;
+  int ring_last = 0;
+  bit busy_last = 0;
+
+  // Windows older than the ring, one on an idle readout and seventeen behind a stalled sink
+  int bc0_shift = 600;
+  int old_spans = 0;
+  int old_waits = 0;
+
+  // Drops at the edge the copy schedule gives: the last beat of an event is held until a chosen
+  // edge, which starts the copy of the event 16 places later one or two edges after an accept
+  int hold_index[$];
+  longint hold_target[$];
+  int hold_at = 0;
+  int decisive[int];
+  int kept_edges = 0;
+  int dropped_edges = 0;
+  int drops_expected = 0;
+  int drops_at_edge = 0;
+
   // Testbench cover events for the next edge
-  bit [4:0] cover_bits = '0;
+  bit [9:0] cover_bits = '0;
 
   function new(l1c_tb_cfg cfg, l1c_apb_driver apb);
     this.cfg = cfg;
@@ -164,6 +199,45 @@ class l1c_pending_test;
         // BC0 on the fourth strobe, accepts on the six after it, across the first record
         fc.bc0_crossing = store.crossing_of(3);
         for (g = 4; g < 10; g++) add_accept(g);
+      end
+      "busy_younger": begin
+        // Sixteen events fill the derandomizer, a 17th waits, then a window 300 crossings back
+        g = g_l1a_on + 360;
+        for (int k = 0; k < DerandEvents + 1; k++) add_accept(g + k);
+        stall_from = strobe_edge(g) - 50;
+        g_change   = g + DerandEvents + 2;
+        busy_exact = 1;
+      end
+      "old_accept": begin
+        // BC0 late by bc0_shift crossings puts every window about 720 serials behind
+        void'($value$plusargs("BC0_SHIFT=%d", bc0_shift));
+        fc.bc0_crossing = bc0_shift;
+        g = g_l1a_on + bc0_shift + 512 + 60;
+        add_accept(g);
+        for (int k = 0; k < DerandEvents + 1; k++) add_accept(g + 100 + k);
+        stall_from = strobe_edge(g + 100) - 50;
+        g_change   = g + 100 + DerandEvents + 100;
+        busy_exact = 1;
+      end
+      "drop_edge": begin
+        // Accepts 0 to 49 on consecutive strobes, 50 two and 51 five strobes later, 52 after
+        // the release. The last beats of events 0, 1 and 2 start the copies of events 16, 17
+        // and 18 at the second edge after accepts 48 and 50 (kept) and at the third after 51
+        // (dropped). Accept 49 finds 32 waiting copies and is dropped as well.
+        g = g_l1a_on + 60;
+        for (int k = 0; k < 50; k++) add_accept(g + k);
+        add_accept(g + 51);
+        add_accept(g + 54);
+        add_accept(g + 80);
+        stall_from = strobe_edge(g) - 50;
+        hold_index = '{0, 1, 2};
+        hold_target = '{strobe_edge(g + 48) + 1, strobe_edge(g + 51) + 1, strobe_edge(g + 54) + 2};
+        decisive[48] = 16;
+        decisive[49] = 17;
+        decisive[50] = 17;
+        decisive[51] = 18;
+        drops_expected = 2;
+        g_change = g + 60;
       end
       default: fail(0, $sformatf("unknown PENDING_CASE %s", test_case));
     endcase
@@ -262,6 +336,29 @@ class l1c_pending_test;
           else if (matched && ev.hold >= 0 && ev.hold <= HoldBound) cover_bits[3] = 1;
         end
       end
+      "drop_edge": begin
+        // A kept accept whose deciding copy started at A + 2, and the accept after one dropped
+        // with its deciding copy at A + 3
+        if ((ev.index == 48 || ev.index == 50) && matched && !ev.model_dropped &&
+            ev.deciding_start == ev.strobe_edge + 2) begin
+          kept_edges++;
+          cover_bits[8] = 1;
+        end
+        if (ev.index == 52 && matched && order_q[51].model_dropped &&
+            order_q[51].deciding_start == order_q[51].strobe_edge + 3) begin
+          dropped_edges++;
+          cover_bits[9] = 1;
+        end
+      end
+      "old_accept": begin
+        if (!header[59] || behind < 512)
+          fail(e, $sformatf(
+               "event %0d of a window %0d serials behind at its accept sent %s",
+               number,
+               behind,
+               header[59] ? "without data" : "with data"
+               ));
+      end
       "first_record": begin
         if (behind == NoRecord && !header[59])
           fail(e, $sformatf("event %0d accepted before the first record sent with data", number));
@@ -306,9 +403,171 @@ class l1c_pending_test;
       "busy_edge": busy_edge_step(e, busy);
       "long_stall": long_stall_step(e, busy, quiet, busy_levels);
       "first_record": if (checked == planned) finished = 1;
+      "busy_younger": busy_younger_step(e);
+      "old_accept": old_accept_step(e, busy);
+      "drop_edge": drop_edge_step(e);
       default: ;
     endcase
+    if (busy_exact) exact_busy_step(e, busy, quiet);
     if (stalled) sink.ready = 0;
+  endfunction
+
+  // busy_o must equal the ring lifetime or the pending events on every quiet edge
+  function void exact_busy_step(longint e, bit busy, bit quiet);
+    int ring;
+    bit expected;
+    ring = l1c_model_busy_ring(e);
+    expected = ring == 1 || l1c_model_busy_level(e) == 1;
+    quiet_edges = quiet ? quiet_edges + 1 : 0;
+    if (quiet_edges > QuietEdges) begin
+      if (expected) exact_set++;
+      else exact_clear++;
+      if (busy != expected)
+        fail(e, $sformatf(
+             "busy_o %0d, the ring lifetime gives %0d and the pending events %0d",
+             busy,
+             ring,
+             l1c_model_busy_level(
+                 e
+             )
+             ));
+      if (ring == 1 && l1c_model_busy_ring_younger()) begin
+        younger_checks++;
+        if (ring_last == 0 && busy && !busy_last) begin
+          younger_rises++;
+          cover_bits[5] = 1;
+          $display(
+              "[pending] busy_o rose at edge %0d for a window behind an older event not yet copied",
+              e);
+        end
+      end
+    end
+    ring_last = ring;
+    busy_last = busy;
+  endfunction
+
+  // After the derandomizer is full and a 17th event waits, L1A_LATENCY goes to 300 and one more
+  // accept comes, whose window crosses 384 serials while the older event is still short of it
+  function void busy_younger_step(longint e);
+    if (change_due(e)) begin
+      write('h0008, 0, "readout disable");
+      write('h0028, 300, "latency change");
+      write('h0008, 1, "readout enable");
+      $display("[pending] L1A_LATENCY 300 written with readout disabled from edge %0d", e);
+    end
+    if (step_state == 0 && change_txn != null && change_txn.done_edge > 0) begin
+      longint g;
+      g = next_index(e) + 12;
+      add_accept(g);
+      waiting_strobe = strobe_edge(g);
+      step_state = 1;
+      $display("[pending] accept 17 placed at edge %0d", waiting_strobe);
+    end
+    if (step_state == 1 && stalled && e == waiting_strobe + 1500) begin
+      stalled = 0;
+      release_edge = e + 1;
+      $display("[pending] sink released from edge %0d", release_edge);
+    end
+    if (checked == planned && release_edge >= 0) finished = 1;
+  endfunction
+
+  // Note busy_o at the ends of the ring lifetime of each old window
+  function void old_accept_step(longint e, bit busy);
+    longint ends[4];
+    foreach (order_q[i]) begin
+      l1c_pending_event ev;
+      ev = order_q[i];
+      if (ev.done_edge >= 0) continue;
+      if (ev.copy_edge < 0) void'(l1c_model_pending_copy(ev.number, ev.copy_start, ev.copy_edge));
+      ends = '{ev.strobe_edge + 13, ev.strobe_edge + 14, ev.copy_edge + 3, ev.copy_edge + 4};
+      for (int k = 0; k < 4; k++)
+      if ((k < 2 || ev.copy_edge >= 0) && e == ends[k]) begin
+        ev.busy_ends[k] = 1;
+        ev.busy_seen[k] = busy;
+      end
+      if (ev.copy_edge < 0 || e != ev.copy_edge + 4) continue;
+
+      // The idle one sets busy exactly from A + 14 through G + 3, the waiting one through its G + 3
+      if (ev.index == 0 && ev.busy_ends == 4'b1111 && ev.busy_seen == 4'b0110) begin
+        old_spans++;
+        cover_bits[6] = 1;
+      end
+      if (ev.index == DerandEvents + 1 && ev.copy_start > ev.strobe_edge + 1000 &&
+          ev.busy_ends[3:2] == 2'b11 && ev.busy_seen[3:2] == 2'b01) begin
+        old_waits++;
+        cover_bits[7] = 1;
+      end
+      $display(
+          "[pending] old window of accept %0d: strobe %0d, copy from %0d to %0d, busy_o %b at A + 13, A + 14, G + 3, G + 4",
+          ev.index, ev.strobe_edge, ev.copy_start, ev.copy_edge, {
+          ev.busy_seen[0], ev.busy_seen[1], ev.busy_seen[2], ev.busy_seen[3]});
+    end
+    if (stalled && g_change >= 0 && e == strobe_edge(g_change)) begin
+      stalled = 0;
+      release_edge = e + 1;
+      $display("[pending] sink released from edge %0d", release_edge);
+    end
+    if (checked == planned && release_edge >= 0) finished = 1;
+  endfunction
+
+  // Take every beat of the event on the sink but its last, which is taken at target
+  function void hold_last(longint e, longint target);
+    int taken;
+    int total;
+    taken = sink.beats_q.size();
+    if (taken == 0) begin
+      sink.ready = 1;
+    end else begin
+      total = sink.beats_q[0][59] ? 1 : 1 + 6 * int'(sink.beats_q[0][58:56]);
+      sink.ready = taken < total - 1 || e + 1 == target;
+    end
+  endfunction
+
+  function void drop_edge_step(longint e);
+    // Last beats at the chosen edges, then the release
+    if (sink.event_done && hold_at < hold_index.size() &&
+        events.exists(int'(sink.event_q[0][23:0])) &&
+        events[int'(sink.event_q[0][23:0])].index == hold_index[hold_at]) begin
+      if (e != hold_target[hold_at])
+        fail(e, $sformatf(
+             "last beat of event %0d taken at edge %0d, planned for %0d",
+             hold_index[hold_at],
+             e,
+             hold_target[hold_at]
+             ));
+      hold_at++;
+    end
+    if (e + 1 < stall_from) begin
+    end else if (hold_at < hold_index.size() && e + 1 >= hold_target[hold_at] - 80) begin
+      stalled = 0;
+      hold_last(e, hold_target[hold_at]);
+    end else if (hold_at < hold_index.size()) begin
+      sink.ready = 0;
+    end else if (release_edge < 0) begin
+      release_edge = e + 1;
+      $display("[pending] sink released from edge %0d", release_edge);
+    end
+
+    // At the third edge after accepts 48 to 51, the copy that decides the drop and the drop
+    foreach (order_q[i]) begin
+      l1c_pending_event ev;
+      l1c_pending_event deciding;
+      longint start;
+      longint copy;
+      bit dropped;
+      ev = order_q[i];
+      if (!decisive.exists(ev.index) || e != ev.strobe_edge + 3) continue;
+      deciding = order_q[decisive[ev.index]];
+      void'(l1c_model_pending_copy(deciding.number, start, copy));
+      dropped = l1c_model_accepts_dropped() > drops_at_edge;
+      ev.deciding_start = start;
+      ev.model_dropped = dropped;
+      $display(
+          "[pending] accept %0d at edge %0d: copy of accept %0d started at %0d, %s by the model",
+          ev.index, ev.strobe_edge, deciding.index, start, dropped ? "dropped" : "kept");
+    end
+    drops_at_edge = l1c_model_accepts_dropped();
+    if (checked == planned - drops_expected && release_edge >= 0) finished = 1;
   endfunction
 
   // Disable readout and write the setting once the strobe index is reached
@@ -513,9 +772,33 @@ class l1c_pending_test;
     int total;
     total = 0;
     if (test_case == "") return 0;
-    if (checked != planned || planned == 0) begin
+    if (checked != planned - drops_expected || planned == 0) begin
       total++;
-      $display("[pending] ERROR: %0d of %0d directed events taken", checked, planned);
+      $display("[pending] ERROR: %0d of %0d directed events taken, %0d drops planned", checked,
+               planned, drops_expected);
+    end
+    if (busy_exact && (exact_set == 0 || exact_clear == 0)) begin
+      total++;
+      $display("[pending] ERROR: busy_o checked set on %0d and clear on %0d edges, both needed",
+               exact_set, exact_clear);
+    end
+    if (test_case == "busy_younger" && younger_rises == 0) begin
+      total++;
+      $display(
+          "[pending] ERROR: busy_o never rose for a window behind an older event not yet copied");
+    end
+    if (test_case == "old_accept" && (old_spans != 1 || old_waits != 1)) begin
+      total++;
+      $display(
+          "[pending] ERROR: %0d idle old windows with busy over exactly A + 14 to G + 3 and %0d waiting ones through G + 3, 1 and 1 needed",
+          old_spans, old_waits);
+    end
+    if (test_case == "drop_edge" && (kept_edges != 2 || dropped_edges != 1 ||
+        l1c_model_accepts_dropped() != drops_expected)) begin
+      total++;
+      $display(
+          "[pending] ERROR: %0d accepts kept with the deciding copy at A + 2 and %0d dropped with it at A + 3, 2 and 1 needed, %0d drops",
+          kept_edges, dropped_edges, l1c_model_accepts_dropped());
     end
     if (test_case == "busy_edge" && (set_checks == 0 || accepts_busy > 0)) begin
       total++;
@@ -570,5 +853,9 @@ class l1c_pending_test;
           set_checks,
           clear_checks
       );
+    if (busy_exact)
+      $display(
+          "[pending] busy_o against the model: %0d edges set, %0d clear, %0d set by a window behind an older one not yet copied, %0d rises there",
+          exact_set, exact_clear, younger_checks, younger_rises);
   endfunction
 endclass

@@ -121,7 +121,11 @@ import "DPI-C" function int l1c_model_event_copy_edges(
   output longint overwritten,
   output longint header_edge
 );
-import "DPI-C" function longint l1c_model_copy_edge(input int event_number);
+import "DPI-C" function int l1c_model_pending_copy(
+  input int event_number,
+  output longint copy_start,
+  output longint copy_edge
+);
 import "DPI-C" function longint l1c_model_window_overwrite(input int event_number);
 import "DPI-C" function int l1c_model_busy_ring(input longint at_edge);
 import "DPI-C" function int l1c_model_busy_ring_younger();

@@ -32,5 +32,5 @@ interface l1c_tb_if;
   logic [            19:0]                    tb_cover;
   logic [             9:0]                    tb_cover_readout;
   logic [             2:0]                    tb_cover_rates;
-  logic [             4:0]                    tb_cover_pending;
+  logic [             9:0]                    tb_cover_pending;
 endinterface

@@ -86,6 +86,16 @@ module tb_l1c_top;
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_pending[3]);
   event_without_record_sent_without_data :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_pending[4]);
+  busy_rise_at_younger_window :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_pending[5]);
+  old_window_busy_span :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_pending[6]);
+  old_window_busy_until_copy :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_pending[7]);
+  accept_kept_at_drop_edge :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_pending[8]);
+  accept_dropped_at_drop_edge :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_pending[9]);
 
   // Cover points of the rate settings written next to a closing edge
   rate_setting_written_before_close :
