@@ -331,61 +331,61 @@ is not pending. The model refuses an accept whose strobe is at the start edge or
 before the end, and takes one at the end edge, so the testbench reports the sink handshakes and
 the APB write that ends at an edge (``l1c_model_apb_ending``) before the strobe of that edge.
 
-Which accepts taken while busy are dropped depends on the copy edge, which the specification
-leaves open. The model judges each one at the third edge after its strobe. With fewer than 32
-older events pending, the queue cannot be full and the accept is kept. When no event has been
-fetched for 64 edges and every older window is in the ring, the 16 oldest events fill the
-derandomizer and the queue holds the rest, so the accept is dropped with 48 or more older events
-pending and kept with fewer. A drop found this way is counted in ``CNT_DROPPED`` at that edge.
-Otherwise the accept stays open until the event stream shows whether it was dropped.
+The model copies the kept events one at a time, in accept order, as the Copy timing section
+gives. It computes every edge of the copy from three kinds of edge that the testbench reports:
+the strobe of each accept, the edge at which word 9 of each frame is sent (which writes the
+record), and the edge at which the last beat of each event is taken, at which the testbench
+fetches the event. The copy of an event starts at the first edge ``P`` that is at least 13 edges
+after its accept, at least two edges after the copy edge of the event before it, and after the
+edge at which the last beat of the event 16 places earlier was taken. It then takes one read
+edge per crossing from ``P + 2`` on, skipping the edge after each record write and, for a
+window that lies ahead, every edge up to the one after the write of its last crossing. The last
+read edge is the copy edge ``G``. The scoreboard fails an event whose header beat first appears
+before ``G + 4``, or that the model has not finished copying when its last beat is taken.
 
-The model also counts the pending events, from each accept that is not refused to the fetch of
-its event or to its drop, and gives the part of busy that ``BUSY_LEVELS`` sets. Because the specification gives
-no edge for busy, it answers only where the pending count has been steady for 16 edges and the
-hysteresis state is known. It leaves out the other causes of busy, so the testbench compares it
-with ``busy_o`` only in traffic without them.
+An accept is dropped at the third edge after its strobe when 32 kept events before it have not
+started their copies by the second edge after it, and the drop is counted in ``CNT_DROPPED`` at
+that edge. The model decides every drop this way, whether or not ``busy_o`` was set at the accept,
+and the scoreboard fails the run when the block skips an accept that the model kept or sends one
+that the model dropped.
+
+The model also counts the pending events for the busy levels. An event is pending from the third
+edge after its accept up to the edge before the one at which its last beat is taken, and a
+dropped accept is never pending. The model keeps the ``BUSY_LEVELS`` hysteresis state of every
+edge, and ``busy_o`` at edge ``e`` must show the state of edge ``e − 2`` whenever no other cause
+sets busy. The testbench compares the two on every such edge in ``readout_busy_levels``.
 
 A crossing record is the latest in the ring from the edge at which word 9 of its frame is sent,
-as the Latency ring section gives, and an accept at that edge sees it. The testbench reports the
-edge at which each event's header beat first appears on ``m_axis_tdata_o``, and it fetches each
-event at the edge at which its last beat is taken, which frees a derandomizer slot. The model
-follows the slots from these fetches. An event with 16 older events pending is not copied yet,
-as the Busy and drops section states, so its earliest copy edge is the fetch that leaves it fewer.
-An event with fewer than 16 at its accept can be copied from the accept on. An accept taken
-while busy counts towards the 16 only once a later header shows that it was kept, which can only
-bring the copy edge forward. The model then judges the form of each event from the first
-overwrite of its window as the Copy timing section does:
+as the Latency ring section gives, and an accept at that edge sees it. The model judges the form
+of each event from its copy edge:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 50 50
 
    * - Window
      - Form
-   * - A crossing never written, holding another crossing, or overwritten at or before the
-       accept
+   * - No record in the ring at the accept, a crossing never written, or a crossing that holds
+       another crossing number
      - without data, counted in ``CNT_NODATA`` at the fetch
-   * - First overwritten before the earliest copy edge, however long the event then waits
+   * - First crossing overwritten at or before the copy edge, which includes a window 512 or more
+       serials behind at its accept
      - without data, counted likewise
-   * - Every record still in the ring when the header beat first appears
+   * - Every other window
      - with data
-   * - First overwritten at or after the earliest copy edge and before the header beat
-     - open, because the specification gives no copy edge. The testbench tells the model which
-       form was sent, so the event words and ``CNT_NODATA`` follow the block's choice
 
-The model keeps only the last 2,048 frames, so it checks each pending window's records and notes
-its first overwrite as the records are written, and a window can wait any number of crossings.
-The ``readout_overwrite`` tests keep every overwrite out of the open span, so each of their events
-has one form, and they fail on an open event.
+The model keeps the records of the last 65,536 crossings, so it checks each pending window's
+records and notes its first overwrite as the records are written, and a window can wait any
+number of crossings. The ``readout_overwrite_sides`` test places the copy edge one edge before
+the overwrite and on it.
 
-The model also gives the part of busy that the ring lifetime sets. As the Busy and drops section
-does, it takes the event with 16 older events pending, which waits for a derandomizer slot. It
-answers 1 (busy must be set) while that event has its first crossing 384 or more serials behind the
-latest record, from the fourth edge after the record that puts it there and from the fourteenth edge
-after the strobe of its accept. It answers 0 (busy must be clear unless another cause sets it) from
-the third edge after every pending event whose header beat has not appeared is fewer than 384
-serials behind, and -1 otherwise. An accept taken while busy that may have been dropped makes the
-answer -1 until a later header shows whether it was.
+The model also gives the part of busy that the ring lifetime sets, for every kept event whose
+ring held a record at its accept and whatever its place in the queue. Such an event sets
+``busy_o`` from the later of the fourteenth edge after its strobe and the fourth edge after the
+record that puts its first crossing 384 serials behind is written, through the third edge after
+its copy edge. The answer is exact, so the testbench requires ``busy_o`` to be set on every edge
+at which the model sets it, and clear on every edge at which neither the ring lifetime nor the
+pending events set it and no other cause of busy has held for 20 edges.
 
 On request the model fills word 9 of lanes 16 to 23, which would carry row 26, with a non-zero
 pattern. The header CRC covers it and the towers of row 26 still read as zero.
@@ -424,8 +424,6 @@ stay a few edges clear of each of these points.
    * - Record in the ring
      - From the edge at which word 9 of its frame is sent (output header edge + 9), and an
        accept at that edge sees it
-   * - Drop of an accept taken while busy
-     - Decided at its third edge as described above, otherwise learned from the event stream
 
 Self-tests
 ----------
@@ -480,21 +478,24 @@ Self-tests
        read three edges after the start. In both cases the next window aligns the block with the
        lanes' crossing numbers
    * - copy forms
-     - On a 1,000-crossing orbit, an event whose header beat shows before any overwrite goes with
-       data, one whose header shows just after its first record is overwritten may go without
-       data, and one whose window is 600 serials behind at its accept goes without data, with
-       ``CNT_NODATA`` following the forms sent. Busy from the ring lifetime is open while that
-       window waits and clear from the third edge after its header beat
+     - On a 1,000-crossing orbit, an event whose header beat shows before any overwrite goes
+       with data, so does one whose first record is overwritten after its copy edge and before
+       its header beat, and one whose window is 600 serials behind at its accept goes without
+       data, with ``CNT_NODATA`` counting it. Busy from the ring lifetime is set for that window
+       from the fourteenth edge after its accept through the third edge after its copy edge, and
+       clear on the edges around it
    * - full derandomizer
-     - Seventeen accepts into a stalled sink: the event behind the sixteen goes without data when
-       its window is overwritten one edge before the last beat of the first event is taken, and
-       its form is open when the overwrite falls on that edge. The first event goes with data and
-       the second, overwritten after its accept, is open
+     - Seventeen accepts into a stalled sink: the last beat of the first event is taken eight
+       edges before the first crossing of the 17th window is overwritten, so that its copy starts
+       at the next edge and its last read is one edge before the overwrite, and the event goes
+       with data. With the last beat one edge later the last read falls on the overwrite and the
+       event goes without data. The first two events go with data
    * - full descriptor queue
-     - Forty-eight accepts into a stalled sink, then one taken while busy after more than 64 edges
-       without a fetch: it is dropped and counted in ``CNT_DROPPED`` at its third edge, 48 events
-       stay pending, and once the sink drains the 48 events and the accept after the drop come out
-       with data, the drop skipped once
+     - Forty-eight accepts into a stalled sink, then a 49th and a 50th ten edges apart. With the
+       last beat of the first event taken one edge after the 49th accept, the 49th is kept and the
+       50th is dropped and counted at its third edge. With the last beat two edges after it, the
+       49th is dropped at its third edge and the 50th is kept. Every other event comes out with
+       data and the drop is skipped once
    * - counters
      - ``CNT_REFUSED`` and ``LANE_HEADER`` hold at 0xFFFF past 65,535 events, and a write of any
        data clears only the counter written

@@ -145,11 +145,12 @@ Features and targets
        ``l1a_window_5``, ``l1a_windows_overlap``
    * - Descriptor queue, derandomizer and busy
      - ``l1c_readout``, ``readout_harsh``, ``readout``, ``readout_busy_levels``,
-       ``readout_lifetime``
+       ``readout_lifetime``, ``pending_busy_younger``, ``pending_drop_edge``
      - ``descriptor_queue_full``, ``derandomizer_full``, ``busy_level_raised``,
        ``busy_level_released``, ``busy_port_raised``, ``busy_port_released``,
        ``accept_dropped``, ``tready_low_inside_event``, ``busy_held_by_old_window``,
-       ``busy_released_after_old_window``
+       ``busy_released_after_old_window``, ``busy_rise_at_younger_window``,
+       ``accept_kept_at_drop_edge``, ``accept_dropped_at_drop_edge``
    * - Readout loses nothing and never raises busy under the accept model
      - ``readout`` (4,000 crossings in CI) and ``make run SCENE=readout L1A_MEAN=40 BURST=8
        WINDOW=5 SINK_READY=50``
@@ -275,10 +276,9 @@ Corner cases
    * - An overloaded readout: four bursts of 20 accepts (``L1A_LATENCY`` of 370) into a sink
        stalled for 250, 120, 400 and 100 crossings, so that 16 events fill the derandomizer, the
        others wait in the descriptor queue past 384 and 512 serials, and events already copied
-       see their records overwritten before their header beat. Each event is sent in the form the
-       Copy timing section fixes, or in either form where the section leaves it open, busy is
-       compared with the ring lifetime on every edge at which the specification fixes it, and
-       nothing else raises busy
+       see their records overwritten before their header beat. Each event must be sent in the form
+       that its copy edge fixes, its header beat must come four or more edges after that edge,
+       ``busy_o`` is compared with the ring lifetime on every edge, and nothing else raises busy
      - ``readout_lifetime``, and the form check in every test with accepts (``readout_harsh``)
      - ``overwritten_window_sent_with_data``, ``overwritten_window_sent_without_data``,
        ``busy_held_by_old_window``, ``busy_released_after_old_window``
@@ -293,12 +293,18 @@ Corner cases
        crossings after the last overwrite on a 1,024-crossing orbit, so each waiting window's ring
        record again holds its crossing number and 16-bit serial when it is copied. That test runs
        67,019 crossings and took 370 s beside other jobs
-       (``make build/test/readout_overwrite_wrap/result``). Every event must take the one form
-       that the model fixes, and busy is compared with the ring lifetime
-     - ``readout_overwrite``, ``readout_overwrite_edge``, ``readout_overwrite_wrap``
+       (``make build/test/readout_overwrite_wrap/result``). In ``readout_overwrite_sides`` the first
+       sixteen go with data, and the last beat of each is taken so that the copy of the window
+       waiting behind it starts at the next edge and its last read falls one edge before the
+       overwrite of its first crossing (four events, sent with data) or on it (four events, sent
+       without data). Every event must take the one form that the model fixes, and busy is
+       compared with the ring lifetime
+     - ``readout_overwrite``, ``readout_overwrite_edge``, ``readout_overwrite_wrap``,
+       ``readout_overwrite_sides``
      - ``waiting_window_overwritten_without_data``,
        ``waiting_window_overwritten_just_before_slot``,
-       ``waiting_window_overwritten_past_serial_wrap``, ``busy_held_by_old_window``
+       ``waiting_window_overwritten_past_serial_wrap``, ``busy_held_by_old_window``,
+       ``copy_edge_before_overwrite``, ``copy_edge_at_overwrite``
    * - Events that wait while a setting changes. Twenty accepts whose windows start at crossings
        1000 to 1019 of the 3564-crossing orbit go into a stalled sink, readout is disabled and
        ``ORBIT_LENGTH`` is written to 200 before the sink is released, so the last four windows
@@ -325,6 +331,33 @@ Corner cases
        that a window judged ahead of the ring by a wrapped serial would wait
      - ``pending_long_stall``
      - ``waiting_window_sent_without_data``
+   * - Busy from the ring lifetime of a window that is not the oldest one waiting: 16 events
+       fill the derandomizer behind a stalled sink, a 17th waits with its window about 130
+       serials behind, ``L1A_LATENCY`` is raised to 300 with readout disabled, and an 18th accept
+       comes whose window reaches 384 serials behind while the 17th is still short of it. The
+       sink is released 150 crossings after that accept. ``busy_o`` must equal the ring lifetime
+       or the pending events on every edge that no other cause of busy has held for 20 edges, so
+       it must stay clear until the younger window crosses and rise at the fourth edge after that
+       record
+     - ``pending_busy_younger``
+     - ``busy_rise_at_younger_window``
+   * - Accepts whose window is 512 or more serials behind: BC0 comes 600 crossings after the
+       lanes' crossing zero, one accept reaches an idle readout, then 17 come on consecutive
+       crossings into a sink stalled for 100 crossings after the last. Each is taken, copied in
+       its turn and sent without data, and ``busy_o`` must equal the model on every quiet edge.
+       The first must show busy clear at ``A + 13``, set at ``A + 14`` and ``G + 3`` and clear at
+       ``G + 4``, and the last, copied after the release, set at ``G + 3`` and clear at ``G + 4``
+     - ``pending_old_accept``
+     - ``old_window_busy_span``, ``old_window_busy_until_copy``
+   * - Drops at the edge that the copy schedule gives: 50 accepts on consecutive crossings into a
+       stalled sink, one more two and one five crossings later, and one after the release, with a
+       window of one crossing. The last beats of the first three events are taken one edge after
+       the 49th accept, one edge after the 51st and two edges after the 52nd, so that the copy
+       that decides each of them starts at ``A + 2`` (kept, twice) or ``A + 3`` (dropped). The 50th
+       accept finds 32 copies waiting and is dropped too. The event stream and ``CNT_DROPPED`` must
+       follow the model
+     - ``pending_drop_edge``
+     - ``accept_kept_at_drop_edge``, ``accept_dropped_at_drop_edge``
    * - Accepts before the first ring record: ``L1A_LATENCY`` of 0, a window of one crossing and
        readout enabled before BC0, which comes on the fourth strobe after reset, then six accepts
        on the strobes after it. The first two find no record in the ring and must be sent
@@ -388,11 +421,12 @@ Error cases
      - ``commands``, ``l1c_ctrl``
      - ``fc_bc0``, ``fc_accept_refused``
    * - Accept with the descriptor queue full
-     - ``readout_harsh``, ``l1c_readout``
+     - ``readout_harsh``, ``pending_drop_edge``, ``l1c_readout``
      - ``descriptor_queue_full``, ``accept_dropped``
    * - Accept window no longer in the ring
      - ``readout_harsh``, ``readout_old``, ``readout_lifetime``, ``readout_overwrite``,
-       ``pending_long_stall``, ``pending_first_record``, ``l1c_readout``
+       ``readout_overwrite_sides``, ``pending_long_stall``, ``pending_first_record``,
+       ``pending_old_accept``, ``l1c_readout``
      - ``event_sent_without_data``, ``accept_window_older_than_ring``,
        ``overwritten_window_sent_without_data``, ``waiting_window_overwritten_without_data``
    * - Window overwritten while it waits in the descriptor queue past the 16-bit serial, on an
@@ -853,9 +887,14 @@ then showed, so they confirm a case at the ports rather than a condition inside 
        accept is taken without data
    * - ``overwritten_window_sent_with_data``, ``overwritten_window_sent_without_data``
      - ``tb_l1c_top``
-     - an event whose window was overwritten after its accept and before its header beat first
-       appeared is taken with data, where the specification leaves the form open, or without
-       data, whether open or fixed
+     - an event whose window was overwritten after its copy edge and before its header beat first
+       appeared is taken with data, or one whose window was overwritten after its accept and at
+       or before its copy edge is taken without data, each as the model fixes it
+   * - ``copy_edge_before_overwrite``, ``copy_edge_at_overwrite``
+     - ``tb_l1c_top``
+     - an event whose copy edge is one edge before the overwrite of its first crossing is taken
+       with data, and one whose copy edge is that overwrite is taken without data, each equal to
+       the model's
    * - ``waiting_window_overwritten_without_data``
      - ``tb_l1c_top``
      - an event whose window was overwritten after its accept while 16 older events were pending
@@ -896,6 +935,26 @@ then showed, so they confirm a case at the ports rather than a condition inside 
      - ``tb_l1c_top``
      - an event accepted before the first record was written is taken without data, equal to
        the model's
+   * - ``busy_rise_at_younger_window``
+     - ``tb_l1c_top``
+     - ``busy_o`` rises, as the model requires, on the edge at which the ring lifetime of a window
+       behind an older event not yet copied starts to set it, with nothing else setting busy
+   * - ``old_window_busy_span``
+     - ``tb_l1c_top``
+     - for an accept of a window 512 or more serials behind on an idle readout, ``busy_o`` is
+       clear at ``A + 13``, set at ``A + 14`` and ``G + 3`` and clear at ``G + 4``
+   * - ``old_window_busy_until_copy``
+     - ``tb_l1c_top``
+     - for such an accept that waited more than 1,000 edges for a derandomizer slot, ``busy_o`` is
+       set at ``G + 3`` and clear at ``G + 4``
+   * - ``accept_kept_at_drop_edge``
+     - ``tb_l1c_top``
+     - an accept that finds 31 waiting copies because the copy of the 32nd started at ``A + 2`` is
+       kept and its event equals the model's
+   * - ``accept_dropped_at_drop_edge``
+     - ``tb_l1c_top``
+     - an accept whose 32nd waiting copy starts at ``A + 3`` is dropped, and the next event follows
+       the drop as the model gives
    * - ``rate_interval_closed``
      - ``l1c_ctrl_checker``
      - a rate interval ends

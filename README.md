@@ -319,5 +319,3 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. CI was not measured on a 2-core machine. |
 | Rate results never saturate in a test | A 32-bit result cannot fill within one interval of at most 65,535 orbits, so only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
 | The testbench's own HT evaluation uses the frame's twelve jets | The C model computes HT over all 24 candidates and every sums word is compared with it. The testbench's cross-check of the model is exact only when a crossing has fewer than twelve jets, so it is skipped on the others. |
-| The C model does not follow the copy schedule yet | The Copy timing and Busy and drops sections give the copy edge of every event, the drop of every accept and busy from the ring lifetime on every edge, and the readout unit testbench follows them edge by edge. The C model still decides a drop at its third edge only with fewer than 32 older events pending (kept), or after 64 edges without a fetch with every older window in the ring (dropped from 48 older events on), and learns the others from the event stream, so a resync that ends with such an accept last would leave the model's `STATUS.resync_active` set. `resync_drop_status` keeps its drops in the decided case. |
-| The C model leaves some forms open | The model marks an event open when its window is first overwritten at or after the earliest edge at which it can be copied and before its header beat first appears, although the Copy timing section fixes its form from the copy edge. The top-level testbench then follows the form sent and checks its words. `readout_harsh` has 117 such events and `readout_lifetime` 30. The `readout_overwrite` tests keep every overwrite outside that span and fail on an open event. The model checks busy from the ring lifetime only for the event behind a full derandomizer and once every pending window is within the lifetime, not on every edge. |
