@@ -442,6 +442,7 @@ class l1c_env_base;
   // Compare busy_o with the level that the model's pending events give, where nothing else raises it
   function void check_busy_level(bit busy);
     int level;
+    int ring;
     int pending;
     int high;
     int low;
@@ -452,22 +453,23 @@ class l1c_env_base;
     pending = l1c_model_pending();
     if (pending > pending_most) pending_most = pending;
     level = l1c_model_busy_level(e);
-    if (l1c_model_busy_ring(e) != 0) return;
-    high = busy_levels & 'h3F;
+    ring  = l1c_model_busy_ring(e);
+    high  = busy_levels & 'h3F;
     low  = (busy_levels >> 8) & 'h3F;
     kind = pending >= high ? 0 : pending <= low ? 3 : level == 1 ? 1 : 2;
     busy_level_checks[kind]++;
-    if (busy != level[0]) begin
+    if (busy != (level[0] || ring == 1)) begin
       busy_level_errors++;
       if (busy_level_errors < 10)
         $display(
-            "[tb] ERROR edge %0d: busy_o %0d with %0d events pending (high %0d, low %0d), expected %0d",
+            "[tb] ERROR edge %0d: busy_o %0d with %0d events pending (high %0d, low %0d), expected %0d from the levels and %0d from the ring lifetime",
             e,
             busy,
             pending,
             high,
             low,
-            level
+            level,
+            ring
         );
     end
   endfunction
