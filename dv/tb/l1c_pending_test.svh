@@ -477,7 +477,8 @@ class l1c_pending_test;
     foreach (order_q[i]) begin
       l1c_pending_event ev;
       ev = order_q[i];
-      if (ev.done_edge >= 0) continue;
+      // An event without data can be taken at G + 4, before this step of the edge
+      if (ev.done_edge >= 0 && (ev.copy_edge < 0 || e > ev.copy_edge + 4)) continue;
       if (ev.copy_edge < 0) void'(l1c_model_pending_copy(ev.number, ev.copy_start, ev.copy_edge));
       ends = '{ev.strobe_edge + 13, ev.strobe_edge + 14, ev.copy_edge + 3, ev.copy_edge + 4};
       for (int k = 0; k < 4; k++)
