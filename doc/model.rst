@@ -496,6 +496,12 @@ Self-tests
        50th is dropped and counted at its third edge. With the last beat two edges after it, the
        49th is dropped at its third edge and the 50th is kept. Every other event comes out with
        data and the drop is skipped once
+   * - younger window
+     - A one-crossing window 15 crossings ahead is read at the second edge after its record is
+       written, the next accept's window is 400 serials behind and its copy starts two edges
+       after that copy edge. Busy from the ring lifetime is set for the younger window alone
+       from the fourteenth edge after its strobe through the third edge after its copy edge, and
+       both events go with data
    * - counters
      - ``CNT_REFUSED`` and ``LANE_HEADER`` hold at 0xFFFF past 65,535 events, and a write of any
        data clears only the counter written

@@ -1150,6 +1150,83 @@ static void test_full_queue(const char *cfg) {
         "49th accept dropped at its third edge with a slot freed at its second edge, the 50th kept");
 }
 
+/* An event whose one-crossing window lies 15 crossings ahead waits for its record, and the accept
+ * after it has a window 400 serials behind. Busy from the ring lifetime is set for the younger
+ * window alone from the fourteenth edge after its strobe, and its copy follows the older one. */
+static void test_younger_busy(const char *cfg) {
+  printf("younger window\n");
+  if (l1c_model_init(cfg, "readout", 9, -1, -1, -1, 0, 0)) {
+    check(0, "init");
+    return;
+  }
+  const long long r0 = 500, base = 700, accept_edge = base + 10 * 700 + 5;
+  const int orbit = 1000, start = orbit - 100, crossings = 900, latency = 128;
+  l1c_model_reset(r0);
+  int apb_errors = l1c_model_apb_write(r0 + 2, 0x0014, orbit, 0xF);
+  apb_errors += l1c_model_apb_write(r0 + 5, 0x002C, 0x01, 0xF);
+  apb_errors += l1c_model_apb_write(r0 + 8, 0x0008, 1, 0xF);
+
+  int count = 0, ring_good = 1, younger_first = 0, forms[2] = {0, 0}, beats[2] = {0, 0};
+  long long made = -1, ahead_serial = -1, copies[2] = {-1, -1}, starts[2] = {-1, -1};
+  long long end = base + 10LL * (crossings - 10);
+  const long long second = accept_edge + 30;
+  for (long long edge = r0; edge < end; edge++) {
+    send_crossing(edge, base, crossings, start, orbit, &made);
+    if (edge == accept_edge || edge == second) {
+      const kept_frame *latest = latest_record_kept(count, edge);
+      if (!latest) {
+        check(0, "a record in the ring before the accepts");
+        return;
+      }
+      int crossing = edge == accept_edge ? latest->crossing + 15 : latest->crossing - 400;
+      if (edge == accept_edge) ahead_serial = latest->serial + 15;
+      l1c_model_l1a(edge, ((crossing + latency) % orbit + orbit) % orbit, 1, 0, 0);
+    }
+    l1c_model_advance(edge);
+    long long frame_edge;
+    int crossing, serial;
+    while (l1c_model_frames_due(edge) > 0 && l1c_model_next_frame(&frame_edge, &crossing, &serial) &&
+           count < 4096) {
+      kept_frame *f = &kept[count++];
+      f->edge = frame_edge;
+      f->crossing = crossing;
+      f->serial = serial;
+    }
+    for (int k = 0; k < 2; k++)
+      if (copies[k] < 0) l1c_model_pending_copy(k, &starts[k], &copies[k]);
+
+    /* Busy from the ring lifetime, set from A + 14 of the second accept through its G + 3 */
+    int ring = l1c_model_busy_ring(edge);
+    if (edge >= second && (copies[1] < 0 || edge <= copies[1] + 4)) {
+      int expected = edge >= second + 14 && (copies[1] < 0 || edge <= copies[1] + 3);
+      if (ring != expected) ring_good = 0;
+      if (edge == second + 14) younger_first = l1c_model_busy_ring_younger();
+    }
+
+    /* Both events taken after the second copy */
+    if (copies[1] >= 0 && edge == copies[1] + 10) {
+      int number;
+      for (int k = 0; k < 2; k++) {
+        l1c_model_event_header(edge + 2 * k, k);
+        l1c_model_next_event(k, &beats[k], &number);
+        forms[k] = l1c_model_event_forms();
+      }
+    }
+  }
+  long long ahead_written = -1;
+  for (int i = 0; i < count; i++)
+    if (kept[i].serial == ahead_serial) ahead_written = kept[i].edge + 9;
+  printf("    ahead window written at %lld, copied from %lld to %lld, the next copied from %lld to %lld\n",
+         ahead_written, starts[0], copies[0], starts[1], copies[1]);
+  check(apb_errors == 0, "configuration writes accepted");
+  check(starts[0] == accept_edge + 13 && ahead_written > starts[0] && copies[0] == ahead_written + 2,
+        "window ahead read at the second edge after its record is written");
+  check(starts[1] == copies[0] + 2 && copies[1] == starts[1] + 2,
+        "next copy two edges after the copy edge before it");
+  check(ring_good && younger_first, "busy from the ring lifetime of the younger window alone, A + 14 to G + 3");
+  check(forms[0] == 1 && forms[1] == 1 && beats[0] == 7 && beats[1] == 7, "both events with data");
+}
+
 /* Counter width and clearing */
 static void test_counters(const char *cfg) {
   printf("counters\n");
@@ -1245,6 +1322,7 @@ int main(int argc, char **argv) {
     test_copy_forms(cfg);
     test_full_derandomizer(cfg);
     test_full_queue(cfg);
+    test_younger_busy(cfg);
     test_counters(cfg);
     printf("%s: %d failure%s\n", failures ? "FAIL" : "PASS", failures, failures == 1 ? "" : "s");
     return failures ? 1 : 0;
