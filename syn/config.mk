@@ -42,53 +42,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and placement
+# Floorplan and placement of each design
 #
-# Low utilization leaves room on the die edge for the wide interface ports of
-# the units.
-export CORE_UTILIZATION ?= 40
-export CORE_ASPECT_RATIO ?= 1
-export CORE_MARGIN ?= 2
-export PLACE_DENSITY ?= 0.60
-
-# The framer's many small cells left thousands of M2 end-of-line and spacing violations in
-# detailed routing at 40% utilization, so it is placed more loosely.
-ifeq ($(DESIGN_NAME),l1c_out_framer)
-  export CORE_UTILIZATION = 30
-  export PLACE_DENSITY = 0.50
-endif
-
-# Window parts
-#
-# A part of the window has many port bits for its cells, so its die is sized by its pins rather
-# than its cells. Pins may sit on adjacent tracks. Each part's utilization gives every port bit
-# at least the die edge that the row stage has at 15%: the field parts with about 1,000 port bits
-# for 2,000 um^2 of cells take 35%, and those with about 1,900 port bits take 10%.
-ifneq ($(filter l1c_window_%,$(DESIGN_NAME)),)
-  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-endif
-ifeq ($(DESIGN_NAME),l1c_window_row)
-  export CORE_UTILIZATION = 15
-endif
-ifneq ($(filter l1c_window_sum9 l1c_window_max9,$(DESIGN_NAME)),)
-  export CORE_UTILIZATION = 35
-endif
-ifneq ($(filter l1c_window_sum3 l1c_window_max3,$(DESIGN_NAME)),)
-  export CORE_UTILIZATION = 10
-endif
-
-# The readout's ring and derandomizer macros are placed by hand in column stacks, each with a
-# channel on the side of its pins for the read registers and the bank select, because global
-# routing could not clear the ring's read data around the macros the macro placer had set. The
-# flatter core gives the channels more width. A larger core made congestion worse: global
-# placement left the top half percent of routing tiles at 1.08 times their capacity at 35% and at
-# 1.60 or more at 28%.
-ifeq ($(DESIGN_NAME),l1c_readout)
-  export MACRO_PLACEMENT_TCL = $(L1C_SYN_DIR)/readout_macros.tcl
-  export CORE_UTILIZATION = 35
-  export CORE_ASPECT_RATIO = 0.7
-  export PLACE_DENSITY = 0.50
-endif
+# These settings act from the floorplan step on, so synth.sh leaves floorplan.mk out of the hash
+# that marks a netlist stale, and a floorplan change does not synthesize a unit again.
+include $(L1C_SYN_DIR)/floorplan.mk
 
 # Hold margin
 #

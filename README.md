@@ -188,7 +188,9 @@ Units are laid out one at a time with `make pnr DESIGN=<unit>` from the one `syn
 `syn/constraints.sdc`, at the WC and BC corners with hold repaired to 20 ps, because detailed
 routing lost about 11 ps of hold at the spy's macro data pins after the last repair. A unit past
 40,000 cells is laid out at the reduced geometry, where it passes its own unit testbench, and the
-window, which stays past it there, is laid out in parts (see Window in parts below).
+window, which stays past it there, is laid out in parts (see Window in parts below). The
+readout, whose ring macros could not be placed and routed in one layout, is laid out in parts
+too (see Readout in parts below).
 `make pnr-table` reads the finished layouts named in `syn/pnr_units.txt` and fails on a missing
 report or section, an unparsed line, any violation, or a layout whose constraints differ from
 `syn/constraints.sdc`.
@@ -251,7 +253,7 @@ Cells after synthesis at the reduced geometry:
 | `l1c_merge_sort` | 20,517 | +1094 ps | `make synth DESIGN=l1c_merge_sort GEOMETRY=reduced` |
 | `l1c_link_rx` | 23,737 and 12 register-file macros | not timed alone | `make pnr DESIGN=l1c_link_rx GEOMETRY=reduced`, its synthesis step |
 | `l1c_pileup` | 30,560 | +830 ps | `make synth DESIGN=l1c_pileup GEOMETRY=reduced` |
-| `l1c_readout` | 35,766 and 18 SRAM macros | not timed alone | `make pnr DESIGN=l1c_readout GEOMETRY=reduced`, its synthesis step |
+| `l1c_readout` | 35,404 and 18 SRAM macros | +973 ps | `make synth DESIGN=l1c_readout GEOMETRY=reduced` |
 | `l1c_out_framer` | 36,187 | +1463 ps | `make synth DESIGN=l1c_out_framer GEOMETRY=reduced` |
 | `l1c_tower_cal` | 45,931 | +977 ps | `make synth DESIGN=l1c_tower_cal GEOMETRY=reduced` |
 | `l1c_window` | 61,586 | +567 ps | `make synth DESIGN=l1c_window GEOMETRY=reduced` |
@@ -304,6 +306,52 @@ named after the module and the values, the list writes such a part as
 `<unit>/<module>:<name>=<value>`, and `make pnr-table` fails on a layout made with other
 parameters. No part of the window takes parameters.
 
+### Readout in parts
+
+The readout is laid out in two parts, each a submodule of `l1c_readout` laid out as a design of
+its own from the same `syn/config.mk` and `syn/constraints.sdc`. `l1c_readout` holds only the
+wiring between them. The parts meet at registers: every signal from one part to the other leaves
+a register, through buffers at most, and meets logic only on the receiving side. The 500 ps of
+input and output delay that the SDC gives a part's ports therefore stand for a real register,
+and each part's layout times all of the logic of a path that crosses between them.
+
+| Part | Contents | Cells | Registers | Macros | Port bits | Worst setup slack |
+|---|---|---|---|---|---|---|
+| `l1c_readout_ring` | latency ring: two banks of six SRAM macros, the record registers on their write side, the bank select and the read data register | 6,164 | 2,828 | 12 | 2,849 | +1542 ps |
+| `l1c_readout_events` | register file, accept pipeline, descriptor queue, copy engine, derandomizer with its SRAM macros, stream and busy | 29,054 | 6,126 | 6 | 1,911 | +907 ps |
+
+The figures are after synthesis at the reduced geometry, measured by
+`make synth DESIGN=<part> GEOMETRY=reduced`. The ring holds 512 records at either geometry and
+is the same at full size. The events part holds 12 derandomizer macros at full size. The two
+parts add up to 35,218 cells, against 35,404 for the readout synthesized whole at the reduced
+geometry (+973 ps, `make synth DESIGN=l1c_readout GEOMETRY=reduced`). In the
+report of `make synth`, both parts show no path from an input port to an output port and no
+output port driven through logic.
+
+Four changes give the parts their register boundary. None of them changes the cycle at which
+anything happens, at the readout's ports or between the parts:
+
+- The ring registers its read data once, after the bank select, instead of once per bank ahead of
+  it. The read still takes two cycles.
+- The ring hands its registered record strobe to the events part, which grants the copy engine's
+  read on a cycle without a record write. The grant used to cross the ring without a register.
+- The copy engine drives its ring read request from a flop of its own, set exactly while the
+  engine is in its read state, instead of from a decode of that state. The readout checker
+  asserts that the two agree.
+- The record words past the integrity word, which the ring does not store, end at
+  `l1c_readout`.
+
+`syn/readout_macros.tcl` places the macros of either part in six column stacks, one for each
+256-bit macro column, with a channel on the left of each stack, where the macro pins are. Rows
+are cut up to 5 µm above and below every macro, so that no cell can sit in the gaps between the
+macros of a stack or below it. The first layout of the ring kept the default 2 µm, and its
+detailed placement failed in clock tree synthesis on port and hold buffers trapped in those
+gaps. The second blocked placement over each stack instead, and failed the check after detailed
+placement on the tap cells left in the blocked rows. The die of each part is sized by the width of its stacks and channels: 45% utilization
+and an aspect ratio of 0.55 for the ring (a core of 375 by 206 µm and channels of 29.3 µm), and
+30% and 0.35 for the events part, which works out to a core of about 360 by 126 µm with channels
+of about 27 µm. The events part's floorplan has not been tried yet.
+
 ## Known issues
 
 Each line is a missing feature, a missed target or a weakness, with its reason. Failing tests
@@ -311,7 +359,7 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 
 | Issue | Reason |
 |---|---|
-| Units without a layout of this release | `make pnr-table` fails on this machine. It reads clean layouts of this release for the control unit, the spy, the jet sorter, the jet finder, the energy sums, the pileup unit and the window's row stage. The link receiver changed after its clean layout, and its layout of this release was still in detailed routing when this list was written, with 5,352 violations after the first iteration and 559 after the third. The cluster finder and the merge sorter were laid out clean under the constraints before the SDC's last change (see Layout), but those layouts are not on this machine and have not been made again. The readout has no layout after three attempts: hold in clock tree synthesis, then global-routing overflow around the ring's read data, then, with the read data registered per macro bank and the 18 macros placed by `syn/readout_macros.tcl`, a placement congestion of 1.08 in the top 0.5% of routing tiles at the macros' pin edges (worse, 1.60 to 1.80, at 28% utilization). A layout of the ring as a unit of its own is the next step. The framer has no layout after three attempts. The best, at 30% utilization and a density of 0.50, finished global routing with no overflow and +565 ps at WC, but detailed routing left 6,747 violations after its first iteration (2,994 of them M2 end-of-line keep-out, 1,183 M2 rechecks) and about 5,000 during its second, at 12.2 GB. Utilization is not the cure, and cell padding or another pin-access setting is the next step. The calibration (45,931 cells) has no layout after two attempts. Placement, clock tree synthesis and global routing finish with no overflow and +631 ps at WC after global routing. Detailed routing left 17,255 violations after its first iteration, at a peak of 15.8 GB, and was stopped in its second iteration to free memory for the synthesis of this release (the first attempt was stopped in its first iteration at 5.1 GB). A layout in parts, as for the window, is the next step. The window's shared stage has no layout after two attempts. In the second, detailed routing was down to 2 M5 metal-spacing violations (the clock net against `run_max_o`) by its sixth iteration and kept them for 40 more, at 9.2 GB, and was stopped. Its worst setup slack after global routing is −276 ps at WC, on paths that crossed the part without a register and so carried both the input and the output delay of the part's ports. The window's line buffer has no layout after one attempt. Its detailed routing held 14.2 GB after 25 minutes, at 10% of its first iteration with no violation reported so far, and was stopped so that the gate-level builds could run. Its die is sized by its 7,468 port bits at 3% utilization, and its router took three times the 4.5 GB of the row stage, whose die is at 15%. The centre rows carry about as many port bits at the same utilization, and none has a layout: the first attempt at centre row 2 was stopped in clock tree synthesis together with the line buffer. The shared stage, the line buffer and the centre rows have since been regrouped into four register-bounded parts with dies at 35% and 10% utilization (see Window in parts), none of which has a layout yet. |
+| Units without a layout of this release | `make pnr-table` fails on this machine. It reads clean layouts of this release for the control unit, the spy, the jet sorter, the jet finder, the energy sums, the pileup unit and the window's row stage. The link receiver changed after its clean layout, and its layout of this release was still in detailed routing when this list was written, with 5,352 violations after the first iteration and 559 after the third. The cluster finder and the merge sorter were laid out clean under the constraints before the SDC's last change (see Layout), but those layouts are not on this machine and have not been made again. The readout failed three layouts as a whole unit (hold in clock tree synthesis, then global-routing overflow around the ring's read data, then a placement congestion of 1.08 in the top 0.5% of routing tiles at the macros' pin edges) and is now laid out in two parts (see Readout in parts). The ring part (6,164 cells and 12 macros, a core of 375 by 206 µm) has no layout after three attempts. The first two failed in detailed placement (see Readout in parts). The third passed placement, clock tree synthesis and global routing with no overflow, +778 ps of setup slack and no hold violation after global routing (the hold repair added 1,219 buffers in clock tree synthesis and 2,105 after global routing, most of them on the macros' write data pins), but its detailed router ran out of memory in its first iteration. Its memory grew from 1.4 GB at the start to 6.7 GB at 10% and 11.4 GB at 20% of that iteration, and the kernel ended it at 12.1 GB. Resumed from global routing under a 9.5 GB limit with two threads, and under a 7 GB limit with one, it reached 6.8 and 6.7 GB at 10% and stopped at its limit, so the growth does not depend on the thread count. Run by hand without the flow's maze log, it reached 6.4 GB at 10% as well. At that rate the first iteration needs about 55 GB, more than this machine has. The window's line buffer, whose router held 14.2 GB at 10% of its first iteration, shows the same growth, so finding what the router keeps for each routed region is the next step. The events part has no layout, and its floorplan has not been tried. The framer has no layout after three attempts. The best, at 30% utilization and a density of 0.50, finished global routing with no overflow and +565 ps at WC, but detailed routing left 6,747 violations after its first iteration (2,994 of them M2 end-of-line keep-out, 1,183 M2 rechecks) and about 5,000 during its second, at 12.2 GB. Utilization is not the cure, and cell padding or another pin-access setting is the next step. The calibration (45,931 cells) has no layout after two attempts. Placement, clock tree synthesis and global routing finish with no overflow and +631 ps at WC after global routing. Detailed routing left 17,255 violations after its first iteration, at a peak of 15.8 GB, and was stopped in its second iteration to free memory for the synthesis of this release (the first attempt was stopped in its first iteration at 5.1 GB). A layout in parts, as for the window, is the next step. The window's shared stage has no layout after two attempts. In the second, detailed routing was down to 2 M5 metal-spacing violations (the clock net against `run_max_o`) by its sixth iteration and kept them for 40 more, at 9.2 GB, and was stopped. Its worst setup slack after global routing is −276 ps at WC, on paths that crossed the part without a register and so carried both the input and the output delay of the part's ports. The window's line buffer has no layout after one attempt. Its detailed routing held 14.2 GB after 25 minutes, at 10% of its first iteration with no violation reported so far, and was stopped so that the gate-level builds could run. Its die is sized by its 7,468 port bits at 3% utilization, and its router took three times the 4.5 GB of the row stage, whose die is at 15%. The centre rows carry about as many port bits at the same utilization, and none has a layout: the first attempt at centre row 2 was stopped in clock tree synthesis together with the line buffer. The shared stage, the line buffer and the centre rows have since been regrouped into four register-bounded parts with dies at 35% and 10% utilization (see Window in parts), none of which has a layout yet. |
 | Gate-level runs cover part of the units | The linked top has 1,418,476 cells, more than one Verilator build takes on this machine, so `make gls` is run with the units outside each group named in `GLS_RTL_UNITS`, which takes them from the elaborated RTL. On the netlists of this release (the `make synth` run of Synthesis), `jet_single` passed in Verilator (613 crossings, latency 32, every frame and event compared with the C model) with `l1c_ctrl`, `l1c_spy`, `l1c_out_framer`, `l1c_readout`, `l1c_link_rx`, `l1c_jet_sort` and `l1c_energy_sums` at gate level, and again with `l1c_cluster` and both `l1c_merge_sort` instances at gate level. The Icarus reset from X passed with the first group at gate level, with every control output known in reset and for 200 cycles after it (build 687 s at 3.7 GB, run 75 s at 1.4 GB). The first group's Verilator build ran with line counters, as `make gls` then did: its front end took 47 minutes at about 6 GB and its compile ran one job at a time, so the compile was finished by hand with more jobs after the Verilator process had been stopped, and the test was run by hand on the binary it left (12 s, 0.2 GB). The second group's build took 32 minutes at 6.2 GB without line counters (`COVERAGE=`), and its test 18 s at 0.1 GB, run by hand on the binary because the script had been stopped. `make gls` now builds without line counters and with four compile jobs (`GLS_BUILD_JOBS`). `l1c_tower_cal`, `l1c_pileup`, `l1c_jet_finder` and `l1c_window` have not passed a gate-level run. Their builds were made again with `make gls COVERAGE=`, the first three in one group and the window alone, beside layouts and a CI run, and the kernel ended both Verilator front ends when memory ran out: the group's at 8.4 GB after 175 minutes, most of them held while memory was short, and the window's first build at 4.7 GB. The window's second build was still in its front end when this list was written. Each of these builds needs most of the machine's memory, beside one layout at most. |
 | Halo sites of the window are undefined | The window does not clear the rows outside the crossing, so the sites of halo rows (chip rows 0 to 3 and 22 to 25) carry sums and maxima over towers of the beats before and after the crossing. The jet finder and the cluster finder read core sites only, and the window's unit testbench and checker check core sites only. |
 | The window's full-size synthesis predates its current parts | The figures of Synthesis are from the window before it was regrouped into register-bounded parts, took the quadrant and the η side through the configuration interface and dropped the clearing of rows outside the crossing. The window has not been synthesized at full size since, and neither has the linked top. The regrouping moves no register across a stage, so the fixed latency stays 32 cycles, and at the reduced geometry the whole window went from 63,159 cells (+558 ps) to 61,586 cells (+567 ps). |
@@ -322,5 +370,3 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. CI was not measured on a 2-core machine. |
 | Rate results never saturate in a test | A 32-bit result cannot fill within one interval of at most 65,535 orbits, so only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
 | The testbench's own HT evaluation uses the frame's twelve jets | The C model computes HT over all 24 candidates and every sums word is compared with it. The testbench's cross-check of the model is exact only when a crossing has fewer than twelve jets, so it is skipped on the others. |
-| The C model does not follow the copy schedule yet | The Copy timing and Busy and drops sections give the copy edge of every event, the drop of every accept and busy from the ring lifetime on every edge, and the readout unit testbench follows them edge by edge. The C model still decides a drop at its third edge only with fewer than 32 older events pending (kept), or after 64 edges without a fetch with every older window in the ring (dropped from 48 older events on), and learns the others from the event stream, so a resync that ends with such an accept last would leave the model's `STATUS.resync_active` set. `resync_drop_status` keeps its drops in the decided case. |
-| The C model leaves some forms open | The model marks an event open when its window is first overwritten at or after the earliest edge at which it can be copied and before its header beat first appears, although the Copy timing section fixes its form from the copy edge. The top-level testbench then follows the form sent and checks its words. `readout_harsh` has 117 such events and `readout_lifetime` 30. The `readout_overwrite` tests keep every overwrite outside that span and fail on an open event. The model checks busy from the ring lifetime only for the event behind a full derandomizer and once every pending window is within the lifetime, not on every edge. |
