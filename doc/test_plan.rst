@@ -502,8 +502,16 @@ and they are tested in the same way: alone, in mid-traffic, followed by an acces
        kept the reset orbit length until the alignment completed. ``cancel_switch_idle`` cancels
        the first switch with a realignment that starts while the read timebase is idle between
        the old and the new schedule, so the next crossing of the old count is read three edges
-       after the start
-     - ``alignment_done``, ``switch_cancelled_while_idle``
+       after the start. ``switch_gap_edges`` sweeps the start of the realignment over every edge
+       from seven edges after the old schedule's last read beat ``B`` to one edge after the new
+       schedule's first read beat ``N``, for idle gaps of 0 to 9 edges between ``B + 10`` and
+       ``N``, in 95 cases. Before each case a reset is released at the edge that gives the
+       free-running read beats the case's gap, and the ``CONTROL.resync`` is planned from the
+       model's read beats once the window opens. The model decides each case from the Alignment
+       section (cancelled from ``w0 + 17`` to ``N − 3``, kept from ``N − 2``), the testbench
+       checks that decision against the rule, and every frame is compared with the model
+     - ``alignment_done``, ``switch_cancelled_while_idle``, ``switch_cancelled_at_gap_start``,
+       ``switch_cancelled_at_gap_end``, ``switch_kept_two_before_beat``
    * - Resync with accepts dropped on a full descriptor queue
      - ``resync_drop_status`` (three times, the sink stalls while 58 accepts arrive one per
        crossing and a 59th comes in the word of a fast-command resync, so that it is dropped at
@@ -622,8 +630,10 @@ case and the cover points that show the case was reached.
    * - 15
      - Edges of a realignment, the lock wait and a new orbit length moved in the specification
      - ``l1c_link_rx``, ``lock_wait_zero16``, ``lock_wait_zero15``, ``resync_status_edges``,
-       ``restart_align``, ``cancel_switch``, ``cancel_switch_idle``
-     - ``alignment_done``, ``align_zero_just_after_lock_wait``, ``switch_cancelled_while_idle``
+       ``restart_align``, ``cancel_switch``, ``cancel_switch_idle``, ``switch_gap_edges``
+     - ``alignment_done``, ``align_zero_just_after_lock_wait``, ``switch_cancelled_while_idle``,
+       ``switch_cancelled_at_gap_start``, ``switch_cancelled_at_gap_end``,
+       ``switch_kept_two_before_beat``
    * - 16
      - A window held in the queue past the 16-bit serial is sent with another crossing's frames
      - ``l1c_readout``
@@ -810,6 +820,19 @@ then showed, so they confirm a case at the ports rather than a condition inside 
      - ``tb_l1c_top``
      - the model cancels an alignment switch with a realignment that starts while the read
        timebase is idle
+   * - ``switch_cancelled_at_gap_start``
+     - ``tb_l1c_top``
+     - the model cancels a switch with a realignment that starts at the first idle edge, ten
+       edges after the old schedule's last read beat, and every frame up to 120 edges after the
+       start equals the model's
+   * - ``switch_cancelled_at_gap_end``
+     - ``tb_l1c_top``
+     - the same, with the start in the idle gap three edges before the new schedule's first read
+       beat, the last edge that cancels
+   * - ``switch_kept_two_before_beat``
+     - ``tb_l1c_top``
+     - the model keeps a switch whose realignment starts two edges before the new schedule's
+       first read beat, and every frame up to 120 edges after the start equals the model's
    * - ``resync_ended_after_drop``
      - ``tb_l1c_top``
      - busy falls at the end of a resync during which the model found an accept dropped

@@ -127,6 +127,10 @@ void l1c_model_counter_reset(long long edge);
 int l1c_model_switch_waiting(long long *window_close, long long *last_old_beat,
                              long long *first_beat);
 
+/* Header beats of the last crossing that the read timebase has read and of the next one it
+ * will read, as of the inputs reported so far. */
+void l1c_model_read_beats(long long *last_beat, long long *next_beat);
+
 /* Count of alignment windows closed since init, with the end of the latest
  * lock wait, the first crossing-zero header of a locked unmasked lane seen
  * from then on (-1 when none yet) and the opening edge of the latest window. */

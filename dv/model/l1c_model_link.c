@@ -1053,6 +1053,11 @@ void l1c_model_resync(long long edge) {
   schedule_realignment(edge + 2);
 }
 
+void l1c_model_read_beats(long long *last_beat, long long *next_beat) {
+  *last_beat = m.last_beat;
+  *next_beat = m.next_beat;
+}
+
 int l1c_model_alignment_edges(long long *wait_end, long long *first_zero, long long *window_open) {
   *wait_end = m.wait_end;
   *first_zero = m.first_zero;

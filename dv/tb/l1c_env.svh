@@ -92,6 +92,9 @@ class l1c_env extends l1c_env_base;
     regs = new(apb);
     regs.active = cfg.scene == "registers";
     regs.plan(fc, g_l1a_on + 200, cfg.orbit);
+    switches = new(apb, store, sb);
+    switches.active = cfg.scene == "switch_gap";
+    switches.plan(LaneStart, cfg.skew, list_addr.size());
 
     // The spy test masks one lane that does not set the latency
     if (spy.active)
@@ -815,6 +818,11 @@ class l1c_env extends l1c_env_base;
 
   // A reset that the spy or rate test asks for, in mid-capture or mid-interval
   function void unit_reset_step();
+    if (switches.reset_at == e) begin
+      reset_start = e + 1;
+      r0 = e + 7;
+      return;
+    end
     if (!(spy.reset_requested || rates.reset_requested)) return;
     reset_start = e + 1;
     r0 = e + 1 + 6;
@@ -874,6 +882,7 @@ class l1c_env extends l1c_env_base;
     if (g_resync_done >= 0 && (tx_index(e) < g_resync_done || resync_state != 0)) return 0;
     return (!spy.active || spy.finished) && (!rates.active || rates.finished) &&
         (!strobes.active || strobes.finished) && (!regs.active || regs.finished) &&
+        (!switches.active || switches.finished) &&
         readout.finished && pending.finished;
   endfunction
 
@@ -952,7 +961,7 @@ class l1c_env extends l1c_env_base;
           fc.l1a_enable = 0;
           $display("[tb] %0d crossings checked at edge %0d, draining readout", sb.aligned_frames,
                    e);
-        end else if (sb.aligned_frames < cfg.crossings &&
+        end else if (sb.aligned_frames < cfg.crossings && (!switches.active || switches.finished) &&
                      tx_index(e) > g_zero + cfg.crossings + 3 * cfg.orbit + 2000) begin
           run_errors++;
           $display("[tb] ERROR: only %0d aligned frames after %0d input crossings",
@@ -1022,6 +1031,8 @@ class l1c_env extends l1c_env_base;
     pending.cover_bits = '0;
     vif.tb_cover_rates <= rates.cover_bits;
     rates.cover_bits = '0;
+    vif.tb_cover_edges <= {5'b0, switches.cover_bits};
+    switches.cover_bits = '0;
   endfunction
 
   task run();
@@ -1151,6 +1162,7 @@ class l1c_env extends l1c_env_base;
         busy_last = busy;
         scene_step();
         if (cancels_wanted > 0) cancel_step();
+        switches.step(e, r0);
         if (status_edges) status_edge_step();
         if (cfg.scene == "orbit_take") orbit_take_step();
         if (mask_edges) mask_edge_step();
@@ -1218,6 +1230,7 @@ class l1c_env extends l1c_env_base;
     pending.summary();
     strobes.summary();
     regs.summary();
+    switches.summary();
     $display(
         "[tb] accepts sent %0d, accepted %0d (while busy %0d), refused %0d, events %0d, dropped %0d",
         fc.sent_l1a, fc_ref.accepted, fc_ref.accepted_busy, fc_ref.refused, sb.events,

@@ -18,6 +18,7 @@ class l1c_env_base;
   l1c_pending_test pending;
   l1c_strobe_test strobes;
   l1c_reg_test regs;
+  l1c_switch_test switches;
 
   // Time and reset
   longint e = 0;
@@ -194,7 +195,7 @@ class l1c_env_base;
         cfg.scene == "rates" || cfg.scene == "resync" || cfg.scene == "orbit" ||
         cfg.scene == "counters" || cfg.scene == "strobes" || cfg.scene == "registers" ||
         cfg.scene == "cancel" || cfg.scene == "restart" || cfg.scene == "orbit_take" ||
-        cfg.scene == "window_edge" || cfg.scene == "mask_edge")
+        cfg.scene == "window_edge" || cfg.scene == "mask_edge" || cfg.scene == "switch_gap")
       return "pileup";
     return cfg.scene;
   endfunction
@@ -662,7 +663,7 @@ class l1c_env_base;
   function int errors();
     return sb.failures() + reset_errors + apb_errors + apb.protocol_errors + sink.protocol_errors +
         counter_errors + status_errors + run_errors + int'(watchdog_fired) + sums_ref.errors +
-        spy.errors + rates.errors + strobes.errors + regs.errors + busy_level_errors +
+        spy.errors + rates.errors + strobes.errors + regs.errors + switches.errors + busy_level_errors +
         fc_ref.model_errors + readout.errors + pending.errors;
   endfunction
 

@@ -47,6 +47,10 @@ import "DPI-C" function int l1c_model_alignment_edges(
   output longint window_open
 );
 import "DPI-C" function int l1c_model_cancels(output int idle);
+import "DPI-C" function void l1c_model_read_beats(
+  output longint last_beat,
+  output longint next_beat
+);
 import "DPI-C" function void l1c_model_advance(input longint at_edge);
 
 // Input lanes

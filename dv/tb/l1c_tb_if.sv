@@ -33,4 +33,5 @@ interface l1c_tb_if;
   logic [             7:0]                    tb_cover_readout;
   logic [             2:0]                    tb_cover_rates;
   logic [             4:0]                    tb_cover_pending;
+  logic [             7:0]                    tb_cover_edges;
 endinterface

@@ -91,6 +91,14 @@ module tb_l1c_top;
   rate_setting_written_after_close :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_rates[2]);
 
+  // Cover points of the sweeps over the specified edges
+  switch_cancelled_at_gap_start :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_edges[0]);
+  switch_cancelled_at_gap_end :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_edges[1]);
+  switch_kept_two_before_beat :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_edges[2]);
+
   initial begin
     l1c_tb_cfg cfg;
     l1c_env env;
