@@ -249,8 +249,7 @@ names in ``make test``.
      - The Alignment section takes the last old crossing as the last one whose header beat
        leaves at ``w0 + 18`` or earlier, at most ``A + 1``, and gives the edges of the cancel for
        every start from ``w0 + 17`` to ``K − 3``. The block is unchanged.
-     - No test in the list yet. ``window_close_edges`` starts its realignments at ``w0 + 15`` to
-       ``w0 + 17`` with a skew of 13, where the last old header beat is ``w0 + 17``. Run by hand
-       with a skew of 14 and the realignments moved, the same scene shows the two-edge
-       difference at ``w0 + 17`` and none at ``w0 + 16`` or at any start from ``w0 + 18`` to
-       ``w0 + 29``.
+     - ``switch_gap_edges`` (every start from ``w0 + 17`` to one edge after the first new read
+       beat, with the last old read beat at each edge from ``w0 + 9`` to ``w0 + 18``), the model
+       self-test (cancelled switch) and the ``switch_cancelled_before_last_old_beat`` cover
+       point.

@@ -331,6 +331,18 @@ is not pending. The model refuses an accept whose strobe is at the start edge or
 before the end, and takes one at the end edge, so the testbench reports the sink handshakes and
 the APB write that ends at an edge (``l1c_model_apb_ending``) before the strobe of that edge.
 
+The model also keeps the rate counters and answers reads of ``RATE_INTERVAL``, the three
+thresholds, ``RATE_STATUS``, ``RATE_JET``, ``RATE_EGAMMA``, ``RATE_TAU``, ``RATE_L1A`` and
+``RATE_EVENTS`` at their setup edge. Every decoded BC0 ends an orbit, and the interval when it has
+its length. A frame counts at the edge at which its word 9 is sent, an accept at its strobe and an
+event at the edge at which its last beat is taken, and the counts of the closing edge belong to
+the closing interval. The results and ``RATE_STATUS`` take the closed interval at the fourth edge
+after the closing edge. A ``RATE_INTERVAL`` or threshold write, reported with
+``l1c_model_rate_write`` at the edge of its ``pready_o``, applies from the interval that opens
+after the first closing edge at or after that edge, so one at the closing edge itself still
+reaches the next interval. ``RATE_DROPPED`` and ``RATE_BUSY`` are left to the testbench, because
+a drop can be known only from the event stream and busy is the port's.
+
 Which accepts taken while busy are dropped depends on the copy edge, which the specification
 leaves open. The model judges each one at the third edge after its strobe. With fewer than 32
 older events pending, the queue cannot be full and the accept is kept. When no event has been
@@ -390,9 +402,10 @@ answer -1 until a later header shows whether it was.
 On request the model fills word 9 of lanes 16 to 23, which would carry row 26, with a non-zero
 pattern. The header CRC covers it and the towers of row 26 still read as zero.
 
-The testbench reports the events of one edge in a fixed order. The lane words and sink
-handshakes of that edge come first, then the APB write that ends at the edge as a notice, the
-fast-command strobe, and the APB transfer last. A write
+The testbench reports the events of one edge in a fixed order. The APB write that ends at the
+edge comes first as a notice, so that the alignment of that edge takes a ``LANE_MASK`` or lock
+timeout it writes, then the lane words and sink handshakes of the edge, the fast-command strobe,
+and the APB transfer last. A write
 is reported at the edge at which ``pready_o`` is sampled and takes effect after every count of
 that edge, because a write in the cycle of a count clears the counter. A read is reported at
 the edge at which its setup phase is sampled, where it takes its value, so it sees every count
@@ -407,7 +420,10 @@ A realignment starts at ``R0`` after reset, two edges after a resync strobe and 
 the ``pready_o`` of a ``CONTROL.resync`` write, and the model follows the Alignment section from
 there: the end of the lock wait, the quiet rule, the window, the read beats that keep the
 previous alignment's reading, a window dropped by a realignment that starts as it closes, a
-cancelled switch, and the edge at which a new orbit length is taken. A strobe at that edge
+cancelled switch, and the edge at which a new orbit length is taken. A cancelled switch reads the
+old count's last crossing, the last whose read beat is at ``w0 + 18`` or earlier, at its own beat
+even when the realignment starts one edge before it, and the next one at the later of ten edges
+after it and three edges after the start. A strobe at that edge
 wraps at the value that an ``ORBIT_LENGTH`` write ending at the same edge leaves. The bank flips at the first crossing 0 whose read beat is at least three edges after the
 request's ``pready_o``. In the same way a crossing is read with the ``LANE_MASK`` of the last write
 whose ``pready_o`` is at least three edges before its read beat, as the Link status section gives.
@@ -477,8 +493,10 @@ Self-tests
      - A resync four edges after a window closes, while the free-running schedule still reads its
        last crossing, keeps the free-running crossing count and slots. A resync whose realignment
        starts in the idle gap before the new schedule keeps the count, and the next crossing is
-       read three edges after the start. In both cases the next window aligns the block with the
-       lanes' crossing numbers
+       read three edges after the start. A ``CONTROL.resync`` whose realignment starts at
+       ``w0 + 17``, one edge before the free-running schedule's last read beat, keeps the slots
+       and reads that crossing at its beat. In each case the next window aligns the block with
+       the lanes' crossing numbers
    * - copy forms
      - On a 1,000-crossing orbit, an event whose header beat shows before any overwrite goes with
        data, one whose header shows just after its first record is overwritten may go without
@@ -498,3 +516,8 @@ Self-tests
    * - counters
      - ``CNT_REFUSED`` and ``LANE_HEADER`` hold at 0xFFFF past 65,535 events, and a write of any
        data clears only the counter written
+   * - rate settings
+     - With a BC0 every 50 edges, a ``RATE_INTERVAL`` of 3 written at a closing edge gives the
+       next interval three orbits, one of 2 written one edge after a closing edge waits for the
+       interval after it, ``RATE_STATUS`` changes at the fourth edge after each close, and an
+       accept at a closing edge counts in the closing interval

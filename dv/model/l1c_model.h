@@ -17,9 +17,9 @@ extern "C" {
  * runs its receiver and read schedule up to e - 1. Lane frames are therefore
  * reported no later than their header edge, and may be reported earlier.
  *
- * Events of one edge are reported in this order: l1c_model_advance of the
- * edge, the sink handshakes (l1c_model_event_header, l1c_model_next_event),
- * the APB write that ends at the edge (l1c_model_apb_ending), the
+ * Events of one edge are reported in this order: the APB write that ends at
+ * the edge (l1c_model_apb_ending), l1c_model_advance of the edge, the sink
+ * handshakes (l1c_model_event_header, l1c_model_next_event), the
  * fast-command strobe (l1c_model_l1a, l1c_model_resync,
  * l1c_model_counter_reset), then the APB transfer. An APB call at edge e runs the model through e first, so a
  * write takes effect after every count of its own edge (a write in the
@@ -138,7 +138,9 @@ int l1c_model_alignment_edges(long long *wait_end, long long *first_zero,
                               long long *window_open);
 
 /* Count of cancelled switches since init, and in *idle of those whose
- * realignment started while the read timebase was idle. */
+ * realignment started while the read timebase was idle, seven or more edges
+ * after the old schedule's last read beat, so that the next old crossing is
+ * read three edges after the start. */
 int l1c_model_cancels(int *idle);
 
 /* Declares that every input up to and including edge has been reported. */
@@ -299,14 +301,30 @@ int l1c_model_busy_level(long long edge);
 /* Accepted events whose last beat has not been fetched. */
 int l1c_model_pending(void);
 
-/* Reports the APB write whose pready_o is sampled at edge, before the
- * fast-command strobe of that edge, so that the strobe sees a CONTROL.resync
- * or an ORBIT_LENGTH taken at that edge. The write itself is still reported
- * by l1c_model_apb_write. */
+/* Reports the APB write whose pready_o is sampled at edge, before
+ * l1c_model_advance of that edge, so that the alignment sees a LANE_MASK or
+ * LOCK_CONFIG.timeout and the fast-command strobe a CONTROL.resync or an
+ * ORBIT_LENGTH taken at that edge. The write itself is still reported by
+ * l1c_model_apb_write. */
 void l1c_model_apb_ending(long long edge, int addr, int data, int strb);
 
 /* Returns 1 while an alignment window is open, with its opening edge. */
 int l1c_model_window_open(long long *window_open);
+
+/* Rate counters */
+
+/* Reports an accepted write of RATE_INTERVAL or a rate threshold (0x0900 to 0x090C) at the edge
+ * at which its pready_o is sampled, after the strobe of that edge. It applies from the interval
+ * that opens after the first closing edge at or after that edge. */
+void l1c_model_rate_write(long long edge, int addr, int data, int strb);
+
+/* Predicts a read of a rate register whose setup phase is sampled at edge. Returns 1 with *data
+ * for RATE_INTERVAL, the thresholds, RATE_STATUS, RATE_JET, RATE_EGAMMA, RATE_TAU, RATE_L1A and
+ * RATE_EVENTS, and 0 for RATE_DROPPED and RATE_BUSY, which the testbench follows. Every decoded
+ * BC0 ends an orbit, frames count at the edge at which their word 9 is sent, accepts at their
+ * strobe and events at the edge at which their last beat is taken, and the results change at
+ * the fourth edge after the closing edge. */
+int l1c_model_rate_read(long long edge, int addr, int *data);
 
 /* Counters and fast-command code */
 

@@ -22,6 +22,10 @@
 #define DERANDOMIZER 16
 #define DESCRIPTORS 32
 #define DROP_QUIET 64
+#define RATE_COPY 4
+
+/* Rate results, in register order from RATE_JET */
+enum { RATE_JET, RATE_EGAMMA, RATE_TAU, RATE_L1A, RATE_EVENTS, RATE_DROPPED, RATE_BUSY, RATE_KINDS };
 
 enum { HUNT, VERIFY, LOCKED };
 enum { NEXT_UNKNOWN, NEXT_GOOD, NEXT_BAD };
@@ -180,9 +184,20 @@ static struct {
   int fc_bc0_seen, fc_crossing;
   uint32_t fc_orbit_count;
   uint32_t count_fc_single, count_fc_double, count_fc_phase, count_bc0;
+
+  /* rate counters: settings as written and those of the open interval, its counts, the last
+   * closed interval waiting for its copy edge, and the results */
+  uint32_t rate_interval_reg, rate_threshold_reg[3];
+  int rate_length, rate_threshold[3], rate_orbits;
+  uint64_t rate_count[RATE_KINDS], rate_closed[RATE_KINDS], rate_result[RATE_KINDS];
+  uint32_t rate_status;
+  long long rate_last_close, rate_copy_edge, rate_counted_serial;
 } m;
 
 static void fc_reset(void);
+static void rate_reset(void);
+static void rate_frames(long long edge);
+static void rate_orbit_end(long long edge);
 static void pending_change(long long edge, int amount);
 static const slot_entry *latest_record(long long edge);
 
@@ -462,12 +477,18 @@ static void alignment_step(long long edge, uint32_t zero_lanes) {
  * three edges after the start. */
 static void cancel_switch(long long edge) {
   m.cancels++;
-  if (!m.schedule_switch && edge >= m.last_beat + 10) m.idle_cancels++;
+
+  /* From B + 7 on the next old crossing is read at once, three edges after the start */
+  if (!m.schedule_switch && edge >= m.last_beat + 7) m.idle_cancels++;
   m.switch_waiting = 0;
   m.orbit_take_edge = -1;
   m.epoch_first_pending = 0;
   if (m.schedule_switch) {
     m.schedule_switch = 0;
+
+    /* The old count's last crossing, at w0 + 18 one edge after a start at w0 + 17, is still read
+     * at its own beat, and the next one ten edges later */
+    if (m.next_beat > edge) return;
   } else {
     m.next_crossing = m.old_crossing;
     m.read_orbit = m.old_orbit;
@@ -743,6 +764,13 @@ static void step(long long edge) {
   drop_step(edge);
   resync_end_step(edge);
 
+  /* The alignment takes LANE_MASK and the lock timeout after a write whose pready_o is at this
+   * edge, which the testbench reports as due before the lane words of the edge */
+  if (m.due_edge == edge && m.due_addr == 0x001C)
+    m.align_mask = ((m.global[L1C_G_LANE_MASK] & ~m.due_bytes) | m.due_value) & 0xFFFFFFu;
+  if (m.due_edge == edge && m.due_addr == 0x0020 && (m.due_bytes & 0xFFFF0000u))
+    m.align_timeout = (int)((((m.global[L1C_G_LOCK] & ~m.due_bytes) | m.due_value) & l1c_reg_mask(0x0020)) >> 16);
+
   /* Take the new orbit length after the writes of the edge of the first new crossing's last beat */
   if (m.orbit_take_edge >= 0 && edge == m.orbit_take_edge + 1) {
     m.read_orbit = (int)m.global[L1C_G_ORBIT];
@@ -774,6 +802,7 @@ static void step(long long edge) {
     if (edge < slot->beat + 8) break;
     evaluate_slot(slot);
   }
+  rate_frames(edge);
 }
 
 static void simulate_to(long long edge) {
@@ -886,6 +915,7 @@ void l1c_model_reset(long long edge_r0) {
   m.last_fetch = edge_r0 - 2 * DROP_QUIET;
   m.accepts_dropped = 0;
   fc_reset();
+  rate_reset();
 }
 
 /* APB */
@@ -1174,6 +1204,7 @@ int l1c_model_fc_strobe(long long edge, int word) {
     m.fc_crossing = 0;
     m.fc_orbit_count++;
     m.fc_bc0_seen = 1;
+    rate_orbit_end(edge);
   }
   return command;
 }
@@ -1335,6 +1366,10 @@ int l1c_model_l1a(long long edge, int local_crossing, long long orbit_count, int
     return 1;
   }
   m.count_l1a = saturating_increment(m.count_l1a);
+
+  /* An accept at the closing edge belongs to the closing interval, which its own strobe closed */
+  if (edge == m.rate_last_close && m.rate_copy_edge > edge) m.rate_closed[RATE_L1A]++;
+  else m.rate_count[RATE_L1A]++;
   if (m.accept_edge != edge) m.accepts_at_edge = 0;
   m.accept_edge = edge;
   m.accepts_at_edge++;
@@ -1475,6 +1510,7 @@ int l1c_model_next_event(int seen_event_number, int *beats, int *event_number) {
   }
   pending_change(m.done, counted - (found + 1));
   m.last_fetch = m.done;
+  m.rate_count[RATE_EVENTS]++;
 
   /* Without a reported header edge the fetch stands for it */
   m.event_forms = event_forms(a, a->header_edge >= 0 ? a->header_edge : m.done + 1);
@@ -1600,3 +1636,95 @@ int l1c_model_counter(int addr) {
 int l1c_model_fc_encode(int command) { return l1c_hamming_encode(command & 0xF); }
 
 int l1c_model_fc_decode(int word, int *command) { return l1c_hamming_decode(word & 0xFF, command); }
+
+/* Rate counters */
+static void rate_reset(void) {
+  memset(m.rate_threshold_reg, 0, sizeof(m.rate_threshold_reg));
+  memset(m.rate_threshold, 0, sizeof(m.rate_threshold));
+  memset(m.rate_count, 0, sizeof(m.rate_count));
+  memset(m.rate_closed, 0, sizeof(m.rate_closed));
+  memset(m.rate_result, 0, sizeof(m.rate_result));
+  m.rate_interval_reg = 1;
+  m.rate_length = 1;
+  m.rate_orbits = 0;
+  m.rate_status = 0;
+  m.rate_last_close = m.rate_copy_edge = -1;
+  m.rate_counted_serial = 0;
+}
+
+/* Count each frame at the edge at which its word 9 is sent, with the open interval's thresholds */
+static void rate_frames(long long edge) {
+  while (m.rate_counted_serial < m.slots_evaluated) {
+    const slot_entry *slot = &m.slots[m.rate_counted_serial % SLOT_HISTORY];
+    if (record_edge(slot) > edge) break;
+    for (int c = 0; c < 3; c++) {
+      int threshold = m.rate_threshold[c] > 0 ? m.rate_threshold[c] : 1;
+      if ((int)(slot->words[c][1] & 0xFFF) >= threshold) m.rate_count[RATE_JET + c]++;
+    }
+    m.rate_counted_serial++;
+  }
+}
+
+/* Results and RATE_STATUS take the closed interval at its copy edge */
+static void rate_copy(long long edge) {
+  if (m.rate_copy_edge < 0 || edge < m.rate_copy_edge) return;
+  memcpy(m.rate_result, m.rate_closed, sizeof(m.rate_result));
+  m.rate_status = (m.rate_status + 1) & 0xFFFF;
+  m.rate_copy_edge = -1;
+}
+
+static void rate_open(void) {
+  memset(m.rate_count, 0, sizeof(m.rate_count));
+  m.rate_orbits = 0;
+  m.rate_length = m.rate_interval_reg ? (int)m.rate_interval_reg : 1;
+  for (int c = 0; c < 3; c++) m.rate_threshold[c] = (int)m.rate_threshold_reg[c];
+}
+
+/* A decoded BC0 at edge ends an orbit, and the interval when it has its length. The counts of
+ * that edge belong to the closing interval. */
+static void rate_orbit_end(long long edge) {
+  rate_frames(edge);
+  rate_copy(edge);
+  if (++m.rate_orbits < m.rate_length) return;
+  memcpy(m.rate_closed, m.rate_count, sizeof(m.rate_closed));
+  m.rate_copy_edge = edge + RATE_COPY;
+  m.rate_last_close = edge;
+  rate_open();
+}
+
+void l1c_model_rate_write(long long edge, int addr, int data, int strb) {
+  int a = addr & 0xFFFC;
+  uint32_t bytes = byte_mask(strb);
+  simulate_to(edge + 1);
+  rate_copy(edge);
+  if (a == 0x0900) m.rate_interval_reg = ((m.rate_interval_reg & ~bytes) | ((uint32_t)data & bytes)) & 0xFFFF;
+  else if (a >= 0x0904 && a <= 0x090C) {
+    uint32_t *reg = &m.rate_threshold_reg[(a - 0x0904) / 4];
+    *reg = ((*reg & ~bytes) | ((uint32_t)data & bytes)) & 0xFFF;
+  } else {
+    return;
+  }
+
+  /* A write at the closing edge still applies to the interval that opens after it */
+  if (edge == m.rate_last_close) {
+    m.rate_length = m.rate_interval_reg ? (int)m.rate_interval_reg : 1;
+    for (int c = 0; c < 3; c++) m.rate_threshold[c] = (int)m.rate_threshold_reg[c];
+  }
+}
+
+int l1c_model_rate_read(long long edge, int addr, int *data) {
+  int a = addr & 0xFFFC;
+  simulate_to(edge + 1);
+  rate_copy(edge);
+  *data = 0;
+  if (a == 0x0900) *data = (int)m.rate_interval_reg;
+  else if (a >= 0x0904 && a <= 0x090C) *data = (int)m.rate_threshold_reg[(a - 0x0904) / 4];
+  else if (a == 0x0910) *data = (int)m.rate_status;
+  else if (a >= 0x0920 && a <= 0x0930 && !((a - 0x0920) & 3)) {
+    uint64_t value = m.rate_result[(a - 0x0920) / 4];
+    *data = (int)(uint32_t)(value > 0xFFFFFFFFull ? 0xFFFFFFFFull : value);
+  } else {
+    return 0;
+  }
+  return 1;
+}

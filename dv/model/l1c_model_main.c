@@ -814,9 +814,13 @@ static void test_alignment(const char *cfg) {
         "refused, dropped and no-data counters");
 }
 
-/* A resync after a window closes and before the new schedule reads its first crossing, once while
- * the old schedule still reads its last crossing and once while it is idle */
-static void test_cancel_case(const char *cfg, int idle) {
+/* A resync after a window closes and before the new schedule reads its first crossing, while the
+ * old schedule still reads its last crossing, while it is idle, and by CONTROL.resync one edge
+ * before the old schedule's last read beat at w0 + 18 */
+enum { CANCEL_READING, CANCEL_IDLE, CANCEL_BEFORE_BEAT };
+
+static void test_cancel_case(const char *cfg, int mode) {
+  int idle = mode == CANCEL_IDLE;
   if (l1c_model_init(cfg, "readout", 4, -1, -1, -1, 0, 0)) {
     check(0, "init");
     return;
@@ -837,7 +841,7 @@ static void test_cancel_case(const char *cfg, int idle) {
       for (int l = 0; l < L1C_LANES; l++)
         l1c_model_lane_frame(seq, l, edge, 0x3FF, 1, (int)((seq + start) % orbit), -1, -1);
     }
-    if (edge == cancel_edge) l1c_model_resync(edge);
+    if (edge == cancel_edge && mode != CANCEL_BEFORE_BEAT) l1c_model_resync(edge);
     l1c_model_advance(edge);
 
     /* Cancel the first switch four edges after its window closes, or two edges into the idle gap */
@@ -847,6 +851,10 @@ static void test_cancel_case(const char *cfg, int idle) {
       windows++;
       if (cancel_edge < 0) {
         cancel_edge = idle ? last + 9 : close + 4;
+        if (mode == CANCEL_BEFORE_BEAT) {
+          cancel_edge = close;
+          apb_errors += l1c_model_apb_write(close, 0x0008, 2, 0xF);
+        }
         first_close = close;
         last_old = last;
         first_new = first;
@@ -869,7 +877,7 @@ static void test_cancel_case(const char *cfg, int idle) {
 
   /* The free-running count goes on until the second alignment, at its slots up to the last old
    * crossing and from the later of ten edges after it and three edges after the start on */
-  long long realign = cancel_edge + 2;
+  long long realign = mode == CANCEL_BEFORE_BEAT ? cancel_edge + 1 : cancel_edge + 2;
   long long resumed = last_old + 10 > realign + 3 ? last_old + 10 : realign + 3;
   int free_good = 1, first_aligned = -1;
   for (int i = 0; i < count && first_aligned < 0; i++) {
@@ -884,15 +892,20 @@ static void test_cancel_case(const char *cfg, int idle) {
     }
   }
   printf("    %s: window closed at %lld, last old read beat %lld, first new %lld, realignment at %lld, next read beat %lld\n",
-         idle ? "idle" : "reading", first_close, last_old, first_new, realign, resumed);
+         idle ? "idle" : mode == CANCEL_BEFORE_BEAT ? "before the beat" : "reading", first_close, last_old, first_new, realign, resumed);
   if (idle)
     check(apb_errors == 0 && windows == 2 && realign > last_old + 9 && realign <= first_new - 3,
           "resync while idle between the old and the new schedule");
+  else if (mode == CANCEL_BEFORE_BEAT)
+    check(apb_errors == 0 && windows == 2 && realign == first_close + 1 && last_old == first_close + 2,
+          "CONTROL.resync at w0 + 16, realignment at w0 + 17, old schedule's last read beat at w0 + 18");
   else
     check(apb_errors == 0 && windows == 2 && cancel_edge > 0 && realign <= last_old + 9,
           "resync while the last crossing of the old schedule is read");
   check(free_good, idle ? "free-running count kept, next read three edges after the realignment start"
-                        : "free-running count and slots kept through the cancelled switch");
+                        : mode == CANCEL_BEFORE_BEAT
+                              ? "last old crossing read at its beat after the start, then ten edges on"
+                              : "free-running count and slots kept through the cancelled switch");
   check(first_aligned >= 0 && kept[first_aligned].edge - 37 > second_close &&
             kept[first_aligned].crossing == (int)((kept[first_aligned].edge - 37 - base - 4) / 10 + start) % orbit,
         "alignment at the next window with the lanes' crossing numbers");
@@ -900,8 +913,9 @@ static void test_cancel_case(const char *cfg, int idle) {
 
 static void test_cancel(const char *cfg) {
   printf("cancelled switch\n");
-  test_cancel_case(cfg, 0);
-  test_cancel_case(cfg, 1);
+  test_cancel_case(cfg, CANCEL_READING);
+  test_cancel_case(cfg, CANCEL_IDLE);
+  test_cancel_case(cfg, CANCEL_BEFORE_BEAT);
 }
 
 /* Copy forms and busy from the ring lifetime through the DPI functions */
@@ -1181,6 +1195,120 @@ static void test_counters(const char *cfg) {
   check(errors == 0, "counter and LANE_MASK writes accepted");
 }
 
+/* End of the lock wait by a timeout written during it, reported in the testbench's order: the
+ * write that ends at an edge before that edge's lane words. Lane 5 stays silent, so only the
+ * timeout ends the wait, and the earliest crossing zero falls 15 or 16 edges after its end. */
+static void test_lock_wait_case(const char *cfg, int after_end) {
+  if (l1c_model_init(cfg, "pileup", 2, -1, -1, -1, 0, 0)) {
+    check(0, "init");
+    return;
+  }
+  const long long r0 = 10, base = 20;
+  const int orbit = 16, start = 0;
+  long long made = -1, write_at = -1;
+  l1c_model_reset(r0);
+  int errors = l1c_model_apb_write(r0 + 2, 0x0014, orbit, 0xF);
+  errors += l1c_model_apb_write(r0 + 5, 0x0020, 0x00640304, 0xF);
+
+  /* Realign after the first alignment, then lower the timeout from 100 crossings to one so that
+   * the wait ends at the write, after_end edges before a crossing zero */
+  long long zero = base + 10LL * orbit * 12, realign = -1;
+  write_at = zero - after_end;
+  realign = write_at - 40;
+  int windows_before = -1;
+  for (long long edge = r0; edge < zero + 10LL * orbit * 2; edge++) {
+    if ((edge - base) % 10 == 0 && edge >= base) {
+      long long seq = (edge - base) / 10;
+      for (; made < seq; made++) l1c_model_make_crossing(made + 1, (int)((made + 1 + start) % orbit));
+      for (int l = 0; l < L1C_LANES; l++)
+        if (l != 5 || edge < realign - 100)
+          l1c_model_lane_frame(seq, l, edge, 0x3FF, 1, (int)((seq + start) % orbit), -1, -1);
+    }
+    if (edge == write_at) l1c_model_apb_ending(edge, 0x0020, 0x00010304, 0xF);
+    l1c_model_advance(edge);
+    if (edge == realign - 1) {
+      long long wait_end, first_zero, window_open;
+      windows_before = l1c_model_alignment_edges(&wait_end, &first_zero, &window_open);
+      errors += l1c_model_apb_write(edge, 0x0008, 2, 0xF);
+    }
+    if (edge == write_at) errors += l1c_model_apb_write(edge, 0x0020, 0x00010304, 0xF);
+  }
+  long long wait_end, first_zero, window_open;
+  int windows = l1c_model_alignment_edges(&wait_end, &first_zero, &window_open);
+  long long window_wanted = after_end >= 16 ? zero : zero + 10LL * orbit;
+  printf("    crossing zero %d edges after the write: wait ended at %lld (write at %lld), window at %lld\n",
+         after_end, wait_end, write_at, window_open);
+  check(errors == 0 && windows_before >= 1 && windows == windows_before + 1 && wait_end == write_at &&
+            window_open == window_wanted,
+        after_end >= 16 ? "timeout written during the wait ends it at its pready_o, window 16 edges on"
+                        : "a crossing zero 15 edges after that end waits for the next orbit");
+}
+
+static void test_lock_wait(const char *cfg) {
+  printf("lock wait\n");
+  test_lock_wait_case(cfg, 16);
+  test_lock_wait_case(cfg, 15);
+}
+
+/* Rate interval settings written at and next to closing edges, with no lanes */
+static int rate_value(long long edge, int addr) {
+  int data = -1;
+  l1c_model_rate_read(edge, addr, &data);
+  return data;
+}
+
+static void test_rates(const char *cfg) {
+  printf("rate settings\n");
+  if (l1c_model_init(cfg, "pileup", 1, -1, -1, -1, 0, 0)) {
+    check(0, "init");
+    return;
+  }
+
+  /* Strobes every ten edges from edge 15, BC0 on every fifth, so an orbit is 50 edges */
+  const long long r0 = 10, first = 15;
+  const int bc0 = l1c_model_fc_encode(1), plain = l1c_model_fc_encode(0);
+  l1c_model_reset(r0);
+  long long close[8];
+  int closes = 0, status_before[8], status_after[8], length_read = -1, l1a_at_close = -1;
+  for (int i = 0; i < 8; i++) status_before[i] = status_after[i] = -1;
+  long long strobe = first;
+  for (; strobe < first + 50 * 40 && closes < 4; strobe += 10) {
+    int is_bc0 = (strobe - first) % 50 == 40;
+    int status = rate_value(strobe, 0x0910);
+    l1c_model_fc_strobe(strobe, is_bc0 ? bc0 : plain);
+    if (!is_bc0) continue;
+
+    /* Tell the closes from the RATE_STATUS reads set up three and four edges later */
+    status_before[closes] = rate_value(strobe + 3, 0x0910);
+    status_after[closes] = rate_value(strobe + 4, 0x0910);
+    if (status_after[closes] == status + 1) {
+      close[closes] = strobe;
+      if (closes == 0) l1c_model_rate_write(strobe, 0x0900, 3, 0xF);
+      if (closes == 1) {
+        l1c_model_rate_write(strobe + 1, 0x0900, 2, 0xF);
+        length_read = rate_value(strobe + 1, 0x0900);
+      }
+      closes++;
+    }
+  }
+  printf("    closes at %lld, %lld, %lld, %lld\n", close[0], close[1], close[2], close[3]);
+  check(closes >= 4 && close[1] - close[0] == 150, "a length written at the closing edge applies to the next interval");
+  check(closes >= 4 && close[2] - close[1] == 150 && close[3] - close[2] == 100 && length_read == 2,
+        "a length written one edge after the closing edge waits one interval");
+  check(status_before[0] == 0 && status_after[0] == 1, "RATE_STATUS changes at the fourth edge after the close");
+
+  /* An accept at the closing edge belongs to the closing interval */
+  long long c = close[3] + 100;
+  for (; strobe < c; strobe += 10) l1c_model_fc_strobe(strobe, (strobe - first) % 50 == 40 ? bc0 : plain);
+  int before = rate_value(c, 0x092C);
+  l1c_model_fc_strobe(c, bc0);
+  l1c_model_l1a(c, 0, 0, 0, 0);
+  int still_old = rate_value(c + 3, 0x092C);
+  l1a_at_close = rate_value(c + 4, 0x092C);
+  check(before == 0 && still_old == 0 && l1a_at_close == 1,
+        "an accept at the closing edge counts in the closing interval");
+}
+
 static void usage(void) {
   fprintf(stderr,
           "usage: l1c_model --scene NAME --config FILE --dump [--seed N] [--n N]\n"
@@ -1231,6 +1359,8 @@ int main(int argc, char **argv) {
     test_full_derandomizer(cfg);
     test_full_queue(cfg);
     test_counters(cfg);
+    test_lock_wait(cfg);
+    test_rates(cfg);
     printf("%s: %d failure%s\n", failures ? "FAIL" : "PASS", failures, failures == 1 ? "" : "s");
     return failures ? 1 : 0;
   }
