@@ -81,8 +81,19 @@ Features and targets
      - ``lock_wait_zero16`` (the first crossing zero 16 edges after the header that locks the last
        lane, the first edge at which it may open the window), ``lock_wait_zero15`` (15 edges
        after it, so the window opens one orbit later), ``readout_orbit16`` (crossing zeros at
-       any phase of the orbit). Every frame is compared with the model
-     - ``align_zero_just_after_lock_wait``
+       any phase of the orbit). ``lock_wait_edges16`` and ``lock_wait_edges`` (orbits of 16 and
+       200 crossings) realign 36 times by ``CONTROL.resync`` and place the earliest lane's
+       crossing-zero header 12 to 20 edges after the end ``E`` of the lock wait, for each way the
+       wait ends: every lane locked at the start (``E = A``), the last unmasked lane locked by a
+       header at ``E`` after it came back from silence, a timeout of two crossings with one
+       unmasked lane silent (``E = A + 20``), and a timeout of 256 crossings lowered to one by a
+       ``LOCK_CONFIG`` write whose ``pready_o`` is sampled at ``E``. The lanes sit on every
+       phase of the crossing. For each case the model's ``E`` and window must be those of the
+       Alignment section (the window at the crossing zero from 16 edges after ``E``, one orbit
+       later below that), and every frame is compared with the model
+     - ``align_zero_just_after_lock_wait``, ``lock_wait_by_lock_zero16``,
+       ``lock_wait_by_timeout_zero16``, ``lock_wait_by_timeout_write_zero16``,
+       ``lock_wait_zero15_waits_an_orbit``
    * - Lane loss, relock and masking
      - ``l1c_link_rx``, ``links``, ``spy_mask``
      - ``lane_lost_and_relocked``, ``lane_lost_then_masked``, ``lane_masked_while_locked``,
@@ -159,9 +170,12 @@ Features and targets
        decodes every strobe, the testbench's decoder is compared with it after each one, and
        every read of ``CROSSING``, ``ORBIT_COUNT``, ``STATUS`` and the counters is compared with
        the model. ``timebase_read_edges`` reads ``CROSSING``, ``ORBIT_COUNT`` and ``STATUS`` set
-       up one edge before, on and after a strobe that changes them
-     - ``timebase_read_at_strobe``, ``fc_bc0``, ``fc_l1a``, ``fc_resync``, ``fc_counter_reset``,
-       ``fc_two_commands_in_one_word``, ``fc_single_error_corrected``,
+       up one edge before, on and after a strobe that changes them, and ``timebase_read_sweep``
+       sets the reads up on every edge from four before to four after such a strobe (``pready_o``
+       from one edge before the strobe to seven after it): ``CROSSING`` at a plain strobe and at
+       BC0, ``ORBIT_COUNT`` at BC0 and ``STATUS.fc_phase_error`` at a strobe off its phase
+     - ``timebase_read_at_strobe``, ``timebase_read_swept``, ``fc_bc0``, ``fc_l1a``, ``fc_resync``,
+       ``fc_counter_reset``, ``fc_two_commands_in_one_word``, ``fc_single_error_corrected``,
        ``fc_unknown_code_ignored``, ``fc_strobe_off_phase``, ``fc_phase_error_raised``,
        ``fc_phase_relearned``, ``fc_accept_refused``
    * - APB byte strobes, read-back of every setting and of the active-bank mirror
@@ -194,9 +208,13 @@ Features and targets
        on one-orbit intervals with ``pready_o`` sampled before a closing edge, at it, and on both
        edges around the copy of the results after it, each compared with the interval the model
        gives for that edge), ``rates_saturate``, ``counters_saturate``, ``rates_clear``,
-       ``rates_write_edge``
+       ``rates_write_edge``, ``rates_write_sweep``, ``rates_write_stray``. Reads of
+       ``RATE_INTERVAL``, the thresholds, ``RATE_STATUS`` and every result except ``RATE_DROPPED``
+       and ``RATE_BUSY`` are compared with the model at their setup edge in every top-level test,
+       and all of them with the testbench's own interval record
      - ``rate_interval_closed``, ``rate_setting_written_before_close``,
-       ``rate_setting_written_at_close``, ``rate_setting_written_after_close``, ``ctrl_counter_saturated``,
+       ``rate_setting_written_at_close``, ``rate_setting_written_after_close``,
+       ``rate_setting_written_at_stray_close``, ``ctrl_counter_saturated``,
        ``ctrl_counter_cleared_at_saturation``, ``lane_counter_saturated``,
        ``lane_counter_cleared_at_saturation``
 
@@ -336,9 +354,12 @@ Corner cases
        with both kinds of write. Lengths alternate between one and two orbits and thresholds
        between 0 and 4095, so a write applied to the wrong interval moves a close or changes a
        result. ``RATE_STATUS`` is read after every orbit end and the results after every close
-     - ``rates_write_edge``
+     - ``rates_write_edge``, and ``rates_write_sweep`` with the writes from six edges before to
+       six after the close. ``rates_write_stray`` closes each interval with a BC0 strobe halfway
+       to the regular one, which ``CNT_BC0`` counts at a wrong count, and writes from three edges
+       before to three after that closing edge
      - ``rate_setting_written_before_close``, ``rate_setting_written_at_close``,
-       ``rate_setting_written_after_close``
+       ``rate_setting_written_after_close``, ``rate_setting_written_at_stray_close``
    * - The shortest orbit of 16 crossings, on which every accept window lies ahead of the ring and
        an accept often shares its word with BC0
      - ``readout_orbit16``
@@ -481,12 +502,22 @@ and they are tested in the same way: alone, in mid-traffic, followed by an acces
    * - Resync by fast command and by ``CONTROL.resync`` under traffic
      - ``commands``, ``spy_resync``, ``resync_queued``, ``orbit_change``, ``l1c_readout``,
        ``l1c_ctrl``. The frames read in the first 20 edges after a resync are compared with the
-       model like every other frame, and ``spy_resync`` checks every spy word of the crossings
-       read there exactly. ``resync_status_edges`` reads ``STATUS`` set up one edge before, at and
+       model like every other frame, a frame with aligned clear that follows an aligned one must
+       have its read beat four or more edges after the start of the last realignment, and
+       ``spy_resync`` checks every spy word of the crossings read there exactly.
+       ``resync_status_edges`` reads ``STATUS`` set up one edge before, at and
        after the edge at which the link status of the first crossing of each new schedule leaves
-       the receiver, where ``STATUS.aligned`` sets and a resync with no event pending ends
+       the receiver, where ``STATUS.aligned`` sets and a resync with no event pending ends.
+       ``resync_start_edges`` starts ten realignments by ``CONTROL.resync``, on every edge from a
+       read beat to nine edges after it, each once the block has aligned again, so the crossings
+       whose read beats are three and four edges after the start ``A`` are both reached: the one
+       at ``A + 3`` must be read as before and the one at ``A + 4`` with aligned clear, each equal
+       to the model. ``spy_resync_edge`` places the ``CONTROL.resync`` of ``spy_resync`` so that a
+       read beat falls at ``A + 3``, and checks every spy word of the crossings read within 20
+       edges of it
      - ``fc_resync``, ``resync_with_accepts_in_flight``, ``resync_with_events_queued``,
-       ``resync_inside_event``, ``resync_with_accept_in_word``, ``resync_frame_compared``
+       ``resync_inside_event``, ``resync_with_accept_in_word``, ``resync_frame_compared``,
+       ``resync_beat_three_after_start_read``, ``resync_beat_four_after_start_unaligned``
    * - Resync while aligning, which restarts the alignment
      - ``restart_align`` (``CONTROL.resync`` eight edges into the first window after reset, and six
        edges before the next orbit's window would open, so that the quiet rule defers it again).
@@ -502,16 +533,19 @@ and they are tested in the same way: alone, in mid-traffic, followed by an acces
        kept the reset orbit length until the alignment completed. ``cancel_switch_idle`` cancels
        the first switch with a realignment that starts while the read timebase is idle between
        the old and the new schedule, so the next crossing of the old count is read three edges
-       after the start. ``switch_gap_edges`` sweeps the start of the realignment over every edge
-       from seven edges after the old schedule's last read beat ``B`` to one edge after the new
-       schedule's first read beat ``N``, for idle gaps of 0 to 9 edges between ``B + 10`` and
-       ``N``, in 95 cases. Before each case a reset is released at the edge that gives the
-       free-running read beats the case's gap, and the ``CONTROL.resync`` is planned from the
-       model's read beats once the window opens. The model decides each case from the Alignment
-       section (cancelled from ``w0 + 17`` to ``N − 3``, kept from ``N − 2``), the testbench
-       checks that decision against the rule, and every frame is compared with the model
+       after the start. ``switch_gap_edges`` starts the realignment on every edge from
+       ``w0 + 17``, the first after the window closes, to one edge after the new schedule's
+       first read beat ``K``, for every gap of 0 to 9 edges between ``B + 10`` and ``K``, where
+       ``B`` is the old schedule's last read beat, in 130 cases. The old slots are kept from
+       ``w0 + 17`` to ``B + 6``, including a start one edge before ``B`` at ``w0 + 18``, the next
+       old crossing is read at once from ``B + 7`` to ``K − 3``, and the switch is kept from
+       ``K − 2``. Before each case a reset is released at the edge that gives the free-running
+       read beats the case's gap, and the ``CONTROL.resync`` is planned from the model's read
+       beats once the window opens. The model decides each case, the testbench checks that
+       decision against the rule, and every frame is compared with the model
      - ``alignment_done``, ``switch_cancelled_while_idle``, ``switch_cancelled_at_gap_start``,
-       ``switch_cancelled_at_gap_end``, ``switch_kept_two_before_beat``
+       ``switch_cancelled_at_gap_end``, ``switch_kept_two_before_beat``,
+       ``switch_cancelled_before_last_old_beat``
    * - Resync with accepts dropped on a full descriptor queue
      - ``resync_drop_status`` (three times, the sink stalls while 58 accepts arrive one per
        crossing and a 59th comes in the word of a fast-command resync, so that it is dropped at
@@ -634,6 +668,11 @@ case and the cover points that show the case was reached.
      - ``alignment_done``, ``align_zero_just_after_lock_wait``, ``switch_cancelled_while_idle``,
        ``switch_cancelled_at_gap_start``, ``switch_cancelled_at_gap_end``,
        ``switch_kept_two_before_beat``
+   * - 22
+     - A cancel one edge before the old schedule's last read beat read that crossing two edges
+       late in the model
+     - ``switch_gap_edges``, the model self-test (cancelled switch)
+     - ``switch_cancelled_before_last_old_beat``
    * - 16
      - A window held in the queue past the 16-bit serial is sent with another crossing's frames
      - ``l1c_readout``
@@ -808,27 +847,55 @@ then showed, so they confirm a case at the ports rather than a condition inside 
    * - ``resync_frame_compared``
      - ``tb_l1c_top``
      - a frame whose crossing is read within 20 edges after a resync is compared with the model
+   * - ``resync_beat_three_after_start_read``
+     - ``tb_l1c_top``
+     - the crossing whose read beat is three edges after the start of a realignment by a resync
+       has aligned set and its frame equals the model's
+   * - ``resync_beat_four_after_start_unaligned``
+     - ``tb_l1c_top``
+     - the crossing whose read beat is four edges after the start of a realignment by a resync has
+       aligned clear and its frame equals the model's
    * - ``align_zero_just_after_lock_wait``
      - ``tb_l1c_top``
      - the model's first crossing zero after the end of a lock wait arrives within 20 edges of
        it, and the alignment completes
+   * - ``lock_wait_by_lock_zero16``, ``lock_wait_by_timeout_zero16``,
+       ``lock_wait_by_timeout_write_zero16``
+     - ``tb_l1c_top``
+     - a window opens on a crossing-zero header 16 edges after a lock wait that ended when the
+       last unmasked lane locked, by its timeout, or by a ``LOCK_CONFIG`` write that lowered the
+       timeout, at the edges the model gives, and every frame since the realignment equals the
+       model's
+   * - ``lock_wait_zero15_waits_an_orbit``
+     - ``tb_l1c_top``
+     - a crossing-zero header 15 edges after the end of a lock wait opens no window, the window
+       opens one orbit later as the model gives, and every frame since the realignment equals
+       the model's
    * - ``timebase_read_at_strobe``
      - ``tb_l1c_top``
      - a read of ``CROSSING``, ``ORBIT_COUNT`` or ``STATUS`` set up at the edge of a strobe that
        changes it returns the model's new value
+   * - ``timebase_read_swept``
+     - ``tb_l1c_top``
+     - every read of ``CROSSING``, ``ORBIT_COUNT`` or ``STATUS`` set up from four edges before to
+       four edges after a strobe that changes it returns the model's value
    * - ``switch_cancelled_while_idle``
      - ``tb_l1c_top``
      - the model cancels an alignment switch with a realignment that starts while the read
-       timebase is idle
+       timebase is idle, seven or more edges after the old schedule's last read beat
    * - ``switch_cancelled_at_gap_start``
      - ``tb_l1c_top``
-     - the model cancels a switch with a realignment that starts at the first idle edge, ten
-       edges after the old schedule's last read beat, and every frame up to 120 edges after the
-       start equals the model's
+     - the model cancels a switch with a realignment that starts seven edges after the old
+       schedule's last read beat, the first start that reads the next old crossing at once, and
+       every frame up to 120 edges after the start equals the model's
    * - ``switch_cancelled_at_gap_end``
      - ``tb_l1c_top``
-     - the same, with the start in the idle gap three edges before the new schedule's first read
-       beat, the last edge that cancels
+     - the same, with the start from seven edges after the old schedule's last read beat on and
+       three edges before the new schedule's first read beat, the last edge that cancels
+   * - ``switch_cancelled_before_last_old_beat``
+     - ``tb_l1c_top``
+     - the same, with the start at ``w0 + 17`` one edge before the old schedule's last read beat
+       at ``w0 + 18``, which is still read at its own beat
    * - ``switch_kept_two_before_beat``
      - ``tb_l1c_top``
      - the model keeps a switch whose realignment starts two edges before the new schedule's
@@ -917,6 +984,10 @@ then showed, so they confirm a case at the ports rather than a condition inside 
      - ``tb_l1c_top``
      - a ``RATE_INTERVAL`` or threshold write has its ``pready_o`` sampled one to three edges
        before a closing edge, at it, or one to three edges after it
+   * - ``rate_setting_written_at_stray_close``
+     - ``tb_l1c_top``
+     - a ``RATE_INTERVAL`` or threshold write has its ``pready_o`` sampled at the closing edge of
+       an interval that a BC0 before the orbit's last crossing closes
    * - ``apb_error_response``
      - ``l1c_ctrl_checker``
      - a transfer ends with PSLVERR

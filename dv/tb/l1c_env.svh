@@ -51,6 +51,9 @@ class l1c_env extends l1c_env_base;
     end
     lanes[shuffle[0]].skew = 0;
     lanes[shuffle[1]].skew = cfg.skew;
+
+    // Give the lock wait cases a lane on every phase of the crossing
+    if (cfg.scene == "lock_wait") for (int l = 0; l < 24; l++) lanes[l].skew = l % (cfg.skew + 1);
     if ($value$plusargs("ZERO_AFTER_WAIT=%d", zero_after_wait)) place_zero_after_wait();
 
     fc = new(store, rng);
@@ -95,6 +98,12 @@ class l1c_env extends l1c_env_base;
     switches = new(apb, store, sb);
     switches.active = cfg.scene == "switch_gap";
     switches.plan(LaneStart, cfg.skew, list_addr.size());
+    lock_wait = new(apb, store, sb);
+    lock_wait.active = cfg.scene == "lock_wait";
+    foreach (list_addr[i])
+    if (list_addr[i] == 'h0020)
+      lock_wait.plan(lanes, LaneStart, cfg.orbit, lock_verify, list_data[i] & 'hFFFF,
+                     LaneStart + 10 * (g_l1a_on + 20));
 
     // The spy test masks one lane that does not set the latency
     if (spy.active)
@@ -286,9 +295,16 @@ class l1c_env extends l1c_env_base;
                mask_edge_lane, mask_edge_lane >= 0 ? lanes[mask_edge_lane].skew : -1,
                mask_edge_next);
     end
+    if (cfg.scene == "resync_edge") begin
+      start_case = 0;
+      start_next = g_l1a_on + 50;
+    end
     if (cfg.scene == "window_edge") begin
       window_case = 0;
       g_resync_done = g_l1a_on + 50 + 6 * cfg.orbit;
+    end
+    if (cfg.scene == "resync_edge") begin
+      g_resync_done = g_l1a_on + 50 + 3 * StartPhases * cfg.orbit + 2 * cfg.orbit;
     end
 
     // The window opens on the crossing-zero header of the lane without skew
@@ -764,6 +780,48 @@ class l1c_env extends l1c_env_base;
     end
   endfunction
 
+  // Start a realignment at each edge from a read beat to nine edges after it, by a CONTROL.resync
+  // whose pready_o is sampled the edge before, once the previous realignment has aligned again
+  function void start_edge_step();
+    int phase;
+    longint beat;
+    l1c_apb_txn txn;
+    if (start_push >= 0 && e == start_push) begin
+      if (!apb.idle()) begin
+        run_errors++;
+        $display("[tb] ERROR edge %0d: APB busy, the realignment of start case %0d cannot be placed",
+                 e, start_case - 1);
+      end
+      apb.push(start_txn[start_case-1]);
+      start_push = -1;
+    end
+    if (start_case > 0 && start_txn[start_case-1] != null && start_txn[start_case-1].done_edge > 0 &&
+        start_push < 0) begin
+      txn = start_txn[start_case-1];
+      phase = start_case - 1;
+      if (txn.done_edge + 1 != start_beat[phase] + phase) begin
+        run_errors++;
+        $display("[tb] ERROR: the realignment of start case %0d began at edge %0d, planned for %0d",
+                 phase, txn.done_edge + 1, start_beat[phase] + phase);
+      end
+      start_txn[phase] = null;
+    end
+    if (start_case < 0 || start_case >= StartPhases || start_push >= 0 || tx_index(e) < start_next ||
+        resync_state == 1 || resync_state == 2 || last_frame_header < 0 || !sb.last_aligned)
+      return;
+
+    // Plan on the read beats of the frames sent, 37 edges before each output header
+    phase = start_case;
+    beat = last_frame_header - 37;
+    while (beat + phase - 5 <= e) beat += 10;
+    start_beat[phase] = beat;
+    start_txn[phase] = new(1, 'h0008, 3, $sformatf("start phase %0d", phase));
+    start_push = beat + phase - 5;
+    start_case++;
+    start_next = tx_index(e) + 3 * cfg.orbit;
+    $display("[tb] start case %0d: realignment planned at read beat %0d + %0d", phase, beat, phase);
+  endfunction
+
   // Start a realignment at w0 + 15, w0 + 16 and w0 + 17 of three successive windows with a
   // CONTROL.resync whose pready_o is sampled the edge before
   function void window_edge_step();
@@ -882,7 +940,7 @@ class l1c_env extends l1c_env_base;
     if (g_resync_done >= 0 && (tx_index(e) < g_resync_done || resync_state != 0)) return 0;
     return (!spy.active || spy.finished) && (!rates.active || rates.finished) &&
         (!strobes.active || strobes.finished) && (!regs.active || regs.finished) &&
-        (!switches.active || switches.finished) &&
+        (!switches.active || switches.finished) && (!lock_wait.active || lock_wait.finished) &&
         readout.finished && pending.finished;
   endfunction
 
@@ -962,6 +1020,7 @@ class l1c_env extends l1c_env_base;
           $display("[tb] %0d crossings checked at edge %0d, draining readout", sb.aligned_frames,
                    e);
         end else if (sb.aligned_frames < cfg.crossings && (!switches.active || switches.finished) &&
+                     (!lock_wait.active || lock_wait.finished) &&
                      tx_index(e) > g_zero + cfg.crossings + 3 * cfg.orbit + 2000) begin
           run_errors++;
           $display("[tb] ERROR: only %0d aligned frames after %0d input crossings",
@@ -1031,8 +1090,10 @@ class l1c_env extends l1c_env_base;
     pending.cover_bits = '0;
     vif.tb_cover_rates <= rates.cover_bits;
     rates.cover_bits = '0;
-    vif.tb_cover_edges <= {5'b0, switches.cover_bits};
+    vif.tb_cover_edges <= {edge_cover, lock_wait.cover_bits, switches.cover_bits};
+    edge_cover = '0;
     switches.cover_bits = '0;
+    lock_wait.cover_bits = '0;
   endfunction
 
   task run();
@@ -1108,8 +1169,11 @@ class l1c_env extends l1c_env_base;
             g_l1a_on = g + l1a_latency + 12;
           end
         end
-        // Report the sink and the write that ends at this edge before the strobe, because an
-        // accept at the edge at which a resync ends or starts depends on them
+        // Report the write that ends at this edge before the lane words of the edge, which the
+        // alignment takes with its LANE_MASK and lock timeout, and the sink before the strobe,
+        // because an accept at the edge at which a resync ends or starts depends on them
+        if (pready && apb.current != null && apb.current.write && apb.psel && apb.penable)
+          l1c_model_apb_ending(e, apb.current.addr, apb.current.data, apb.current.strb);
         l1c_model_advance(e);
         model_cover_step();
         frames_before = sb.frames;
@@ -1136,8 +1200,6 @@ class l1c_env extends l1c_env_base;
           pending.event_done(e, sink.event_q[0], sb.last_forms, sb.failures() == failures_before);
           last_event_edge = e;
         end
-        if (pready && apb.current != null && apb.current.write && apb.psel && apb.penable)
-          l1c_model_apb_ending(e, apb.current.addr, apb.current.data, apb.current.strb);
         fc_ref.step(e, fc_valid, fc_word, busy);
         if (fc_valid) last_strobe_edge = e;
         accept_step();
@@ -1163,10 +1225,12 @@ class l1c_env extends l1c_env_base;
         scene_step();
         if (cancels_wanted > 0) cancel_step();
         switches.step(e, r0);
+        lock_wait.step(e);
         if (status_edges) status_edge_step();
         if (cfg.scene == "orbit_take") orbit_take_step();
         if (mask_edges) mask_edge_step();
         if (window_case >= 0) window_edge_step();
+        if (start_case >= 0) start_edge_step();
         restart_step();
         spy.step(e, LaneStart + 10 * (g_l1a_on + 20));
         rates.sequence_step(e);
@@ -1175,6 +1239,12 @@ class l1c_env extends l1c_env_base;
           cover_bits[11] = 1;
           strobes.timebase_cover = 0;
         end
+        if (strobes.sweep_cover) begin
+          edge_cover[0] = 1;
+          strobes.sweep_cover = 0;
+        end
+        edge_cover[2:1] |= sb.start_beat_cover;
+        sb.start_beat_cover = '0;
         unit_reset_step();
         if (stage_step()) finished = 1;
       end
@@ -1231,6 +1301,7 @@ class l1c_env extends l1c_env_base;
     strobes.summary();
     regs.summary();
     switches.summary();
+    lock_wait.summary();
     $display(
         "[tb] accepts sent %0d, accepted %0d (while busy %0d), refused %0d, events %0d, dropped %0d",
         fc.sent_l1a, fc_ref.accepted, fc_ref.accepted_busy, fc_ref.refused, sb.events,
@@ -1306,6 +1377,15 @@ class l1c_env extends l1c_env_base;
         total++;
         $display("[tb] ERROR: %0d LANE_MASK writes next to a read beat were not checked, or the lane's status differed from the model",
                  MaskEdgeCases - mask_edge_checked);
+      end
+    end
+    if (start_case >= 0) begin
+      $display("[tb] start cases: %0d of %0d realignments placed, frames read at the start + 3 aligned and equal to the model %0d, at the start + 4 with aligned clear %0d",
+               start_case, StartPhases, sb.start_beat_frames[0], sb.start_beat_frames[1]);
+      if (start_case < StartPhases || start_txn[StartPhases-1] != null ||
+          sb.start_beat_frames[0] == 0 || sb.start_beat_frames[1] == 0) begin
+        total++;
+        $display("[tb] ERROR: the realignments did not start on every edge of a crossing, or no frame next to a start matched the model");
       end
     end
     if (window_case >= 0 && (window_case < 3 || window_txn[2] != null)) begin

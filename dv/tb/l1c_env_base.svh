@@ -19,6 +19,7 @@ class l1c_env_base;
   l1c_strobe_test strobes;
   l1c_reg_test regs;
   l1c_switch_test switches;
+  l1c_lock_wait_test lock_wait;
 
   // Time and reset
   longint e = 0;
@@ -140,6 +141,14 @@ class l1c_env_base;
   int mask_edge_checked = 0;
   longint last_frame_header = -1;
 
+  // Realignments that start on every edge of a crossing, from a read beat to nine edges after it
+  localparam int StartPhases = 10;
+  int start_case = -1;
+  longint start_next = -1;
+  longint start_push = -1;
+  longint start_beat[StartPhases];
+  l1c_apb_txn start_txn[StartPhases];
+
   // Realignments that start at w0 + 15, w0 + 16 and w0 + 17 of successive windows
   int window_case = -1;
   longint window_seen = -1;
@@ -149,6 +158,7 @@ class l1c_env_base;
 
   // Testbench cover events for the next edge
   bit [19:0] cover_bits = '0;
+  bit [7:0] edge_cover = '0;
 
   // Alignments and cancelled switches of the model seen so far, and the cases they reached
   int windows_seen = 0;
@@ -195,7 +205,8 @@ class l1c_env_base;
         cfg.scene == "rates" || cfg.scene == "resync" || cfg.scene == "orbit" ||
         cfg.scene == "counters" || cfg.scene == "strobes" || cfg.scene == "registers" ||
         cfg.scene == "cancel" || cfg.scene == "restart" || cfg.scene == "orbit_take" ||
-        cfg.scene == "window_edge" || cfg.scene == "mask_edge" || cfg.scene == "switch_gap")
+        cfg.scene == "window_edge" || cfg.scene == "mask_edge" || cfg.scene == "switch_gap" ||
+        cfg.scene == "lock_wait" || cfg.scene == "resync_edge")
       return "pileup";
     return cfg.scene;
   endfunction
@@ -285,7 +296,16 @@ class l1c_env_base;
     int data;
     int pslverr;
     txn = apb.setup_at(e);
-    if (txn == null || (txn.addr & 'hF800) == 'h0800) return;
+    if (txn == null) return;
+
+    // Rate registers the model predicts, except the drop and busy counts
+    if ((txn.addr & 'hFF00) == 'h0900) begin
+      txn.data_known = l1c_model_rate_read(e, txn.addr, data) == 1;
+      txn.model_data = data;
+      txn.predicted  = 1;
+      return;
+    end
+    if ((txn.addr & 'hF800) == 'h0800) return;
     txn.data_known = l1c_model_apb_read(e, txn.addr, data, pslverr) == 1;
     txn.model_data = data;
     txn.model_slverr = pslverr != 0;
@@ -577,6 +597,7 @@ class l1c_env_base;
     resync_state = 1;
     resync_edge = e;
     sb.realign_from = e;
+    sb.realign_start = how == "fast command" ? e + 2 : e + 1;
     dropped_at_resync = l1c_model_accepts_dropped();
     accepts_after_end = 0;
     fc.l1a_enable = 0;
@@ -663,7 +684,8 @@ class l1c_env_base;
   function int errors();
     return sb.failures() + reset_errors + apb_errors + apb.protocol_errors + sink.protocol_errors +
         counter_errors + status_errors + run_errors + int'(watchdog_fired) + sums_ref.errors +
-        spy.errors + rates.errors + strobes.errors + regs.errors + switches.errors + busy_level_errors +
+        spy.errors + rates.errors + strobes.errors + regs.errors + switches.errors + lock_wait.errors +
+        busy_level_errors +
         fc_ref.model_errors + readout.errors + pending.errors;
   endfunction
 

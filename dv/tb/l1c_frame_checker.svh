@@ -59,8 +59,11 @@ class l1c_frame_checker;
   int valid_errors = 0;
   int crc_chain_errors = 0;
   longint realign_from = -1000000;
+  longint realign_start = -1000000;
   int resync_frames = 0;
   bit resync_frame_cover = 0;
+  int start_beat_frames[2] = '{0, 0};
+  bit [1:0] start_beat_cover = '0;
 
   // Latency
   int latency_min = 1 << 30;
@@ -211,6 +214,7 @@ class l1c_frame_checker;
 
   // Reset of the block: the next header carries a zero CRC
   function void reset();
+    realign_start = -1000000;
     have_previous = 0;
     capture_word = -1;
     have_expected = 0;
@@ -664,6 +668,24 @@ class l1c_frame_checker;
     have_previous  = 1;
     if (!have_expected) return;
 
+    // The crossings read three and four edges after a realignment starts, the last one read as
+    // before and the first one with aligned clear
+    if (capture_edge - 37 == realign_start + 3 || capture_edge - 37 == realign_start + 4) begin
+      bit after;
+      bit same;
+      after = capture_edge - 37 == realign_start + 4;
+      same = 1;
+      for (int lane = 0; lane < 3; lane++)
+      for (int k = 0; k < 10; k++) if (actual_words[lane][k] != expected_words[lane][k]) same = 0;
+      $display("[sb] frame of serial %0d read at the realignment's start + %0d, aligned %0d, %s",
+               expected_serial, after ? 4 : 3, expected_words[0][9][48],
+               pick(same, "equal to the model", "differs from the model"));
+      if (same && expected_words[0][9][48] != after) begin
+        start_beat_frames[after]++;
+        start_beat_cover[after] = 1;
+      end
+    end
+
     // Follow the crossing sequence
     aligned = expected_words[0][9][48];
     if (aligned) begin
@@ -710,9 +732,11 @@ class l1c_frame_checker;
       for (int c = 0; c < 2; c++) check_order(c, capture_edge);
       residuals();
       compare_objects();
-    end else if (last_aligned && capture_edge > realign_from + 200) begin
+    end else if (last_aligned && capture_edge - 37 < realign_start + 4) begin
+      // Only a realignment clears aligned, from the crossing read four edges after its start
       sequence_errors++;
-      $display("[sb] ERROR edge %0d: frame not aligned after alignment", capture_edge);
+      $display("[sb] ERROR edge %0d: frame not aligned after alignment, read %0d edges after the last realignment's start",
+               capture_edge, capture_edge - 37 - realign_start);
     end
     last_aligned = aligned;
     last_header_edge = capture_edge;

@@ -119,6 +119,7 @@ class l1c_rate_test;
 
   int errors = 0;
   int checked = 0;
+  int model_checked = 0;
   int register_checks = 0;
 
   // Directed cases, chosen by +RATE_CASE=
@@ -180,7 +181,11 @@ class l1c_rate_test;
   longint flood_end = -1;
 
   // Settings written a few edges before, at and after a closing edge
-  localparam int WriteOffsets = 7;
+  int write_reach = 3;
+  int write_offsets = 7;
+  bit stray_closes = 0;
+  bit stray_close[longint];
+  int written_at_stray = 0;
   int edge_writes = 0;
   longint edge_check_at = -1;
   longint last_write_edge = -1;
@@ -191,7 +196,7 @@ class l1c_rate_test;
   int planned_threshold[3];
 
   // Testbench cover events for the next edge
-  bit [2:0] cover_bits = '0;
+  bit [3:0] cover_bits = '0;
 
   function new(l1c_tb_cfg cfg, l1c_apb_driver apb, l1c_frame_checker sb);
     this.cfg = cfg;
@@ -372,6 +377,7 @@ class l1c_rate_test;
              expect_error
              ));
       if (expect_error || txn.slverr) return;
+      l1c_model_rate_write(txn.done_edge, txn.addr, txn.data, txn.strb);
       if (a == 'h0900) interval_register = txn.data & 'hFFFF;
       else threshold_register[(a-'h0904)/4] = txn.data & 'hFFF;
       last_write_edge = txn.done_edge;
@@ -384,6 +390,10 @@ class l1c_rate_test;
         intervals[$].threshold = threshold_register;
         written_at++;
         cover_bits[1] = 1;
+        if (stray_close.exists(txn.done_edge)) begin
+          written_at_stray++;
+          cover_bits[3] = 1;
+        end
       end
       if (last_close >= 0 && txn.done_edge > last_close && txn.done_edge <= last_close + 3) begin
         written_after++;
@@ -400,6 +410,14 @@ class l1c_rate_test;
     if (txn.slverr) begin
       fail(txn.done_edge, $sformatf("read 0x%04x (%s) answered with PSLVERR", a, txn.origin));
       return;
+    end
+
+    // Compare with the model as it stands after the setup edge
+    if (txn.data_known) begin
+      model_checked++;
+      if (txn.rdata != txn.model_data)
+        fail(txn.done_edge, $sformatf("read 0x%04x (%s) = 0x%08x, model 0x%08x", a, txn.origin,
+                                      txn.rdata, txn.model_data));
     end
     case (a)
       'h0900: expect_read(txn, interval_register);
@@ -586,9 +604,9 @@ class l1c_rate_test;
     if (test_case != "") case_summary();
     suffix = "";
     if (active && !finished) suffix = ", sequence not finished";
-    $display("[rate] intervals %0d, result reads %0d, register transfers %0d, errors %0d%s",
-             intervals.size() - 1, reads.size(), register_checks, errors,
-             suffix);
+    $display(
+        "[rate] intervals %0d, result reads %0d, register transfers %0d, reads compared with the model %0d, errors %0d%s",
+        intervals.size() - 1, reads.size(), register_checks, model_checked, errors, suffix);
   endfunction
 
   // Take the environment's sources and plan the case given by +RATE_CASE=
@@ -600,6 +618,9 @@ class l1c_rate_test;
     this.store = store;
     this.g_start = g_start;
     void'($value$plusargs("RATE_CASE=%s", test_case));
+    void'($value$plusargs("WRITE_REACH=%d", write_reach));
+    write_offsets = 2 * write_reach + 1;
+    stray_closes = $test$plusargs("RATE_STRAY_BC0=1");
     lane_start  = lanes[0].start_edge;
     latest_skew = 0;
     foreach (lanes[l]) if (lanes[l].skew > latest_skew) latest_skew = lanes[l].skew;
@@ -910,7 +931,23 @@ class l1c_rate_test;
       // Plan only when the next BC0 closes the open interval, whose length no pending write changes
       if (orbits + 1 >= open.length) begin
         close_edge = bc0_after(e);
-        offset = edge_writes % WriteOffsets - 3;
+
+        // Close on a BC0 halfway to the regular one, away from the orbit's last crossing
+        if (stray_closes) begin
+          longint g_now;
+          longint g_zero;
+          longint g;
+          g_now = (e - fc.start_edge - fc.offset) / 10 + 1;
+          g_zero = (close_edge - fc.start_edge - fc.offset) / 10;
+          g = (g_now + g_zero) / 2;
+          while (store.crossing_of(g) == cfg.orbit - 1) g--;
+          if (g_zero - g_now >= 20) begin
+            fc.extra[g] = fc.extra.exists(g) ? fc.extra[g] | 4'b0001 : 4'b0001;
+            close_edge = strobe_edge(g);
+            stray_close[close_edge] = 1;
+          end
+        end
+        offset = edge_writes % write_offsets - write_reach;
         kind = edge_writes % 2;
         if (kind == 0) begin
           planned_interval = planned_interval == 1 ? 2 : 1;
@@ -929,7 +966,7 @@ class l1c_rate_test;
         edge_writes++;
       end
     end
-    if (step_index == 1 && edge_writes >= 2 * WriteOffsets && intervals.size() - 1 >= 2 * WriteOffsets + 3)
+    if (step_index == 1 && edge_writes >= 2 * write_offsets && intervals.size() - 1 >= 2 * write_offsets + 3)
       step_index = 3;
     if (step_index == 3 && case_idle()) finished = 1;
   endfunction
@@ -1234,7 +1271,10 @@ class l1c_rate_test;
       $display(
           "[rate] settings written one to three edges before a close %0d, at the close %0d, one to three edges after %0d",
           written_before, written_at, written_after);
-      if (written_before < 3 || written_at < 2 || written_after < 3)
+      if (stray_closes)
+        $display("[rate] settings written at the closing edge of a BC0 before the orbit's end %0d",
+                 written_at_stray);
+      if (written_before < 3 || written_at < 2 || written_after < 3 || (stray_closes && written_at_stray < 2))
         fail(-1, "the writes did not reach every placement around a closing edge");
     end
     if (test_case == "saturate") begin

@@ -108,6 +108,7 @@ class l1c_spy_test;
   longint traffic_start = 0;
   l1c_apb_txn resync_txn;
   longint resync_edge = -1;
+  int resync_phase = 1;
 
   // Errors
   int errors = 0;
@@ -121,6 +122,7 @@ class l1c_spy_test;
     this.orbit = cfg.orbit;
     rng = new(longint'(cfg.seed) * 7919 + 101);
     void'($value$plusargs("SPY_CASE=%s", case_name));
+    void'($value$plusargs("SPY_RESYNC_PHASE=%d", resync_phase));
   endfunction
 
   function void fail(longint e, string text);
@@ -855,7 +857,8 @@ class l1c_spy_test;
       finished = 1;
       return;
     end
-    if (spy_state != 2 || !apb.idle() || beat_phase(e) != 1) return;
+    if (spy_state != 2 || !apb.idle()) return;
+    if (beat_phase(e) != (case_name == "resync" ? resync_phase : 1)) return;
     case (case_name)
       "mask": begin
         if (action == 0 && e >= arm_edge + 100) begin

@@ -37,6 +37,9 @@ class l1c_strobe_test;
   // Crossings between two cases, enough for a phase error to clear again
   localparam int CaseSpacing = 12;
 
+  // Setup edges of the swept timebase reads, before and after the strobe
+  localparam int SweepReach = 4;
+
   l1c_apb_driver apb;
   l1c_fc_source fc;
   l1c_tower_store store;
@@ -46,7 +49,9 @@ class l1c_strobe_test;
   int errors = 0;
   string case_name = "";
   bit timebase_cover = 0;
+  bit sweep_cover = 0;
   int timebase_hits = 0;
+  int sweep_hits = 0;
   longint g_next;
   longint last_edge = 0;
 
@@ -168,23 +173,26 @@ class l1c_strobe_test;
     plan_push(strobe_edge(g) + 3, txn);
   endfunction
 
-  // Reads set up one edge before, on and after a strobe that changes the register
-  function void add_register(string name, int addr, string kind);
-    for (int d = -1; d <= 1; d++) add_case(name, addr, kind, 0, 1, d);
+  // Reads set up one edge before, on and after a strobe that changes the register, or from four
+  // edges before to four after it
+  function void add_register(string name, int addr, string kind, int reach = 1);
+    for (int d = -reach; d <= reach; d++) add_case(name, addr, kind, 0, 1, d);
   endfunction
 
   function void plan(l1c_fc_source fc, l1c_tower_store store, longint g_start);
+    int reach;
     this.fc = fc;
     this.store = store;
     if (!active) return;
     g_next = g_start;
 
     // The local timebase and the phase error flag
-    if (case_name == "timebase") begin
-      add_register("CROSSING", 'h0048, "plain");
-      add_register("ORBIT_COUNT", 'h0040, "zero");
-      add_register("STATUS", 'h000C, "phase");
-      add_register("CROSSING", 'h0048, "zero");
+    if (case_name == "timebase" || case_name == "timebase_sweep") begin
+      reach = case_name == "timebase" ? 1 : SweepReach;
+      add_register("CROSSING", 'h0048, "plain", reach);
+      add_register("ORBIT_COUNT", 'h0040, "zero", reach);
+      add_register("STATUS", 'h000C, "phase", reach);
+      add_register("CROSSING", 'h0048, "zero", reach);
       $display("[strobe] %0d timebase cases from crossing index %0d to %0d", cases.size(), g_start,
                g_next);
       return;
@@ -266,6 +274,7 @@ class l1c_strobe_test;
         timebase_cover = 1;
       end
     end
+    if (case_name == "timebase_sweep") evaluate_sweep();
     foreach (cases[i]) begin
       l1c_strobe_case entry;
       int value;
@@ -278,13 +287,39 @@ class l1c_strobe_test;
     end
   endfunction
 
+  // Every read of each register's sweep equals the model, which the testbench's decoder follows
+  // strobe by strobe
+  function void evaluate_sweep();
+    int span;
+    span = 2 * SweepReach + 1;
+    for (int first = 0; first + span <= cases.size(); first += span) begin
+      bit matched;
+      string verdict;
+      matched = 1;
+      for (int i = first; i < first + span; i++)
+      if (cases[i].check.rdata != cases[i].check.model_data || cases[i].check.slverr) matched = 0;
+      verdict = "a read differs from the model";
+      if (matched) verdict = "every read equals the model";
+      $display("[strobe] %s set up from %0d to %0d edges of a strobe: %s", cases[first].name,
+               -SweepReach, SweepReach, verdict);
+      if (matched) begin
+        sweep_hits++;
+        sweep_cover = 1;
+      end
+    end
+  endfunction
+
   function void summary();
     if (!active) return;
     $display("[strobe] %0d cases, %0d errors", cases.size(), errors);
-    if (case_name == "timebase") begin
+    if (case_name == "timebase" || case_name == "timebase_sweep") begin
       $display("[strobe] %0d timebase reads at a strobe show its change as the model does",
                timebase_hits);
       if (timebase_hits != 4) fail(-1, "not every timebase read at a strobe matched the model");
+    end
+    if (case_name == "timebase_sweep") begin
+      $display("[strobe] %0d of 4 timebase sweeps equal the model at every setup edge", sweep_hits);
+      if (sweep_hits != 4) fail(-1, "not every timebase sweep matched the model");
     end
     if (!finished) fail(-1, "the cases did not finish");
   endfunction

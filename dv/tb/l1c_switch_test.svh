@@ -2,7 +2,7 @@
 
 class l1c_switch_case;
   int gap;
-  int offset;
+  int after_open;
   longint r0 = -1;
   longint w0 = -1;
   longint last_old = -1;
@@ -15,18 +15,18 @@ class l1c_switch_case;
   int failures_at_start = 0;
   l1c_apb_txn txn;
 
-  function new(int gap, int offset);
+  function new(int gap, int after_open);
     this.gap = gap;
-    this.offset = offset;
+    this.after_open = after_open;
   endfunction
 
   // Edge name of the start against the last old read beat B and the first new one N
   function string place();
-    longint from_gap;
-    from_gap = start - (last_old + 10);
-    if (from_gap < 0) return $sformatf("B + %0d", start - last_old);
-    if (start < first_new) return $sformatf("idle edge %0d, N - %0d", from_gap, first_new - start);
-    return $sformatf("N + %0d", start - first_new);
+    if (start < last_old + 7) return $sformatf("w0 + %0d, B %s %0d", start - w0, start < last_old ? "-" : "+",
+                                               start < last_old ? last_old - start : start - last_old);
+    if (start < first_new) return $sformatf("w0 + %0d, B + %0d, N - %0d", start - w0, start - last_old,
+                                            first_new - start);
+    return $sformatf("w0 + %0d, N + %0d", start - w0, start - first_new);
   endfunction
 endclass
 
@@ -64,9 +64,10 @@ class l1c_switch_test;
   int kept = 0;
   int skipped = 0;
 
-  // Cover events for the next edge: cancelled at the first idle edge, at the last edge that
-  // cancels, and kept at the first edge that keeps the switch
-  bit [2:0] cover_bits = '0;
+  // Cover events for the next edge: cancelled at the first start that reads the next old crossing
+  // at once, at the last start that cancels, kept at the first start that keeps the switch, and
+  // cancelled one edge before the old schedule's last read beat
+  bit [3:0] cover_bits = '0;
 
   function new(l1c_apb_driver apb, l1c_tower_store store, l1c_scoreboard sb);
     this.apb = apb;
@@ -79,18 +80,35 @@ class l1c_switch_test;
     if (errors <= 20) $display("[switch] ERROR edge %0d: %s", e, text);
   endfunction
 
-  // Every gap of 0 to 9 idle edges, each with starts from three edges before the old schedule's
-  // next beat to one edge after the new schedule's first beat
+  // Old schedule's last read beat B and new schedule's first read beat N after a window that
+  // opens at w0, for free-running read beats on the given phase
+  function void switch_beats(longint w0, int phase, output longint last_old, output longint first_new);
+    last_old = w0 + 9;
+    while (((last_old % 10) + 10) % 10 != phase) last_old++;
+    first_new = w0 + spread + 4;
+    while (first_new < last_old + 10) first_new += 10;
+  endfunction
+
+  function int reset_phase(int gap);
+    return int'(((lane_start + spread + 4 - gap) % 10 + 10) % 10);
+  endfunction
+
+  // Every gap of 0 to 9 edges between B + 10 and N, each with starts on every edge from w0 + 17,
+  // the first after the window closes, to N + 1
   function void plan(longint lane_start, int spread, int config_writes);
+    longint last_old;
+    longint first_new;
     this.lane_start = lane_start;
     this.spread = spread;
     config_edges = 4 * (config_writes + 10) + 100;
     if (!active) return;
-    for (int gap = 0; gap <= 9; gap++)
-    for (int offset = -3; offset <= gap + 1; offset++) begin
-      l1c_switch_case entry;
-      entry = new(gap, offset);
-      cases.push_back(entry);
+    for (int gap = 0; gap <= 9; gap++) begin
+      switch_beats(lane_start, reset_phase(gap), last_old, first_new);
+      for (longint start = lane_start + 17; start <= first_new + 1; start++) begin
+        l1c_switch_case entry;
+        entry = new(gap, int'(start - lane_start));
+        cases.push_back(entry);
+      end
     end
     $display("[switch] %0d cases, lane spread %0d, %0d edges for the configuration after reset",
              cases.size(), spread, config_edges);
@@ -113,15 +131,15 @@ class l1c_switch_test;
     longint r0;
     int phase;
     entry = cases[current];
-    phase = int'(((lane_start + spread + 4 - entry.gap) % 10 + 10) % 10);
+    phase = reset_phase(entry.gap);
     zero = zero_after(e + 20 + config_edges);
     r0 = zero - config_edges;
     while (((r0 % 10) + 10) % 10 != phase) r0--;
     entry.r0 = r0;
     reset_at = r0 - 7;
     state = 1;
-    $display("[switch] case %0d, gap %0d, start at idle edge %0d: reset with R0 at edge %0d, crossing zero at %0d",
-             current, entry.gap, entry.offset, r0, zero);
+    $display("[switch] case %0d, gap %0d, start at w0 + %0d: reset with R0 at edge %0d, crossing zero at %0d",
+             current, entry.gap, entry.after_open, r0, zero);
   endfunction
 
   function void next_case(longint e);
@@ -143,15 +161,11 @@ class l1c_switch_test;
     longint first;
     entry = cases[current];
     l1c_model_read_beats(last_beat, next_beat);
-    beat = next_beat;
-    while (beat > w0 + 18) beat -= 10;
-    while (beat < w0 + 9) beat += 10;
-    first = w0 + spread + 4;
-    while (first < beat + 10) first += 10;
+    switch_beats(w0, int'(((next_beat % 10) + 10) % 10), beat, first);
     entry.w0 = w0;
     entry.last_old = beat;
     entry.first_new = first;
-    entry.start = beat + 10 + entry.offset;
+    entry.start = w0 + entry.after_open;
     if (first - beat - 10 != entry.gap)
       fail(e, $sformatf("case %0d: the gap is %0d idle edges, planned %0d", current,
                         first - beat - 10, entry.gap));
@@ -186,9 +200,10 @@ class l1c_switch_test;
     entry.idle = idle_now != idle_before;
     cancels_before = cancels_now;
     idle_before = idle_now;
-    verdict = entry.cancelled ? "cancels the switch" : "keeps the switch";
+    verdict = "keeps the switch";
+    if (entry.cancelled) verdict = "cancels the switch";
     if (entry.cancelled && entry.idle) verdict = {verdict, " while idle"};
-    if (entry.cancelled != cancels(entry) || (entry.cancelled && entry.idle != (entry.start >= entry.last_old + 10)))
+    if (entry.cancelled != cancels(entry) || (entry.cancelled && entry.idle != (entry.start >= entry.last_old + 7)))
       fail(e, $sformatf("case %0d at %s: model %s", current, entry.place(), verdict));
     if (entry.cancelled && entry.idle) cancelled_idle++;
     else if (entry.cancelled) cancelled_reading++;
@@ -204,10 +219,11 @@ class l1c_switch_test;
     entry = cases[current];
     entry.done = 1;
     if (sb.failures() != entry.failures_at_start) return;
-    if (entry.cancelled && entry.start == entry.last_old + 10) cover_bits[0] = 1;
-    if (entry.cancelled && entry.start >= entry.last_old + 10 && entry.start == entry.first_new - 3)
+    if (entry.cancelled && entry.start == entry.last_old + 7) cover_bits[0] = 1;
+    if (entry.cancelled && entry.start >= entry.last_old + 7 && entry.start == entry.first_new - 3)
       cover_bits[1] = 1;
     if (!entry.cancelled && entry.start == entry.first_new - 2) cover_bits[2] = 1;
+    if (entry.cancelled && entry.start == entry.last_old - 1) cover_bits[3] = 1;
   endfunction
 
   function void step(longint e, longint r0_now);
@@ -276,7 +292,7 @@ class l1c_switch_test;
         windows = l1c_model_alignment_edges(wait_end, first_zero, window_open);
         if (windows_at_end < 0) windows_at_end = windows;
         else if (windows != windows_at_end && final_window < 0) final_window = e;
-        if (final_window >= 0 && e > final_window + 500) finished = 1;
+        if (final_window >= 0 && e > final_window + 2000) finished = 1;
       end
       default: ;
     endcase
@@ -288,7 +304,7 @@ class l1c_switch_test;
     $display(
         "[switch] %0d cases: %0d cancelled while idle, %0d cancelled while the last old crossing was read, %0d kept, %0d skipped, %0d errors",
         cases.size(), cancelled_idle, cancelled_reading, kept, skipped, errors);
-    if (cancelled_idle == 0 || cancelled_reading == 0 || kept == 0 || skipped > 10)
+    if (cancelled_idle == 0 || cancelled_reading == 0 || kept == 0 || skipped > 0)
       fail(-1, "the cases did not reach every edge of the gap");
     if (!finished) fail(-1, "the cases did not finish with an alignment");
   endfunction

@@ -138,6 +138,19 @@ import "DPI-C" function void l1c_model_apb_ending(
 );
 import "DPI-C" function int l1c_model_window_open(output longint window_open);
 
+// Rate counters
+import "DPI-C" function void l1c_model_rate_write(
+  input longint at_edge,
+  input int addr,
+  input int data,
+  input int strb
+);
+import "DPI-C" function int l1c_model_rate_read(
+  input  longint at_edge,
+  input  int addr,
+  output int data
+);
+
 // Counters, fast commands and their code
 import "DPI-C" function int l1c_model_counter(input int addr);
 import "DPI-C" function int l1c_model_fc_strobe(

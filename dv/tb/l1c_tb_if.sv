@@ -31,7 +31,7 @@ interface l1c_tb_if;
   // Testbench cover events
   logic [            19:0]                    tb_cover;
   logic [             7:0]                    tb_cover_readout;
-  logic [             2:0]                    tb_cover_rates;
+  logic [             3:0]                    tb_cover_rates;
   logic [             4:0]                    tb_cover_pending;
-  logic [             7:0]                    tb_cover_edges;
+  logic [            15:0]                    tb_cover_edges;
 endinterface

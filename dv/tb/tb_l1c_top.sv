@@ -90,6 +90,8 @@ module tb_l1c_top;
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_rates[1]);
   rate_setting_written_after_close :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_rates[2]);
+  rate_setting_written_at_stray_close :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_rates[3]);
 
   // Cover points of the sweeps over the specified edges
   switch_cancelled_at_gap_start :
@@ -98,6 +100,22 @@ module tb_l1c_top;
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_edges[1]);
   switch_kept_two_before_beat :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_edges[2]);
+  switch_cancelled_before_last_old_beat :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_edges[3]);
+  lock_wait_by_lock_zero16 :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_edges[4]);
+  lock_wait_by_timeout_zero16 :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_edges[5]);
+  lock_wait_by_timeout_write_zero16 :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_edges[6]);
+  lock_wait_zero15_waits_an_orbit :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_edges[7]);
+  timebase_read_swept :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_edges[8]);
+  resync_beat_three_after_start_read :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_edges[9]);
+  resync_beat_four_after_start_unaligned :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_edges[10]);
 
   initial begin
     l1c_tb_cfg cfg;
