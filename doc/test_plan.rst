@@ -173,11 +173,14 @@ Features and targets
        up one edge before, on and after a strobe that changes them, and ``timebase_read_sweep``
        sets the reads up on every edge from four before to four after such a strobe (``pready_o``
        from one edge before the strobe to seven after it): ``CROSSING`` at a plain strobe and at
-       BC0, ``ORBIT_COUNT`` at BC0 and ``STATUS.fc_phase_error`` at a strobe off its phase
-     - ``timebase_read_at_strobe``, ``timebase_read_swept``, ``fc_bc0``, ``fc_l1a``, ``fc_resync``,
-       ``fc_counter_reset``, ``fc_two_commands_in_one_word``, ``fc_single_error_corrected``,
-       ``fc_unknown_code_ignored``, ``fc_strobe_off_phase``, ``fc_phase_error_raised``,
-       ``fc_phase_relearned``, ``fc_accept_refused``
+       BC0, ``ORBIT_COUNT`` at BC0 and ``STATUS.fc_phase_error`` at a strobe off its phase.
+       ``lock_wait_edges16`` also reads ``STATUS`` set up on every edge from four before to four
+       after the edge at which the link status of each new schedule's first crossing leaves the
+       receiver and ``STATUS.aligned`` sets, cycling through the offsets over its 37 alignments
+     - ``timebase_read_at_strobe``, ``timebase_read_swept``, ``status_aligned_read_at_its_edge``,
+       ``fc_bc0``, ``fc_l1a``, ``fc_resync``, ``fc_counter_reset``, ``fc_two_commands_in_one_word``,
+       ``fc_single_error_corrected``, ``fc_unknown_code_ignored``, ``fc_strobe_off_phase``,
+       ``fc_phase_error_raised``, ``fc_phase_relearned``, ``fc_accept_refused``
    * - APB byte strobes, read-back of every setting and of the active-bank mirror
      - ``registers``, every top-level test at its end
      - ``apb_error_response``
@@ -879,6 +882,10 @@ then showed, so they confirm a case at the ports rather than a condition inside 
      - ``tb_l1c_top``
      - every read of ``CROSSING``, ``ORBIT_COUNT`` or ``STATUS`` set up from four edges before to
        four edges after a strobe that changes it returns the model's value
+   * - ``status_aligned_read_at_its_edge``
+     - ``tb_l1c_top``
+     - a ``STATUS`` read set up at the edge at which the link status of a new schedule's first
+       crossing leaves the receiver shows ``aligned`` set and equals the model
    * - ``switch_cancelled_while_idle``
      - ``tb_l1c_top``
      - the model cancels an alignment switch with a realignment that starts while the read

@@ -24,6 +24,7 @@ class l1c_env extends l1c_env_base;
       void'($value$plusargs("CANCELS=%d", cancels_wanted));
     end
     status_edges = $test$plusargs("STATUS_EDGES=1");
+    void'($value$plusargs("STATUS_REACH=%d", status_reach));
     end_accepts = $test$plusargs("END_ACCEPTS=1");
     void'($value$plusargs("RESYNC_CASE=%s", resync_case));
 
@@ -607,7 +608,14 @@ class l1c_env extends l1c_env_base;
         window_close == status_window)
       return;
     status_window = window_close;
-    setup = first_new + 9 + status_edge_reads % 3;
+
+    // Leave out an alignment that comes while the configuration is still being written
+    if (!apb.idle() && apb.queue_q.size() > 2) begin
+      $display("[tb] no STATUS read at the alignment of edge %0d, the configuration is being written",
+               window_close);
+      return;
+    end
+    setup = first_new + 10 + status_edge_reads % (2 * status_reach + 1) - status_reach;
     status_push = setup - 1;
     status_txn = new(0, 'h000C, 0, $sformatf("alignment %0d", setup - first_new - 10));
     status_edge_reads++;
@@ -1353,9 +1361,10 @@ class l1c_env extends l1c_env_base;
     if (status_edges) begin
       $display("[tb] %0d STATUS reads planned next to the edge at which an alignment sets it",
                status_edge_reads);
-      if (status_edge_reads < 3) begin
+      if (status_edge_reads < 2 * status_reach + 1) begin
         total++;
-        $display("[tb] ERROR: fewer than three STATUS reads were placed at an alignment");
+        $display("[tb] ERROR: fewer than %0d STATUS reads were placed at an alignment",
+                 2 * status_reach + 1);
       end
     end
     if (end_accepts) begin

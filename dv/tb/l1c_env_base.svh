@@ -67,6 +67,7 @@ class l1c_env_base;
 
   // STATUS read set up next to the edge at which an alignment sets STATUS.aligned
   bit status_edges = 0;
+  int status_reach = 1;
   longint status_window = -1;
   longint status_push = -1;
   int status_edge_reads = 0;
@@ -387,6 +388,9 @@ class l1c_env_base;
           end
         end
         if (txn.addr == 'h0064 && !txn.slverr) dropped_read = txn.rdata + rates.dropped_cleared();
+        if (txn.addr == 'h000C && txn.origin == "alignment 0" && !txn.slverr && txn.rdata[0] &&
+            txn.rdata == txn.model_data)
+          edge_cover[3] = 1;
         if (txn.addr == 'h000C && txn.origin == "resync") check_resync_status(txn);
         else if (txn.addr == 'h000C && txn.origin == "resync over") check_resync_over(txn);
         else if (txn.addr == 'h000C && txn.origin == "status") check_status(txn);

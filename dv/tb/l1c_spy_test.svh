@@ -729,6 +729,10 @@ class l1c_spy_test;
     for (int i = 0; i < 64; i++) begin
       if (!captured[i].link[48]) unaligned++;
       else if (unaligned > 0) after++;
+      if (near_resync(captured[i]) && captured[i].link[48])
+        expect_case(captured[i].g >= 0, e, $sformatf(
+                    "aligned crossing %0d read next to the resync has no known input crossing",
+                    captured[i].crossing));
       if (i > 0 && captured[i].serial != captured[i-1].serial + 1)
         fail(e, $sformatf("captured serial %0d follows %0d", captured[i].serial,
                           captured[i-1].serial));

@@ -116,6 +116,8 @@ module tb_l1c_top;
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_edges[9]);
   resync_beat_four_after_start_unaligned :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_edges[10]);
+  status_aligned_read_at_its_edge :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_edges[11]);
 
   initial begin
     l1c_tb_cfg cfg;
