@@ -47,6 +47,10 @@ import "DPI-C" function int l1c_model_alignment_edges(
   output longint window_open
 );
 import "DPI-C" function int l1c_model_cancels(output int idle);
+import "DPI-C" function void l1c_model_read_beats(
+  output longint last_beat,
+  output longint next_beat
+);
 import "DPI-C" function void l1c_model_advance(input longint at_edge);
 
 // Input lanes
@@ -140,6 +144,19 @@ import "DPI-C" function void l1c_model_apb_ending(
   input int strb
 );
 import "DPI-C" function int l1c_model_window_open(output longint window_open);
+
+// Rate counters
+import "DPI-C" function void l1c_model_rate_write(
+  input longint at_edge,
+  input int addr,
+  input int data,
+  input int strb
+);
+import "DPI-C" function int l1c_model_rate_read(
+  input  longint at_edge,
+  input  int addr,
+  output int data
+);
 
 // Counters, fast commands and their code
 import "DPI-C" function int l1c_model_counter(input int addr);
