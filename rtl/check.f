@@ -7,6 +7,7 @@ check/l1c_ctrl_checker.sv
 check/l1c_link_rx_checker.sv
 check/l1c_lane_rx_checker.sv
 check/l1c_tower_cal_checker.sv
+check/l1c_tower_cal_columns_checker.sv
 check/l1c_pileup_checker.sv
 check/l1c_window_checker.sv
 check/l1c_energy_sums_checker.sv

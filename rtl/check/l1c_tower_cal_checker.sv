@@ -14,8 +14,7 @@ module l1c_tower_cal_checker
     input logic       [CfgDataWidth-1:0]              cfg_rdata_i,
     input logic       [  TableWords-1:0]              write_i,
     input logic       [  TableWords-1:0]              keep_i,
-    input logic       [             1:0]              stage_bank_i,
-    input logic       [             1:0]              stage_other_bank_i,
+    input logic                                       stage_bank_i,
     input logic                                       stage_valid_i,
     input cal_tower_t [RowsPerGroup-1:0][Columns-1:0] tower_i
 );
@@ -39,15 +38,13 @@ module l1c_tower_cal_checker
       raw_tag_i, Latency
   ));
 
-  // Both polarities of the write enables and of the stage banks
+  // Both polarities of the write enables of the read-back copy
   write_enable_polarity :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_i == ~keep_i);
 
-  stage_bank_polarity :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_bank_i == ~stage_other_bank_i);
-
-  // No write lands in the bank of a beat that still reads it. The identity load out of reset
-  // is left out.
+  // No write lands in the bank of a beat that still reads it. The enables of the read-back copy
+  // stand for those of every column group, which decode the same access. The identity load out
+  // of reset is left out.
   logic [1:0] bank_written;
 
   assign bank_written = {|write_i[TableWords-1:TableWords/2], |write_i[TableWords/2-1:0]};
@@ -56,7 +53,7 @@ module l1c_tower_cal_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
       rst_ni
   ) |-> !(raw_tag_i.valid && bank_written[raw_tag_i.bank]) &&
-      !(stage_valid_i && bank_written[stage_bank_i[0]]));
+      !(stage_valid_i && bank_written[stage_bank_i]));
 
   read_data_only_after_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_rdata_i != '0 |-> $past(
@@ -168,17 +165,16 @@ module l1c_tower_cal_checker
 endmodule
 
 bind l1c_tower_cal l1c_tower_cal_checker u_tower_cal_checker (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .raw_tag_i         (raw.tag),
-    .tower_tag_i       (tower.tag),
-    .cfg_valid_i       (cfg.valid),
-    .cfg_write_i       (cfg.write),
-    .cfg_rdata_i       (cfg_rdata_o),
-    .write_i           (write_q),
-    .keep_i            (keep_q),
-    .stage_bank_i      ({tag_q[1].bank, tag_q[0].bank}),
-    .stage_other_bank_i(other_bank_q),
-    .stage_valid_i     (tag_q[0].valid),
-    .tower_i           (tower.tower)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .raw_tag_i    (raw.tag),
+    .tower_tag_i  (tower.tag),
+    .cfg_valid_i  (cfg.valid),
+    .cfg_write_i  (cfg.write),
+    .cfg_rdata_i  (cfg_rdata_o),
+    .write_i      (u_readback.u_table.write_q),
+    .keep_i       (u_readback.u_table.keep_q),
+    .stage_bank_i (tag_q[0].bank),
+    .stage_valid_i(tag_q[0].valid),
+    .tower_i      (tower.tower)
 );
