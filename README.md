@@ -342,7 +342,7 @@ add up to 57,464 cells, against 54,908 for the calibration synthesized whole (+9
 tag's bank bit into a stage 1 register), which had 45,931 cells (+977 ps) before the split. The
 difference is the read-back copy of the tables, 3,840 table bits at the reduced geometry and
 15,360 at full size, which the whole unit held once. Each part's synthesis took 74 to 88 s at
-0.34 GB, and the whole calibration's 216 s at 0.52 GB, two at a time beside layouts and test
+0.34 to 0.35 GB, and the whole calibration's 216 s at 0.52 GB, two at a time beside layouts and test
 builds on this machine.
 
 The parts have at most 352 port bits, fewer for their cells than the whole calibration, so they
