@@ -3,7 +3,6 @@ l1c_window_pkg.sv
 l1c_tower_cal_pkg.sv
 l1c_tower_cal_table.sv
 l1c_tower_cal_columns.sv
-l1c_tower_cal_readback.sv
 l1c_tower_cal.sv
 l1c_pileup.sv
 l1c_window_row.sv

@@ -41,7 +41,9 @@ module l1c_tower_cal
   end
 
   // Calibrate each column group
-  // Every part registers the access and keeps the tables of its own columns.
+  // Every part registers the access and keeps and reads the tables of its own columns.
+  word_t [Parts-1:0] part_rdata;
+
   for (genvar part = 0; part < Parts; part++) begin : g_part
     l1c_tower_cal_columns #(
         .FirstColumn(part * PartColumns)
@@ -53,22 +55,19 @@ module l1c_tower_cal
         .cfg_addr_i (cfg.addr[CfgAddrWidth-1:WordLsb]),
         .cfg_wdata_i(cfg.wdata),
         .cfg_bank_i (cfg.bank),
+        .cfg_rdata_o(part_rdata[part]),
         .bank_i     (raw.tag.bank),
         .raw_tower_i(part_raw[part]),
         .tower_o    (part_tower[part])
     );
   end
 
-  // Read the tables
-  l1c_tower_cal_readback u_readback (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .cfg_valid_i(cfg.valid),
-      .cfg_write_i(cfg.write),
-      .cfg_addr_i (cfg.addr[CfgAddrWidth-1:WordLsb]),
-      .cfg_wdata_i(cfg.wdata),
-      .cfg_bank_i (cfg.bank),
-      .cfg_rdata_o(cfg_rdata_o)
-  );
+  // Merge the groups' read words
+  always_comb begin
+    cfg_rdata_o = '0;
+    for (int part = 0; part < Parts; part++) begin
+      cfg_rdata_o |= part_rdata[part];
+    end
+  end
 
 endmodule

@@ -13,6 +13,7 @@ module l1c_tower_cal_columns
     input  address_t                                       cfg_addr_i,
     input  word_t                                          cfg_wdata_i,
     input  logic                                           cfg_bank_i,
+    output word_t                                          cfg_rdata_o,
     input  logic                                           bank_i,
     input  raw_tower_t [RowsPerGroup-1:0][PartColumns-1:0] raw_tower_i,
     output cal_tower_t [RowsPerGroup-1:0][PartColumns-1:0] tower_o
@@ -30,8 +31,7 @@ module l1c_tower_cal_columns
   cal_table_t [Banks-1:0][Kinds-1:0][PartColumns-1:0] table_q;
 
   l1c_tower_cal_table #(
-      .FirstColumn (FirstColumn),
-      .TableColumns(PartColumns)
+      .FirstColumn(FirstColumn)
   ) u_table (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -40,6 +40,7 @@ module l1c_tower_cal_columns
       .cfg_addr_i (cfg_addr_i),
       .cfg_wdata_i(cfg_wdata_i),
       .cfg_bank_i (cfg_bank_i),
+      .cfg_rdata_o(cfg_rdata_o),
       .table_o    (table_q)
   );
 

@@ -1,27 +1,27 @@
-// Calibration tables of a column range
+// Calibration tables of a column group
 
 module l1c_tower_cal_table
   import l1c_pkg::*;
   import l1c_tower_cal_pkg::*;
 #(
-    parameter int unsigned FirstColumn  = 0,
-    parameter int unsigned TableColumns = Columns
+    parameter int unsigned FirstColumn = 0
 ) (
-    input  logic                                                clk_i,
-    input  logic                                                rst_ni,
-    input  logic                                                cfg_valid_i,
-    input  logic                                                cfg_write_i,
-    input  address_t                                            cfg_addr_i,
-    input  word_t                                               cfg_wdata_i,
-    input  logic                                                cfg_bank_i,
-    output cal_table_t [Banks-1:0][Kinds-1:0][TableColumns-1:0] table_o
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic                                               cfg_valid_i,
+    input  logic                                               cfg_write_i,
+    input  address_t                                           cfg_addr_i,
+    input  word_t                                              cfg_wdata_i,
+    input  logic                                               cfg_bank_i,
+    output word_t                                              cfg_rdata_o,
+    output cal_table_t [Banks-1:0][Kinds-1:0][PartColumns-1:0] table_o
 );
 
-  localparam int unsigned ColumnSelectBits = $clog2(TableColumns);
+  localparam int unsigned ColumnSelectBits = $clog2(PartColumns);
 
-  typedef logic [Banks-1:0][Kinds-1:0][TableColumns-1:0][Words-1:0] word_flags_t;
+  typedef logic [Banks-1:0][Kinds-1:0][PartColumns-1:0][Words-1:0] word_flags_t;
 
-  cal_table_t   [Banks-1:0][Kinds-1:0][TableColumns-1:0] table_q;
+  cal_table_t   [Banks-1:0][Kinds-1:0][PartColumns-1:0] table_q;
 
   // Decode the register access
   logic    cal_hit;
@@ -34,13 +34,9 @@ module l1c_tower_cal_table
   assign cal_kind = cfg_addr_i.table_select == HcalTable;
   assign cal_column = cfg_addr_i.column;
 
-  // Map the columns of this range only
-  if (TableColumns == (1 << ColumnBits)) begin : g_all_columns
-    assign column_mapped = 1'b1;
-  end else begin : g_column_range
-    assign column_mapped = cal_column[ColumnBits-1:ColumnSelectBits] ==
-        (ColumnBits - ColumnSelectBits)'(FirstColumn >> ColumnSelectBits);
-  end
+  // Map the columns of this group only
+  assign column_mapped = cal_column[ColumnBits-1:ColumnSelectBits] ==
+      (ColumnBits - ColumnSelectBits)'(FirstColumn >> ColumnSelectBits);
 
   word_flags_t addressed;
 
@@ -79,7 +75,7 @@ module l1c_tower_cal_table
   always_ff @(posedge clk_i) begin
     for (int bank = 0; bank < Banks; bank++) begin
       for (int kind = 0; kind < Kinds; kind++) begin
-        for (int column = 0; column < TableColumns; column++) begin
+        for (int column = 0; column < PartColumns; column++) begin
           table_q[bank][kind][column].slopes <=
               (write_entry_q.slopes & {CfgDataWidth{write_q[bank][kind][column][WordSlopes]}}) |
               (table_q[bank][kind][column].slopes &
@@ -105,5 +101,43 @@ module l1c_tower_cal_table
   end
 
   assign table_o = table_q;
+
+  // Select the addressed word
+  function automatic word_t table_word(cal_table_t entry, int unsigned word);
+    case (word)
+      WordSlopes: return entry.slopes;
+      WordOffsetsLow: return entry.offsets_low;
+      WordOffsetsHigh: return entry.offsets_high;
+      default: return word_t'(entry.breakpoints);
+    endcase
+  endfunction
+
+  // Read the addressed word
+  // A group whose columns are not addressed returns zero, so the unit ORs the groups' words.
+  word_t read_word;
+
+  always_comb begin
+    read_word = '0;
+    for (int bank = 0; bank < Banks; bank++) begin
+      for (int kind = 0; kind < Kinds; kind++) begin
+        for (int column = 0; column < PartColumns; column++) begin
+          for (int word = 0; word < Words; word++) begin
+            read_word |= table_word(table_q[bank][kind][column], word) &
+                {CfgDataWidth{addressed[bank][kind][column][word]}};
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cfg_rdata_o <= '0;
+    end else if (cfg_valid_i && !cfg_write_i && cal_hit) begin
+      cfg_rdata_o <= read_word;
+    end else begin
+      cfg_rdata_o <= '0;
+    end
+  end
 
 endmodule

@@ -2,9 +2,8 @@
 
 module l1c_tower_cal_checker
   import l1c_pkg::*;
-#(
-    parameter int unsigned TableWords = 2 * 2 * Columns * 4
-) (
+  import l1c_tower_cal_pkg::*;
+(
     input logic                                       clk_i,
     input logic                                       rst_ni,
     input tag_t                                       raw_tag_i,
@@ -12,8 +11,6 @@ module l1c_tower_cal_checker
     input logic                                       cfg_valid_i,
     input logic                                       cfg_write_i,
     input logic       [CfgDataWidth-1:0]              cfg_rdata_i,
-    input logic       [  TableWords-1:0]              write_i,
-    input logic       [  TableWords-1:0]              keep_i,
     input logic                                       stage_bank_i,
     input logic                                       stage_valid_i,
     input cal_tower_t [RowsPerGroup-1:0][Columns-1:0] tower_i
@@ -38,16 +35,24 @@ module l1c_tower_cal_checker
       raw_tag_i, Latency
   ));
 
-  // Both polarities of the write enables of the read-back copy
-  write_enable_polarity :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) write_i == ~keep_i);
+  // No write lands in the bank of a beat that still reads it. The identity load out of reset is
+  // left out.
+  logic [Parts-1:0][Banks-1:0] part_bank_written;
+  logic [Banks-1:0] bank_written;
 
-  // No write lands in the bank of a beat that still reads it. The enables of the read-back copy
-  // stand for those of every column group, which decode the same access. The identity load out
-  // of reset is left out.
-  logic [1:0] bank_written;
+  for (genvar part = 0; part < Parts; part++) begin : g_part_bank
+    for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+      assign part_bank_written[part][bank] =
+          |l1c_tower_cal.g_part[part].u_columns.u_table.write_q[bank];
+    end
+  end
 
-  assign bank_written = {|write_i[TableWords-1:TableWords/2], |write_i[TableWords/2-1:0]};
+  always_comb begin
+    bank_written = '0;
+    for (int part = 0; part < int'(Parts); part++) begin
+      bank_written |= part_bank_written[part];
+    end
+  end
 
   write_outside_bank_in_use :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
@@ -172,8 +177,6 @@ bind l1c_tower_cal l1c_tower_cal_checker u_tower_cal_checker (
     .cfg_valid_i  (cfg.valid),
     .cfg_write_i  (cfg.write),
     .cfg_rdata_i  (cfg_rdata_o),
-    .write_i      (u_readback.u_table.write_q),
-    .keep_i       (u_readback.u_table.keep_q),
     .stage_bank_i (tag_q[0].bank),
     .stage_valid_i(tag_q[0].valid),
     .tower_i      (tower.tower)
