@@ -206,7 +206,7 @@ report or section, an unparsed line, any violation, or a layout whose constraint
 | l1c_pileup | Reduced geometry (4 core columns), 30,560 cells after synthesis against 118,614 at full size | 30,405 | 3,821 | +547 | +81 | +1335 | +50 | 0 | routed | `make pnr DESIGN=l1c_pileup GEOMETRY=reduced` |
 | l1c_window_row, part of l1c_window | Reduced geometry (4 core columns), row stage, one of three instances, 6,207 cells after synthesis | 7,085 | 1,067 | +471 | +45 | +1584 | +32 | 0 | routed | `make pnr DESIGN=l1c_window_row GEOMETRY=reduced` |
 
-l1c_tower_cal is laid out in parts: l1c_tower_cal_columns (FirstColumn 0), l1c_tower_cal_columns (FirstColumn 2), l1c_tower_cal_columns (FirstColumn 4), l1c_tower_cal_columns (FirstColumn 6), l1c_tower_cal_readback. None has a layout yet.
+l1c_tower_cal is laid out in parts: l1c_tower_cal_columns (FirstColumn 0), l1c_tower_cal_columns (FirstColumn 2), l1c_tower_cal_columns (FirstColumn 4), l1c_tower_cal_columns (FirstColumn 6). None has a layout yet.
 
 l1c_window is laid out in parts: l1c_window_row, l1c_window_sum9, l1c_window_max9, l1c_window_sum3, l1c_window_max3. Only the row stage has a layout yet.
 
@@ -256,7 +256,7 @@ Cells after synthesis at the reduced geometry:
 | `l1c_pileup` | 30,560 | +830 ps | `make synth DESIGN=l1c_pileup GEOMETRY=reduced` |
 | `l1c_readout` | 35,766 and 18 SRAM macros | not timed alone | `make pnr DESIGN=l1c_readout GEOMETRY=reduced`, its synthesis step |
 | `l1c_out_framer` | 36,187 | +1463 ps | `make synth DESIGN=l1c_out_framer GEOMETRY=reduced` |
-| `l1c_tower_cal` | 54,908 | +974 ps | `make synth DESIGN=l1c_tower_cal GEOMETRY=reduced` |
+| `l1c_tower_cal` | 46,320 | +976 ps | `make synth DESIGN=l1c_tower_cal GEOMETRY=reduced` |
 | `l1c_window` | 61,586 | +567 ps | `make synth DESIGN=l1c_window GEOMETRY=reduced` |
 
 ### Window in parts
@@ -312,45 +312,44 @@ parameters. No part of the window takes parameters.
 The tower calibration has more cells after synthesis at the reduced geometry than one layout can
 take on this machine, so it is laid out in parts, as the window is. Each part is a submodule of
 `l1c_tower_cal` and is laid out as a design of its own from the same `syn/config.mk` and
-`syn/constraints.sdc`. `l1c_tower_cal` itself holds only the wiring and the three stages of registers
-that delay the tag.
+`syn/constraints.sdc`. `l1c_tower_cal` itself holds only the wiring, the three stages of registers
+that delay the tag and the OR of the parts' read data.
 
 The beat is split into groups of two columns. Each column group holds the ECAL and HCAL tables of
 its columns in both banks, registers the configuration access from the unit's ports and decodes
-the writes to its own columns, delays the bank of the beat in both polarities, and runs the three
-calibration stages of its towers. Reads cannot be served from the column groups, because the
-read data is due one cycle after the access and a part that combined the groups' words would
-start its paths at their ports without a register. A read-back part therefore keeps a copy of
-every column's tables, written by the same access in the same cycle as the column groups' own,
-and drives `cfg_rdata_o` from its read data register. No signal passes between two parts. Every
-input of a part comes from a port of the unit and reaches a register inside the part, and every
-output of a part is a register that drives a port of the unit, so the 500 ps input and output
-delays of the SDC stand for real registers. Behaviour and latency at the unit's ports are those
-of the whole unit (three cycles for the towers, one cycle for read data, and a write seen from
-the second cycle after its access).
+the writes and reads of its own columns, delays the bank of the beat in both polarities, and runs
+the three calibration stages of its towers. A read of one of its columns loads the addressed word
+into the group's read data register in the cycle after the access, and any other access clears
+that register, so a group whose columns are not addressed returns zero. `l1c_tower_cal` ORs the
+groups' read data registers onto `cfg_rdata_o`, as the control unit ORs the read data of the
+units. Every calibration register belongs to one column, so no register is kept outside
+the groups.
+
+No signal passes between two parts. Every input of a part comes from a port of the unit and
+reaches a register inside the part, and every output of a part is a register. The towers drive
+the unit's ports directly and the read data through the OR, so the 500 ps input and output delays
+of the SDC stand for real registers. Behaviour and latency at the unit's ports are those of the
+whole unit (three cycles for the towers, one cycle for read data, and a write seen from the
+second cycle after its access).
 
 | Part | Instances | Contents | Port bits | Cells | Worst setup slack | Make target |
 |---|---|---|---|---|---|---|
-| `l1c_tower_cal_columns` | 4 (`FirstColumn` 0, 2, 4, 6) | two columns: their tables in both banks, the write decode of their words, the bank delay and the three calibration stages of 3 rows × 2 columns × ECAL and HCAL | 352 | 11,012, 11,018, 11,018, 11,174 | +1097, +1126, +1126, +1080 ps | `make synth DESIGN=l1c_tower_cal_columns GEOMETRY=reduced PARAMS="FirstColumn 0"` |
-| `l1c_tower_cal_readback` | 1 | copy of every column's tables in both banks, with its write and read decode and the read data register | 83 | 13,242 | +1498 ps | `make synth DESIGN=l1c_tower_cal_readback GEOMETRY=reduced` |
+| `l1c_tower_cal_columns` | 4 (`FirstColumn` 0, 2, 4, 6) | two columns: their tables in both banks, the write and read decode of their words, the read data register, the bank delay and the three calibration stages of 3 rows × 2 columns × ECAL and HCAL | 384 | 11,809, 11,664, 11,664, 11,721 | +1156, +1105, +1105, +1082 ps | `make synth DESIGN=l1c_tower_cal_columns GEOMETRY=reduced PARAMS="FirstColumn 0"` |
 
 The cells and slacks are after synthesis at WC. The worst paths of the column groups run from the
-bank bit of the tag, which selects the breakpoints, into the stage 1 difference registers, and
-those of the read-back part from the address into the read data register. The column groups
-differ only in the columns their write decode accepts. Synthesized on their own, the five parts
-add up to 57,464 cells, against 54,908 for the calibration synthesized whole (+974 ps, from the
-tag's bank bit into a stage 1 register), which had 45,931 cells (+977 ps) before the split. The
-difference is the read-back copy of the tables, 3,840 table bits at the reduced geometry and
-15,360 at full size, which the whole unit held once. Each part's synthesis took 74 to 88 s at
-0.34 to 0.35 GB, and the whole calibration's 216 s at 0.52 GB, two at a time beside layouts and test
-builds on this machine.
+bank bit of the tag, which selects the breakpoints, into the stage 1 difference registers. The
+read paths, from the address into the read data register, have +1478 to +1495 ps. The column
+groups differ only in the columns their decode accepts. Synthesized on their own, the four groups
+add up to 46,858 cells, against 46,320 for the calibration synthesized whole (+976 ps, from the
+tag's bank bit into a stage 1 register), which had 45,931 cells (+977 ps) before the split. Each
+group's `make synth` took 47 to 69 s at 0.35 GB, and the whole calibration's 140 s at 0.51 GB, one
+at a time on this machine while other jobs held its load average at about 16.
 
-The parts have at most 352 port bits, fewer for their cells than the whole calibration, so they
-take the default floorplan of `syn/config.mk` (40% utilization, default pin spacing). In
+The parts have 384 port bits, fewer for their cells than the whole calibration, so they take the
+default floorplan of `syn/config.mk` (40% utilization, default pin spacing). In
 `syn/pnr_units.txt` each column group is written as
 `l1c_tower_cal/l1c_tower_cal_columns:FirstColumn=<column>` and is laid out with, for example,
-`make pnr DESIGN=l1c_tower_cal_columns GEOMETRY=reduced PARAMS="FirstColumn 0"`. The read-back
-part is laid out with `make pnr DESIGN=l1c_tower_cal_readback GEOMETRY=reduced`.
+`make pnr DESIGN=l1c_tower_cal_columns GEOMETRY=reduced PARAMS="FirstColumn 0"`.
 
 ## Known issues
 
@@ -359,7 +358,7 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 
 | Issue | Reason |
 |---|---|
-| Units without a layout of this release | `make pnr-table` fails on this machine. It reads clean layouts of this release for the control unit, the spy, the jet sorter, the jet finder, the energy sums, the pileup unit and the window's row stage. The link receiver changed after its clean layout, and its layout of this release was still in detailed routing when this list was written, with 5,352 violations after the first iteration and 559 after the third. The cluster finder and the merge sorter were laid out clean under the constraints before the SDC's last change (see Layout), but those layouts are not on this machine and have not been made again. The readout has no layout after three attempts: hold in clock tree synthesis, then global-routing overflow around the ring's read data, then, with the read data registered per macro bank and the 18 macros placed by `syn/readout_macros.tcl`, a placement congestion of 1.08 in the top 0.5% of routing tiles at the macros' pin edges (worse, 1.60 to 1.80, at 28% utilization). A layout of the ring as a unit of its own is the next step. The framer has no layout after three attempts. The best, at 30% utilization and a density of 0.50, finished global routing with no overflow and +565 ps at WC, but detailed routing left 6,747 violations after its first iteration (2,994 of them M2 end-of-line keep-out, 1,183 M2 rechecks) and about 5,000 during its second, at 12.2 GB. Utilization is not the cure, and cell padding or another pin-access setting is the next step. The calibration has no layout. Two attempts were made at the whole unit (45,931 cells). Placement, clock tree synthesis and global routing finished with no overflow and +631 ps at WC after global routing. Detailed routing left 17,255 violations after its first iteration, at a peak of 15.8 GB, and was stopped in its second iteration to free memory for the synthesis of this release (the first attempt was stopped in its first iteration at 5.1 GB). The calibration is now split into five register-bounded parts of 11,012 to 13,242 cells (see Calibration in parts), none of which has a layout yet. The full-size figures of Synthesis are from the calibration before the split, which added a read-back copy of the tables. The window's shared stage has no layout after two attempts. In the second, detailed routing was down to 2 M5 metal-spacing violations (the clock net against `run_max_o`) by its sixth iteration and kept them for 40 more, at 9.2 GB, and was stopped. Its worst setup slack after global routing is −276 ps at WC, on paths that crossed the part without a register and so carried both the input and the output delay of the part's ports. The window's line buffer has no layout after one attempt. Its detailed routing held 14.2 GB after 25 minutes, at 10% of its first iteration with no violation reported so far, and was stopped so that the gate-level builds could run. Its die is sized by its 7,468 port bits at 3% utilization, and its router took three times the 4.5 GB of the row stage, whose die is at 15%. The centre rows carry about as many port bits at the same utilization, and none has a layout: the first attempt at centre row 2 was stopped in clock tree synthesis together with the line buffer. The shared stage, the line buffer and the centre rows have since been regrouped into four register-bounded parts with dies at 35% and 10% utilization (see Window in parts), none of which has a layout yet. |
+| Units without a layout of this release | `make pnr-table` fails on this machine. It reads clean layouts of this release for the control unit, the spy, the jet sorter, the jet finder, the energy sums, the pileup unit and the window's row stage. The link receiver changed after its clean layout, and its layout of this release was still in detailed routing when this list was written, with 5,352 violations after the first iteration and 559 after the third. The cluster finder and the merge sorter were laid out clean under the constraints before the SDC's last change (see Layout), but those layouts are not on this machine and have not been made again. The readout has no layout after three attempts: hold in clock tree synthesis, then global-routing overflow around the ring's read data, then, with the read data registered per macro bank and the 18 macros placed by `syn/readout_macros.tcl`, a placement congestion of 1.08 in the top 0.5% of routing tiles at the macros' pin edges (worse, 1.60 to 1.80, at 28% utilization). A layout of the ring as a unit of its own is the next step. The framer has no layout after three attempts. The best, at 30% utilization and a density of 0.50, finished global routing with no overflow and +565 ps at WC, but detailed routing left 6,747 violations after its first iteration (2,994 of them M2 end-of-line keep-out, 1,183 M2 rechecks) and about 5,000 during its second, at 12.2 GB. Utilization is not the cure, and cell padding or another pin-access setting is the next step. The calibration has no layout. Two attempts were made at the whole unit (45,931 cells). Placement, clock tree synthesis and global routing finished with no overflow and +631 ps at WC after global routing. Detailed routing left 17,255 violations after its first iteration, at a peak of 15.8 GB, and was stopped in its second iteration to free memory for the synthesis of this release (the first attempt was stopped in its first iteration at 5.1 GB). The calibration is now split into four register-bounded column groups of 11,664 to 11,809 cells (see Calibration in parts), none of which has a layout yet. The full-size figures of Synthesis are from the calibration before the split, which has not been synthesized at full size since. The window's shared stage has no layout after two attempts. In the second, detailed routing was down to 2 M5 metal-spacing violations (the clock net against `run_max_o`) by its sixth iteration and kept them for 40 more, at 9.2 GB, and was stopped. Its worst setup slack after global routing is −276 ps at WC, on paths that crossed the part without a register and so carried both the input and the output delay of the part's ports. The window's line buffer has no layout after one attempt. Its detailed routing held 14.2 GB after 25 minutes, at 10% of its first iteration with no violation reported so far, and was stopped so that the gate-level builds could run. Its die is sized by its 7,468 port bits at 3% utilization, and its router took three times the 4.5 GB of the row stage, whose die is at 15%. The centre rows carry about as many port bits at the same utilization, and none has a layout: the first attempt at centre row 2 was stopped in clock tree synthesis together with the line buffer. The shared stage, the line buffer and the centre rows have since been regrouped into four register-bounded parts with dies at 35% and 10% utilization (see Window in parts), none of which has a layout yet. |
 | Gate-level runs cover part of the units | The linked top has 1,418,476 cells, more than one Verilator build takes on this machine, so `make gls` is run with the units outside each group named in `GLS_RTL_UNITS`, which takes them from the elaborated RTL. On the netlists of this release (the `make synth` run of Synthesis), `jet_single` passed in Verilator (613 crossings, latency 32, every frame and event compared with the C model) with `l1c_ctrl`, `l1c_spy`, `l1c_out_framer`, `l1c_readout`, `l1c_link_rx`, `l1c_jet_sort` and `l1c_energy_sums` at gate level, and again with `l1c_cluster` and both `l1c_merge_sort` instances at gate level. The Icarus reset from X passed with the first group at gate level, with every control output known in reset and for 200 cycles after it (build 687 s at 3.7 GB, run 75 s at 1.4 GB). The first group's Verilator build ran with line counters, as `make gls` then did: its front end took 47 minutes at about 6 GB and its compile ran one job at a time, so the compile was finished by hand with more jobs after the Verilator process had been stopped, and the test was run by hand on the binary it left (12 s, 0.2 GB). The second group's build took 32 minutes at 6.2 GB without line counters (`COVERAGE=`), and its test 18 s at 0.1 GB, run by hand on the binary because the script had been stopped. `make gls` now builds without line counters and with four compile jobs (`GLS_BUILD_JOBS`). `l1c_tower_cal`, `l1c_pileup`, `l1c_jet_finder` and `l1c_window` have not passed a gate-level run. Their builds were made again with `make gls COVERAGE=`, the first three in one group and the window alone, beside layouts and a CI run, and the kernel ended both Verilator front ends when memory ran out: the group's at 8.4 GB after 175 minutes, most of them held while memory was short, and the window's first build at 4.7 GB. The window's second build was still in its front end when this list was written. Each of these builds needs most of the machine's memory, beside one layout at most. |
 | Halo sites of the window are undefined | The window does not clear the rows outside the crossing, so the sites of halo rows (chip rows 0 to 3 and 22 to 25) carry sums and maxima over towers of the beats before and after the crossing. The jet finder and the cluster finder read core sites only, and the window's unit testbench and checker check core sites only. |
 | The window's full-size synthesis predates its current parts | The figures of Synthesis are from the window before it was regrouped into register-bounded parts, took the quadrant and the η side through the configuration interface and dropped the clearing of rows outside the crossing. The window has not been synthesized at full size since, and neither has the linked top. The regrouping moves no register across a stage, so the fixed latency stays 32 cycles, and at the reduced geometry the whole window went from 63,159 cells (+558 ps) to 61,586 cells (+567 ps). |
