@@ -31,6 +31,7 @@ interface l1c_tb_if;
   // Testbench cover events
   logic [            19:0]                    tb_cover;
   logic [             9:0]                    tb_cover_readout;
-  logic [             2:0]                    tb_cover_rates;
+  logic [             3:0]                    tb_cover_rates;
   logic [             9:0]                    tb_cover_pending;
+  logic [            15:0]                    tb_cover_edges;
 endinterface
