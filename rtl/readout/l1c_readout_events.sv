@@ -30,7 +30,7 @@ module l1c_readout_events
 
   // Inputs the readout does not use
   logic unused_inputs;
-  assign unused_inputs = ^{cfg.bank, cfg.realign, cfg.switch_request, fc.resync, fc.counter_reset};
+  assign unused_inputs = ^{cfg.bank, cfg.realign, cfg.switch_request};
 
   // Settings and counters
   logic [LatencyWidth-1:0] latency;
@@ -223,7 +223,6 @@ module l1c_readout_events
   l1c_readout_busy u_busy (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
-      .readout_enable_i     (fc.readout_enable),
       .high_i               (high),
       .low_i                (low),
       .kept_i               (kept),
