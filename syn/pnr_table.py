@@ -151,6 +151,10 @@ def layout_row(build, layout, constraints):
     for log in ("5_2_route.log", "6_report.log"):
         if not (logs / log).is_file():
             raise LayoutError(f"{logs / log} is missing, the layout did not finish")
+    commit_file = folder / "commit.txt"
+    if not commit_file.is_file():
+        raise LayoutError(f"{commit_file} is missing, the layout's commit is not recorded")
+    commit = commit_file.read_text().strip()
     values = read_corner_report(reports / "6_corners.rpt", layout)
     drc = read_drc_count(logs / "5_2_route.log")
 
@@ -183,6 +187,7 @@ def layout_row(build, layout, constraints):
         f"{corners['BC']['hold']:+.0f}",
         str(drc),
         routing,
+        commit,
         f"`{layout.target()}`",
     ]
     return "| " + " | ".join(cells) + " |", problems
@@ -197,8 +202,8 @@ def main():
     arguments = parser.parse_args()
 
     header = ("| unit | size laid out and why | cells | area µm² | WC setup ps | WC hold ps "
-              "| BC setup ps | BC hold ps | DRC | routing | make target |")
-    rule = "|" + "---|" * 11
+              "| BC setup ps | BC hold ps | DRC | routing | commit | make target |")
+    rule = "|" + "---|" * 12
     rows = [header, rule]
     failed = False
     try:

@@ -127,6 +127,14 @@ case $step in
     ;;
 
   pnr)
+    # Record the commit for the layout table, marked when the sources differ from it
+    if commit=$(git -C "$root" rev-parse --short=7 HEAD 2>/dev/null); then
+      [[ -z $(git -C "$root" status --porcelain -- rtl syn) ]] || commit+=" with uncommitted changes"
+      echo "$commit" >"$work/commit.txt"
+    else
+      echo "synth.sh: no git checkout, the layout table will not name this layout's commit" >&2
+      rm -f "$work/commit.txt"
+    fi
     echo "synth.sh: layout of $run ($geometry geometry) to $target, logs in $work/logs"
     "${flow[@]}" "$target"
     echo "synth.sh: layout of $run reached $target"
