@@ -195,45 +195,48 @@ one layout, is laid out in parts too (see Readout in parts below).
 report or section, an unparsed line, any violation, or a layout whose constraints differ from
 `syn/constraints.sdc`.
 
-| unit | size laid out and why | cells | area µm² | WC setup ps | WC hold ps | BC setup ps | BC hold ps | DRC | routing | make target |
-|---|---|---|---|---|---|---|---|---|---|---|
-| l1c_ctrl | Full size, 6,809 cells after synthesis | 6,913 | 1,099 | +886 | +63 | +1214 | +42 | 0 | routed | `make pnr DESIGN=l1c_ctrl` |
-| l1c_spy | Reduced geometry (6 lanes, 16 crossings), 3,803 cells and 2 SRAM macros after synthesis against 19,325 cells and 18 macros at full size | 5,128 | 610 + 2 macros 5,586 | +1016 | +68 | +1509 | +11 | 0 | routed | `make pnr DESIGN=l1c_spy GEOMETRY=reduced` |
-| l1c_jet_sort | Reduced geometry (4 jet slots, network padded to 16 inputs), 9,461 cells after synthesis against 41,009 at full size | 9,468 | 1,364 | +1018 | +41 | +1621 | +31 | 0 | routed | `make pnr DESIGN=l1c_jet_sort GEOMETRY=reduced` |
-| l1c_jet_finder | Reduced geometry (4 core columns, 4 jet slots), 14,677 cells after synthesis against 86,894 at full size | 15,448 | 2,050 | +464 | +41 | +1312 | +28 | 0 | routed | `make pnr DESIGN=l1c_jet_finder GEOMETRY=reduced` |
-| l1c_energy_sums | Reduced geometry (4 core columns, 4 jet slots), 16,966 cells after synthesis against 37,099 at full size | 17,021 | 2,468 | +920 | +42 | +1505 | +29 | 0 | routed | `make pnr DESIGN=l1c_energy_sums GEOMETRY=reduced` |
-| l1c_cluster | Reduced geometry (4 core columns, 4 cluster slots), 17,421 cells after synthesis against 116,005 at full size | 19,668 | 2,407 | +398 | +33 | +1228 | +33 | 0 | routed | `make pnr DESIGN=l1c_cluster GEOMETRY=reduced` |
-| l1c_merge_sort | Reduced geometry (4 cluster slots), 20,517 cells after synthesis against 97,496 at full size | 19,958 | 2,818 | +794 | +40 | +1520 | +32 | 0 | routed | `make pnr DESIGN=l1c_merge_sort GEOMETRY=reduced` |
-| l1c_pileup | Reduced geometry (4 core columns), 30,560 cells after synthesis against 118,614 at full size | 30,405 | 3,821 | +547 | +81 | +1335 | +50 | 0 | routed | `make pnr DESIGN=l1c_pileup GEOMETRY=reduced` |
-| l1c_window_row, part of l1c_window | Reduced geometry (4 core columns), row stage, one of three instances, 6,207 cells after synthesis | 7,085 | 1,067 | +471 | +45 | +1584 | +32 | 0 | routed | `make pnr DESIGN=l1c_window_row GEOMETRY=reduced` |
+| unit | size laid out and why | cells | area µm² | WC setup ps | WC hold ps | BC setup ps | BC hold ps | DRC | routing | commit | make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| l1c_ctrl | Full size, 6,809 cells after synthesis | 6,913 | 1,099 | +886 | +63 | +1214 | +42 | 0 | routed | 55749c4 | `make pnr DESIGN=l1c_ctrl` |
+| l1c_spy | Reduced geometry (6 lanes, 16 crossings), 3,803 cells and 2 SRAM macros after synthesis against 19,325 cells and 18 macros at full size | 5,128 | 610 + 2 macros 5,586 | +1016 | +68 | +1509 | +11 | 0 | routed | 55749c4 | `make pnr DESIGN=l1c_spy GEOMETRY=reduced` |
+| l1c_jet_sort | Reduced geometry (4 jet slots, network padded to 16 inputs), 9,461 cells after synthesis against 41,009 at full size | 9,468 | 1,364 | +1018 | +41 | +1621 | +31 | 0 | routed | 5596a91 | `make pnr DESIGN=l1c_jet_sort GEOMETRY=reduced` |
+| l1c_jet_finder | Reduced geometry (4 core columns, 4 jet slots), 14,677 cells after synthesis against 86,894 at full size | 15,448 | 2,050 | +464 | +41 | +1312 | +28 | 0 | routed | 55749c4 | `make pnr DESIGN=l1c_jet_finder GEOMETRY=reduced` |
+| l1c_energy_sums | Reduced geometry (4 core columns, 4 jet slots), 16,966 cells after synthesis against 37,099 at full size | 17,021 | 2,468 | +920 | +42 | +1505 | +29 | 0 | routed | 5596a91 | `make pnr DESIGN=l1c_energy_sums GEOMETRY=reduced` |
+| l1c_cluster | Reduced geometry (4 core columns, 4 cluster slots), 17,421 cells after synthesis against 116,005 at full size | 19,668 | 2,407 | +398 | +33 | +1228 | +33 | 0 | routed | d2d39e5 | `make pnr DESIGN=l1c_cluster GEOMETRY=reduced` |
+| l1c_merge_sort | Reduced geometry (4 cluster slots), 20,517 cells after synthesis against 97,496 at full size | 19,958 | 2,818 | +794 | +40 | +1520 | +32 | 0 | routed | not recorded | `make pnr DESIGN=l1c_merge_sort GEOMETRY=reduced` |
+| l1c_pileup | Reduced geometry (4 core columns), 30,560 cells after synthesis against 118,614 at full size | 30,405 | 3,821 | +547 | +81 | +1335 | +50 | 0 | routed | 55749c4 | `make pnr DESIGN=l1c_pileup GEOMETRY=reduced` |
+| l1c_window_row, part of l1c_window | Reduced geometry (4 core columns), row stage, one of three instances, 6,207 cells after synthesis | 7,085 | 1,067 | +471 | +45 | +1584 | +32 | 0 | routed | 43b0ac5 | `make pnr DESIGN=l1c_window_row GEOMETRY=reduced` |
+| l1c_window_max9, part of l1c_window | Reduced geometry (4 core columns), 9 × 9 maxima and row classes with their line buffer rows, 13,983 cells after synthesis | 14,855 | 2,128 | +50 | +41 | +1103 | +24 | 0 | routed | ff33a4a | `make pnr DESIGN=l1c_window_max9 GEOMETRY=reduced` |
 
 l1c_tower_cal is laid out in parts: l1c_tower_cal_columns (FirstColumn 0), l1c_tower_cal_columns (FirstColumn 2), l1c_tower_cal_columns (FirstColumn 4), l1c_tower_cal_columns (FirstColumn 6). None has a layout yet.
 
-l1c_window is laid out in parts: l1c_window_row, l1c_window_sum9, l1c_window_max9, l1c_window_sum3, l1c_window_max3. Only the row stage has a layout yet.
+l1c_window is laid out in parts: l1c_window_row, l1c_window_sum9, l1c_window_max9, l1c_window_sum3, l1c_window_max3. The row stage and the 9 × 9 maxima have a layout.
 
-The rows of the control unit, the spy, the jet sorter, the jet finder, the energy sums and the
-pileup unit were made by `make pnr-table` over layouts of this release's RTL,
-`syn/config.mk` and `syn/constraints.sdc`. The jet sorter and the energy sums were resumed from
-global routing of the same netlists and constraints at commit 5596a91. The row stage's row was made
-over its layout at commit 43b0ac5, whose row stage and SDC are those of this release and whose
-`syn/config.mk` differs only in the readout's settings and those of the other window parts. The
-window parts' settings changed after all of these layouts and apply to the window parts only.
+Each row names the commit whose checkout was laid out. The layouts are kept in the build folder
+of the machine that made them, so `make pnr-table` reads only those made on the machine it runs
+on, and a row of another machine is copied here from its table. The unit's RTL, the SDC and the
+unit's floorplan settings are those of this README's commit for every row, except that later
+changes moved shared constants into `rtl/l1c_pkg.sv`, which leaves every netlist's logic as it
+was, and except two rows. The control unit gained one register after its layout, which now sets
+busy for a disabled readout in place of the readout, and the merge sorter's row is older (see
+below). The jet sorter and the energy sums were resumed from global routing of the same netlists
+and constraints at commit 5596a91.
 
-The rows of the cluster finder and the merge sorter come from layouts made before the last change
-to `syn/constraints.sdc`, which now skips output ports when it looks for an input's first register.
+The merge sorter's row comes from a layout made before the last change to
+`syn/constraints.sdc`, which now skips output ports when it looks for an input's first register.
 That change gives the same constraints to a unit whose inputs reach no output port without a
-register, which holds for both (the former text stopped on any such path, and neither stopped),
-but `make pnr-table` compares the constraints byte for byte, and those layouts are not on this
-machine, so their rows were not made again. The units and parts without a row are listed in
-Known issues.
+register, which holds for the merge sorter, but its commit was not recorded, and `make pnr-table`
+compares the constraints byte for byte. The units and parts without a row are listed in Known
+issues.
 
 The flow took 54 minutes and 3.1 GB for the control unit, 59 minutes and 5.6 GB for the spy,
 87 minutes and 5.1 GB for the jet finder and 124 minutes and 9.0 GB for the pileup unit, and,
 resumed from global routing, 52 minutes and 3.8 GB for the jet sorter and 70 minutes and 5.7 GB
 for the energy sums, with four to six layouts, two gate-level builds and test builds side by side
-on this 8-core machine. Detailed routing took most of the time. The cluster finder took
-107 minutes and 7.0 GB and the merge sorter 124 minutes and 7.2 GB in their earlier layouts, and
-the row stage 78 minutes and 4.5 GB.
+on this 8-core machine. The cluster finder took 62 minutes and 7.5 GB and the 9 × 9 maxima of the
+window 67 minutes and 5.9 GB, beside syntheses, another layout, a gate-level build and test
+builds. Detailed routing took most of the time. The merge sorter took 124 minutes and 7.2 GB in
+its earlier layout, and the row stage 78 minutes and 4.5 GB.
 
 Every data input except the reset is timed from the clock at the first register it feeds, because
 its driver (a register in a neighbouring unit or next to the block) sits on the same clock tree.
