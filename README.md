@@ -128,8 +128,8 @@ units kept as modules, links the unit netlists under it and times the whole in O
 path between units is timed against its real driver and load. A flat run of the whole top was
 not made.
 
-Every figure below comes from one `make synth` of the RTL of commit ab7c9c0, which is the RTL of
-this release. Before linking, `make synth` checked each unit's netlist against the hash of that
+Every figure below comes from one `make synth` of the RTL of commit ab7c9c0. Several units have
+changed since (see Known issues), and the window's new figures are given below the table. Before linking, `make synth` checked each unit's netlist against the hash of that
 commit's inputs. The link receiver and the framer were taken, with `SYN_REUSE_FROM`, from a
 checkout of commit 9d3fb54 whose inputs for them hash the same, and the other units were
 synthesized for this run. Run times are wall clock on this 8-core machine, three syntheses side by
@@ -157,6 +157,12 @@ takes the centre-row halves and the three-wide maxima and sums from the row stag
 9 × 9 row maxima into runs of rows that the quadrant seam never splits, and takes the 3 × 3 HCAL
 sum as the T sum less the ECAL sum. These changes took it from 783,348 cells (92,056 registers,
 +673 ps) to the 426,949 cells of the table.
+
+The window was synthesized again at full size after it was regrouped into register-bounded
+parts, from commit ff33a4a (`make synth DESIGN=l1c_window`): 410,757 cells, 81,811 registers and
++439.3 ps at WC, on a path from a row stage register into the stage 2 register of the 9 × 9
+maxima. The run took 77 minutes at 2.6 GB beside two layouts, a gate-level build and test builds.
+The linked top has not been timed with it.
 
 The linked top has 1,418,476 cells (189,142 registers, 202,698 µm²) and 90 macros (104,721 µm²).
 The worst setup slack at WC is +400 ps, from a row stage of the window into the partial registers
@@ -411,7 +417,7 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | Units without a layout of this release | `make pnr-table` fails on this machine. It reads clean layouts of this release for the control unit, the spy, the jet sorter, the jet finder, the energy sums, the pileup unit and the window's row stage. The link receiver changed after its clean layout, and its layout of this release was still in detailed routing when this list was written, with 5,352 violations after the first iteration and 559 after the third. The cluster finder and the merge sorter were laid out clean under the constraints before the SDC's last change (see Layout), but those layouts are not on this machine and have not been made again. The readout failed three layouts as a whole unit (hold in clock tree synthesis, then global-routing overflow around the ring's read data, then a placement congestion of 1.08 in the top 0.5% of routing tiles at the macros' pin edges) and is now laid out in two parts (see Readout in parts). The ring part (6,164 cells and 12 macros, a core of 375 by 206 µm) has no layout after three attempts. The first two failed in detailed placement (see Readout in parts). The third passed placement, clock tree synthesis and global routing with no overflow, +778 ps of setup slack and no hold violation after global routing (the hold repair added 1,219 buffers in clock tree synthesis and 2,105 after global routing, most of them on the macros' write data pins), but its detailed router ran out of memory in its first iteration. Its memory grew from 1.4 GB at the start to 6.7 GB at 10% and 11.4 GB at 20% of that iteration, and the kernel ended it at 12.1 GB. Resumed from global routing under a 9.5 GB limit with two threads, and under a 7 GB limit with one, it reached 6.8 and 6.7 GB at 10% and stopped at its limit, so the growth does not depend on the thread count. Run by hand without the flow's maze log, it reached 6.4 GB at 10% as well. At that rate the first iteration needs about 55 GB, more than this machine has. The window's line buffer, whose router held 14.2 GB at 10% of its first iteration, shows the same growth, so finding what the router keeps for each routed region is the next step. The events part has no layout, and its floorplan has not been tried. The framer has no layout after three attempts. The best, at 30% utilization and a density of 0.50, finished global routing with no overflow and +565 ps at WC, but detailed routing left 6,747 violations after its first iteration (2,994 of them M2 end-of-line keep-out, 1,183 M2 rechecks) and about 5,000 during its second, at 12.2 GB. Utilization is not the cure, and cell padding or another pin-access setting is the next step. The calibration has no layout. Two attempts were made at the whole unit (45,931 cells). Placement, clock tree synthesis and global routing finished with no overflow and +631 ps at WC after global routing. Detailed routing left 17,255 violations after its first iteration, at a peak of 15.8 GB, and was stopped in its second iteration to free memory for the synthesis of this release (the first attempt was stopped in its first iteration at 5.1 GB). The calibration is now split into four register-bounded column groups of 11,664 to 11,809 cells (see Calibration in parts), none of which has a layout yet. The full-size figures of Synthesis are from the calibration before the split, which has not been synthesized at full size since. The window's shared stage has no layout after two attempts. In the second, detailed routing was down to 2 M5 metal-spacing violations (the clock net against `run_max_o`) by its sixth iteration and kept them for 40 more, at 9.2 GB, and was stopped. Its worst setup slack after global routing is −276 ps at WC, on paths that crossed the part without a register and so carried both the input and the output delay of the part's ports. The window's line buffer has no layout after one attempt. Its detailed routing held 14.2 GB after 25 minutes, at 10% of its first iteration with no violation reported so far, and was stopped so that the gate-level builds could run. Its die is sized by its 7,468 port bits at 3% utilization, and its router took three times the 4.5 GB of the row stage, whose die is at 15%. The centre rows carry about as many port bits at the same utilization, and none has a layout: the first attempt at centre row 2 was stopped in clock tree synthesis together with the line buffer. The shared stage, the line buffer and the centre rows have since been regrouped into four register-bounded parts with dies at 35% and 10% utilization (see Window in parts), none of which has a layout yet. |
 | Gate-level runs cover part of the units | The linked top has 1,418,476 cells, more than one Verilator build takes on this machine, so `make gls` is run with the units outside each group named in `GLS_RTL_UNITS`, which takes them from the elaborated RTL. On the netlists of this release (the `make synth` run of Synthesis), `jet_single` passed in Verilator (613 crossings, latency 32, every frame and event compared with the C model) with `l1c_ctrl`, `l1c_spy`, `l1c_out_framer`, `l1c_readout`, `l1c_link_rx`, `l1c_jet_sort` and `l1c_energy_sums` at gate level, and again with `l1c_cluster` and both `l1c_merge_sort` instances at gate level. The Icarus reset from X passed with the first group at gate level, with every control output known in reset and for 200 cycles after it (build 687 s at 3.7 GB, run 75 s at 1.4 GB). The first group's Verilator build ran with line counters, as `make gls` then did: its front end took 47 minutes at about 6 GB and its compile ran one job at a time, so the compile was finished by hand with more jobs after the Verilator process had been stopped, and the test was run by hand on the binary it left (12 s, 0.2 GB). The second group's build took 32 minutes at 6.2 GB without line counters (`COVERAGE=`), and its test 18 s at 0.1 GB, run by hand on the binary because the script had been stopped. `make gls` now builds without line counters and with four compile jobs (`GLS_BUILD_JOBS`). `l1c_tower_cal`, `l1c_pileup`, `l1c_jet_finder` and `l1c_window` have not passed a gate-level run. Their builds were made again with `make gls COVERAGE=`, the first three in one group and the window alone, beside layouts and a CI run, and the kernel ended both Verilator front ends when memory ran out: the group's at 8.4 GB after 175 minutes, most of them held while memory was short, and the window's first build at 4.7 GB. The window's second build was still in its front end when this list was written. Each of these builds needs most of the machine's memory, beside one layout at most. |
 | Halo sites of the window are undefined | The window does not clear the rows outside the crossing, so the sites of halo rows (chip rows 0 to 3 and 22 to 25) carry sums and maxima over towers of the beats before and after the crossing. The jet finder and the cluster finder read core sites only, and the window's unit testbench and checker check core sites only. |
-| The window's full-size synthesis predates its current parts | The figures of Synthesis are from the window before it was regrouped into register-bounded parts, took the quadrant and the η side through the configuration interface and dropped the clearing of rows outside the crossing. The window has not been synthesized at full size since, and neither has the linked top. The regrouping moves no register across a stage, so the fixed latency stays 32 cycles, and at the reduced geometry the whole window went from 63,159 cells (+558 ps) to 61,586 cells (+567 ps). |
+| The synthesis figures predate this commit's RTL | The unit figures of Synthesis and the linked top are from commit ab7c9c0. Since then the window was regrouped into register-bounded parts (synthesized again at full size, see Synthesis), the calibration was split into column groups, the readout into a ring and an events part, the framer's result stores dropped a parameter, the control unit took over the busy of a disabled readout, and the shared constants moved into `rtl/l1c_pkg.sv`, which every unit's synthesis hashes. None of these changes adds a stage or moves a register across one, so the fixed latency stays 32 cycles, but only the window has been synthesized at full size since, and the linked top has not been timed. The calibration's read data now leaves through an OR of 16 group registers at full size, a path that no full-size synthesis has timed yet. |
 | The reduced build differs in its registers | The lane and crossing fields of `SPY_ADDR` take the widths of the reduced build (3 and 4 bits), and the reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8), so that build does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
 | The sink service proof is bounded | `dv/formal/readout_serve.sby` is a bounded proof of 50 cycles. The other eight proofs are unbounded. |
 | The lane alignment proof's skew properties have no simulation form | They rest on the proof's lane model (offsets, lock and mask held, orbits at least 160 cycles apart). In simulation the checker tests the window membership, the 16 quiet cycles before the window and the start of the first aligned crossing instead. |
@@ -419,3 +425,6 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. CI was not measured on a 2-core machine. |
 | Rate results never saturate in a test | A 32-bit result cannot fill within one interval of at most 65,535 orbits, so only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
 | The testbench's own HT evaluation uses the frame's twelve jets | The C model computes HT over all 24 candidates and every sums word is compared with it. The testbench's cross-check of the model is exact only when a crossing has fewer than twelve jets, so it is skipped on the others. |
+| The energy sums interface has unnamed widths | `l1c_sums_if` declares its word as `logic [3:0][31:0]`, without named widths from the package. |
+| Busy has no specified edge after an enable, a resync, a BC0 or a phase relearn | The Busy and drops section gives exact edges for the levels and the ring lifetime, but not for the edge at which busy falls once readout is enabled, a resync has ended, the first BC0 has come or the phase has been learned again. The testbench compares `busy_o` with the model only after no such cause has held busy for 20 edges. |
+| Two guards are exercised by no test | The framer reads a store miss as zero words and the energy sums skip a crossing whose first core beat came before reset ended. Neither happens in the block, whose one reset restarts every unit together, so no test reaches them (the line counters do not count the framer's conditional expression). |
