@@ -209,31 +209,26 @@ report or section, an unparsed line, any violation, or a layout whose constraint
 | l1c_jet_finder | Reduced geometry (4 core columns, 4 jet slots), 14,677 cells after synthesis against 86,894 at full size | 15,448 | 2,050 | +464 | +41 | +1312 | +28 | 0 | routed | 55749c4 | `make pnr DESIGN=l1c_jet_finder GEOMETRY=reduced` |
 | l1c_energy_sums | Reduced geometry (4 core columns, 4 jet slots), 16,966 cells after synthesis against 37,099 at full size | 17,021 | 2,468 | +920 | +42 | +1505 | +29 | 0 | routed | 5596a91 | `make pnr DESIGN=l1c_energy_sums GEOMETRY=reduced` |
 | l1c_cluster | Reduced geometry (4 core columns, 4 cluster slots), 17,421 cells after synthesis against 116,005 at full size | 19,668 | 2,407 | +398 | +33 | +1228 | +33 | 0 | routed | d2d39e5 | `make pnr DESIGN=l1c_cluster GEOMETRY=reduced` |
-| l1c_merge_sort | Reduced geometry (4 cluster slots), 20,517 cells after synthesis against 97,496 at full size | 19,958 | 2,818 | +794 | +40 | +1520 | +32 | 0 | routed | not recorded | `make pnr DESIGN=l1c_merge_sort GEOMETRY=reduced` |
+| l1c_merge_sort | Reduced geometry (4 cluster slots), 20,517 cells after synthesis against 97,496 at full size | 20,085 | 2,847 | +805 | +41 | +1577 | +33 | 0 | routed | d2d39e5 | `make pnr DESIGN=l1c_merge_sort GEOMETRY=reduced` |
 | l1c_pileup | Reduced geometry (4 core columns), 30,560 cells after synthesis against 118,614 at full size | 30,405 | 3,821 | +547 | +81 | +1335 | +50 | 0 | routed | 55749c4 | `make pnr DESIGN=l1c_pileup GEOMETRY=reduced` |
 | l1c_window_row, part of l1c_window | Reduced geometry (4 core columns), row stage, one of three instances, 6,207 cells after synthesis | 7,085 | 1,067 | +471 | +45 | +1584 | +32 | 0 | routed | 43b0ac5 | `make pnr DESIGN=l1c_window_row GEOMETRY=reduced` |
+| l1c_window_sum9, part of l1c_window | Reduced geometry (4 core columns), 9 × 9 and 5 × 5 sums with their line buffer rows, 13,345 cells after synthesis | 14,258 | 2,278 | +432 | +41 | +1281 | +24 | 0 | routed | ff33a4a | `make pnr DESIGN=l1c_window_sum9 GEOMETRY=reduced` |
 | l1c_window_max9, part of l1c_window | Reduced geometry (4 core columns), 9 × 9 maxima and row classes with their line buffer rows, 13,983 cells after synthesis | 14,855 | 2,128 | +50 | +41 | +1103 | +24 | 0 | routed | ff33a4a | `make pnr DESIGN=l1c_window_max9 GEOMETRY=reduced` |
 
 l1c_tower_cal is laid out in parts: l1c_tower_cal_columns (FirstColumn 0), l1c_tower_cal_columns (FirstColumn 2), l1c_tower_cal_columns (FirstColumn 4), l1c_tower_cal_columns (FirstColumn 6). None has a layout yet.
 
-l1c_window is laid out in parts: l1c_window_row, l1c_window_sum9, l1c_window_max9, l1c_window_sum3, l1c_window_max3. The row stage and the 9 × 9 maxima have a layout.
+l1c_window is laid out in parts: l1c_window_row, l1c_window_sum9, l1c_window_max9, l1c_window_sum3, l1c_window_max3. The row stage, the 9 × 9 sums and the 9 × 9 maxima have a layout.
 
 Each row names the commit whose checkout was laid out. The layouts are kept in the build folder
 of the machine that made them, so `make pnr-table` reads only those made on the machine it runs
 on, and a row of another machine is copied here from its table. The unit's RTL, the SDC and the
 unit's floorplan settings are those of this README's commit for every row, except that later
 changes moved shared constants into `rtl/l1c_pkg.sv`, which leaves every netlist's logic as it
-was, and except two rows. The control unit gained one register after its layout, which now sets
-busy for a disabled readout in place of the readout, and the merge sorter's row is older (see
-below). The jet sorter and the energy sums were resumed from global routing of the same netlists
+was, and except the control unit, which gained one register after its layout that now sets busy
+for a disabled readout in place of the readout. The jet sorter and the energy sums were resumed from global routing of the same netlists
 and constraints at commit 5596a91.
 
-The merge sorter's row comes from a layout made before the last change to
-`syn/constraints.sdc`, which now skips output ports when it looks for an input's first register.
-That change gives the same constraints to a unit whose inputs reach no output port without a
-register, which holds for the merge sorter, but its commit was not recorded, and `make pnr-table`
-compares the constraints byte for byte. The units and parts without a row are listed in Known
-issues.
+The units and parts without a row are listed in Known issues.
 
 The flow took 54 minutes and 3.1 GB for the control unit, 59 minutes and 5.6 GB for the spy,
 87 minutes and 5.1 GB for the jet finder and 124 minutes and 9.0 GB for the pileup unit, and,
@@ -241,8 +236,8 @@ resumed from global routing, 52 minutes and 3.8 GB for the jet sorter and 70 min
 for the energy sums, with four to six layouts, two gate-level builds and test builds side by side
 on this 8-core machine. The cluster finder took 62 minutes and 7.5 GB and the 9 × 9 maxima of the
 window 67 minutes and 5.9 GB, beside syntheses, another layout, a gate-level build and test
-builds. Detailed routing took most of the time. The merge sorter took 124 minutes and 7.2 GB in
-its earlier layout, and the row stage 78 minutes and 4.5 GB.
+builds. The merge sorter took 64 minutes and 7.9 GB and the 9 × 9 sums 23 minutes and 5.9 GB,
+beside the same. Detailed routing took most of the time. The row stage took 78 minutes and 4.5 GB.
 
 Every data input except the reset is timed from the clock at the first register it feeds, because
 its driver (a register in a neighbouring unit or next to the block) sits on the same clock tree.
@@ -414,7 +409,7 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 
 | Issue | Reason |
 |---|---|
-| Units without a layout of this release | `make pnr-table` fails on this machine. It reads clean layouts of this release for the control unit, the spy, the jet sorter, the jet finder, the energy sums, the pileup unit and the window's row stage. The link receiver changed after its clean layout, and its layout of this release was still in detailed routing when this list was written, with 5,352 violations after the first iteration and 559 after the third. The cluster finder and the merge sorter were laid out clean under the constraints before the SDC's last change (see Layout), but those layouts are not on this machine and have not been made again. The readout failed three layouts as a whole unit (hold in clock tree synthesis, then global-routing overflow around the ring's read data, then a placement congestion of 1.08 in the top 0.5% of routing tiles at the macros' pin edges) and is now laid out in two parts (see Readout in parts). The ring part (6,164 cells and 12 macros, a core of 375 by 206 µm) has no layout after three attempts. The first two failed in detailed placement (see Readout in parts). The third passed placement, clock tree synthesis and global routing with no overflow, +778 ps of setup slack and no hold violation after global routing (the hold repair added 1,219 buffers in clock tree synthesis and 2,105 after global routing, most of them on the macros' write data pins), but its detailed router ran out of memory in its first iteration. Its memory grew from 1.4 GB at the start to 6.7 GB at 10% and 11.4 GB at 20% of that iteration, and the kernel ended it at 12.1 GB. Resumed from global routing under a 9.5 GB limit with two threads, and under a 7 GB limit with one, it reached 6.8 and 6.7 GB at 10% and stopped at its limit, so the growth does not depend on the thread count. Run by hand without the flow's maze log, it reached 6.4 GB at 10% as well. At that rate the first iteration needs about 55 GB, more than this machine has. The window's line buffer, whose router held 14.2 GB at 10% of its first iteration, shows the same growth, so finding what the router keeps for each routed region is the next step. The events part has no layout, and its floorplan has not been tried. The framer has no layout after three attempts. The best, at 30% utilization and a density of 0.50, finished global routing with no overflow and +565 ps at WC, but detailed routing left 6,747 violations after its first iteration (2,994 of them M2 end-of-line keep-out, 1,183 M2 rechecks) and about 5,000 during its second, at 12.2 GB. Utilization is not the cure, and cell padding or another pin-access setting is the next step. The calibration has no layout. Two attempts were made at the whole unit (45,931 cells). Placement, clock tree synthesis and global routing finished with no overflow and +631 ps at WC after global routing. Detailed routing left 17,255 violations after its first iteration, at a peak of 15.8 GB, and was stopped in its second iteration to free memory for the synthesis of this release (the first attempt was stopped in its first iteration at 5.1 GB). The calibration is now split into four register-bounded column groups of 11,664 to 11,809 cells (see Calibration in parts), none of which has a layout yet. The full-size figures of Synthesis are from the calibration before the split, which has not been synthesized at full size since. The window's shared stage has no layout after two attempts. In the second, detailed routing was down to 2 M5 metal-spacing violations (the clock net against `run_max_o`) by its sixth iteration and kept them for 40 more, at 9.2 GB, and was stopped. Its worst setup slack after global routing is −276 ps at WC, on paths that crossed the part without a register and so carried both the input and the output delay of the part's ports. The window's line buffer has no layout after one attempt. Its detailed routing held 14.2 GB after 25 minutes, at 10% of its first iteration with no violation reported so far, and was stopped so that the gate-level builds could run. Its die is sized by its 7,468 port bits at 3% utilization, and its router took three times the 4.5 GB of the row stage, whose die is at 15%. The centre rows carry about as many port bits at the same utilization, and none has a layout: the first attempt at centre row 2 was stopped in clock tree synthesis together with the line buffer. The shared stage, the line buffer and the centre rows have since been regrouped into four register-bounded parts with dies at 35% and 10% utilization (see Window in parts), none of which has a layout yet. |
+| Units without a layout | `make pnr-table` fails, because it reads only the layouts made on the machine where it runs and no machine has held all of them. The link receiver changed after its clean layout, and its layout of the current RTL was still in detailed routing, with 559 violations after its third iteration, when the machine that ran it was replaced. It was not made again. The readout failed three layouts as a whole unit (hold in clock tree synthesis, then global-routing overflow around the ring's read data, then a placement congestion of 1.08 in the top 0.5% of routing tiles at the macros' pin edges) and is now laid out in two parts (see Readout in parts). The ring part (6,164 cells and 12 macros, a core of 375 by 206 µm) has no layout after three attempts. The first two failed in detailed placement (see Readout in parts). The third passed placement, clock tree synthesis and global routing with no overflow, +778 ps of setup slack and no hold violation after global routing (the hold repair added 1,219 buffers in clock tree synthesis and 2,105 after global routing, most of them on the macros' write data pins), but its detailed router ran out of memory in its first iteration. Its memory grew from 1.4 GB at the start to 6.7 GB at 10% and 11.4 GB at 20% of that iteration, and the kernel ended it at 12.1 GB. Resumed from global routing under a 9.5 GB limit with two threads, and under a 7 GB limit with one, it reached 6.8 and 6.7 GB at 10% and stopped at its limit, so the growth does not depend on the thread count. Run by hand without the flow's maze log, it reached 6.4 GB at 10% as well. At that rate the first iteration needs about 55 GB, more than this machine has. The window's line buffer, whose router held 14.2 GB at 10% of its first iteration, shows the same growth, so finding what the router keeps for each routed region is the next step. The events part has no layout, and its floorplan has not been tried. The framer has no layout after three attempts. The best, at 30% utilization and a density of 0.50, finished global routing with no overflow and +565 ps at WC, but detailed routing left 6,747 violations after its first iteration (2,994 of them M2 end-of-line keep-out, 1,183 M2 rechecks) and about 5,000 during its second, at 12.2 GB. Utilization is not the cure. Cell padding and pins on adjacent tracks, the next steps, have not been tried. The calibration has no layout. Two attempts were made at the whole unit (45,931 cells). Placement, clock tree synthesis and global routing finished with no overflow and +631 ps at WC after global routing. Detailed routing left 17,255 violations after its first iteration, at a peak of 15.8 GB, and was stopped in its second iteration to free memory for the synthesis of this release (the first attempt was stopped in its first iteration at 5.1 GB). The calibration is now split into four register-bounded column groups of 11,664 to 11,809 cells (see Calibration in parts), none of which has a layout yet. The window's shared stage has no layout after two attempts. In the second, detailed routing was down to 2 M5 metal-spacing violations (the clock net against `run_max_o`) by its sixth iteration and kept them for 40 more, at 9.2 GB, and was stopped. Its worst setup slack after global routing is −276 ps at WC, on paths that crossed the part without a register and so carried both the input and the output delay of the part's ports. The window's line buffer has no layout after one attempt. Its detailed routing held 14.2 GB after 25 minutes, at 10% of its first iteration with no violation reported so far, and was stopped so that the gate-level builds could run. Its die is sized by its 7,468 port bits at 3% utilization, and its router took three times the 4.5 GB of the row stage, whose die is at 15%. The centre rows carry about as many port bits at the same utilization, and none has a layout: the first attempt at centre row 2 was stopped in clock tree synthesis together with the line buffer. The shared stage, the line buffer and the centre rows have since been regrouped into four register-bounded parts with dies at 35% and 10% utilization (see Window in parts). The 9 × 9 sums and the 9 × 9 maxima have clean layouts (see Layout), and the 3 × 3 parts have none yet. |
 | Gate-level runs cover part of the units | The linked top has 1,418,476 cells, more than one Verilator build takes on this machine, so `make gls` is run with the units outside each group named in `GLS_RTL_UNITS`, which takes them from the elaborated RTL. On the netlists of this release (the `make synth` run of Synthesis), `jet_single` passed in Verilator (613 crossings, latency 32, every frame and event compared with the C model) with `l1c_ctrl`, `l1c_spy`, `l1c_out_framer`, `l1c_readout`, `l1c_link_rx`, `l1c_jet_sort` and `l1c_energy_sums` at gate level, and again with `l1c_cluster` and both `l1c_merge_sort` instances at gate level. The Icarus reset from X passed with the first group at gate level, with every control output known in reset and for 200 cycles after it (build 687 s at 3.7 GB, run 75 s at 1.4 GB). The first group's Verilator build ran with line counters, as `make gls` then did: its front end took 47 minutes at about 6 GB and its compile ran one job at a time, so the compile was finished by hand with more jobs after the Verilator process had been stopped, and the test was run by hand on the binary it left (12 s, 0.2 GB). The second group's build took 32 minutes at 6.2 GB without line counters (`COVERAGE=`), and its test 18 s at 0.1 GB, run by hand on the binary because the script had been stopped. `make gls` now builds without line counters and with four compile jobs (`GLS_BUILD_JOBS`). `l1c_tower_cal`, `l1c_pileup`, `l1c_jet_finder` and `l1c_window` have not passed a gate-level run. Their builds were made again with `make gls COVERAGE=`, the first three in one group and the window alone, beside layouts and a CI run, and the kernel ended both Verilator front ends when memory ran out: the group's at 8.4 GB after 175 minutes, most of them held while memory was short, and the window's first build at 4.7 GB. The window's second build was still in its front end when this list was written. Each of these builds needs most of the machine's memory, beside one layout at most. |
 | Halo sites of the window are undefined | The window does not clear the rows outside the crossing, so the sites of halo rows (chip rows 0 to 3 and 22 to 25) carry sums and maxima over towers of the beats before and after the crossing. The jet finder and the cluster finder read core sites only, and the window's unit testbench and checker check core sites only. |
 | The synthesis figures predate this commit's RTL | The unit figures of Synthesis and the linked top are from commit ab7c9c0. Since then the window was regrouped into register-bounded parts (synthesized again at full size, see Synthesis), the calibration was split into column groups, the readout into a ring and an events part, the framer's result stores dropped a parameter, the control unit took over the busy of a disabled readout, and the shared constants moved into `rtl/l1c_pkg.sv`, which every unit's synthesis hashes. None of these changes adds a stage or moves a register across one, so the fixed latency stays 32 cycles, but only the window has been synthesized at full size since, and the linked top has not been timed. The calibration's read data now leaves through an OR of 16 group registers at full size, a path that no full-size synthesis has timed yet. |
