@@ -66,6 +66,8 @@ package l1c_pkg;
   localparam int unsigned CalWidth = 16;
   localparam int unsigned CalFraction = 7;
   localparam int unsigned TowerSumWidth = 17;
+  localparam int unsigned SumWords = 4;
+  localparam int unsigned SumWidth = 32;
   localparam int unsigned Sum3Width = 21;
   localparam int unsigned Sum5Width = 22;
   localparam int unsigned Sum9Width = 24;

@@ -2,10 +2,7 @@
 
 module l1c_energy_sums_checker
   import l1c_pkg::*;
-#(
-    localparam int unsigned SumWords = 4,
-    localparam int unsigned SumWidth = 32
-) (
+(
     input logic                                     clk_i,
     input logic                                     rst_ni,
     input logic                                     store_write_i,

@@ -5,7 +5,7 @@ interface l1c_sums_if;
 
   logic valid;
   serial_t serial;
-  logic [3:0][31:0] word;
+  logic [SumWords-1:0][SumWidth-1:0] word;
 
   modport source(output valid, output serial, output word);
   modport sink(input valid, input serial, input word);

@@ -19,8 +19,6 @@ module l1c_out_framer
 
   localparam int unsigned TagDelay = FramerSlot - 1;
   localparam int unsigned CrcWidth = 32;
-  localparam int unsigned SumWords = 4;
-  localparam int unsigned SumWidth = 32;
   localparam int unsigned ObjectWords = ObjectsPerClass / 2;
   localparam int unsigned ObjectBits = ObjectsPerClass * ObjectWidth;
   localparam int unsigned SumsBits = SumWords * SumWidth;

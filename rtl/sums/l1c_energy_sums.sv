@@ -27,8 +27,6 @@ module l1c_energy_sums
   localparam int unsigned Sin = 1;
 
   // Sum word
-  localparam int unsigned SumWords = 4;
-  localparam int unsigned SumWidth = 32;
   localparam int unsigned SumValueWidth = 24;
   localparam int unsigned WordEt = 0;
   localparam int unsigned WordHt = 1;
