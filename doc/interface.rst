@@ -453,10 +453,12 @@ The local crossing counter, the orbit counter, ``STATUS.fc_phase_error`` and
 ports.
 
 An L1 accept is refused, and counted in ``CNT_REFUSED``, before the first BC0, during a phase
-error, during a resync and while readout is disabled. A refused accept does not advance the
-event number. Counter reset clears the orbit counter and the event number. A counter reset by
-``CONTROL.counter_reset`` clears them like a counter write, after the accepts and BC0 strobes of
-every strobe up to the edge at which its ``pready_o`` is sampled.
+error, during a resync and while readout is disabled. Readout is disabled for a strobe sampled at
+``f`` when ``CONTROL.readout_enable`` is clear as it stands after edge ``f + 1``, so a write whose
+``pready_o`` is sampled at ``W`` applies to strobes sampled at ``W − 1`` and later. A refused
+accept does not advance the event number. Counter reset clears the orbit counter and the event
+number. A counter reset by ``CONTROL.counter_reset`` clears them like a counter write, after the
+accepts and BC0 strobes of every strobe up to the edge at which its ``pready_o`` is sampled.
 
 .. list-table:: Fast-command corner cases
    :header-rows: 1
@@ -964,15 +966,55 @@ Busy is also set from the ring lifetime, by every pending event whose window is 
 whatever its place in the queue. An event whose ring held a record at its accept, with accept
 ``A``, first serial ``f`` and copy edge ``G``, sets ``busy_o`` at every edge ``e`` from the later
 of ``A + 14`` and the fourth edge after the latest record reaches serial ``f + 384``, through
-``G + 3``. The ring lifetime sets busy at no other edge. Busy is also set in reset, during a
-resync, while readout is disabled, during a fast-command phase error and until the first BC0
-after reset or a phase relearn.
+``G + 3``. The ring lifetime sets busy at no other edge.
+
+The control unit sets busy for five more causes. ``busy_o`` is set at edge ``e`` exactly when
+at least one of them, the pending levels or the ring lifetime sets it at ``e``, each at its own
+edges. A ``STATUS`` flag is taken as it stands after an edge, which is the value that a read with
+that setup edge returns (see APB access). ``CONTROL.readout_enable`` is taken as it stands after
+an edge, which includes a write whose ``pready_o`` is sampled at that edge.
+
+.. list-table:: Busy from the control unit
+   :header-rows: 1
+
+   * - Cause
+     - ``busy_o`` is set at edge ``e`` when
+   * - reset
+     - ``rst_ni`` is sampled low at ``e − 1``
+   * - readout disabled
+     - ``CONTROL.readout_enable`` is clear after edge ``e − 2`` or after edge ``e − 3``
+   * - resync
+     - ``STATUS.resync_active`` is set after edge ``e − 3``
+   * - fast-command phase error
+     - ``STATUS.fc_phase_error`` is set after edge ``e − 3``
+   * - wait for the first BC0 after reset or a phase relearn
+     - ``STATUS.bc0_seen`` is clear after edge ``e − 3``
+
+Readout is disabled in reset and stays disabled until you enable it, so busy stays set from reset
+until the later of your enabling write and the first BC0. A write whose ``pready_o`` is sampled at
+``W`` and which clears ``CONTROL.readout_enable`` sets ``busy_o`` from ``W + 2``. A write at
+``W`` that sets it holds ``busy_o`` through ``W + 2``, so the earliest edge at which busy is low
+is ``W + 3``. A resync started at ``s`` sets ``busy_o`` from ``s + 3`` through the second edge
+after its end (see Reset and resync). Busy after reset does not wait for the receiver to align.
+
+A strobe sampled at ``f`` that is ignored for its phase sets ``busy_o`` from ``f + 3``. The
+strobe sampled at ``f′`` that clears ``STATUS.fc_phase_error`` ends this cause, which then holds
+``busy_o`` through ``f′ + 2``. When that strobe relearns the phase and carries no BC0, it also
+clears ``STATUS.bc0_seen`` at ``f′``, so busy stays set without a gap until the first BC0. A
+relearning strobe that carries BC0 leaves ``STATUS.bc0_seen`` set. A relearn without a phase
+error (``FC_CONFIG.relearn`` of 0 or 1) sets ``busy_o`` from ``f′ + 3`` in the same way. A BC0
+strobe sampled at ``b`` that sets ``STATUS.bc0_seen`` ends the wait, which then holds ``busy_o``
+through ``b + 2``, so ``busy_o`` can be low from ``b + 3``.
+
+Busy is a request to the trigger system and comes later than the refusal of accepts. An accept
+whose strobe is sampled at ``f`` is refused, for instance, when a resync has started at ``f`` or
+earlier, although ``busy_o`` rises only at ``f + 3``.
 
 An accept is dropped when the descriptor queue is full at the third edge after its strobe, which
 is when 32 kept events before it have not started their copies by the second edge after its
 strobe (their ``P`` is ``A + 3`` or later). The drop is counted in ``CNT_DROPPED`` at ``A + 3``,
 and its event number is used up, so the loss shows in the event stream. Every accept that arrives
-while busy is low yields exactly one event, in order.
+while busy is low and is not refused (see Fast commands) yields exactly one event, in order.
 
 The readout target is judged with this L1 accept model: bursts of eight accepts spaced by the
 window length in crossings, burst starts drawn from a Poisson process with a mean spacing of
