@@ -58,7 +58,6 @@ module l1c_ctrl
   logic                                 phase_error;
   crossing_t                            crossing_next;
   logic          [ OrbitCountWidth-1:0] orbit_next;
-  logic                                 bc0_seen;
   logic                                 bc0_seen_next;
   logic                                 resync_active;
   logic                                 realign;
@@ -181,7 +180,6 @@ module l1c_ctrl
       .drained_i              (fc.drained),
       .crossing_next_o        (crossing_next),
       .orbit_next_o           (orbit_next),
-      .bc0_seen_o             (bc0_seen),
       .bc0_seen_next_o        (bc0_seen_next),
       .resync_active_o        (resync_active),
       .realign_o              (realign),
@@ -222,14 +220,16 @@ module l1c_ctrl
   assign local_rdata = regs_rdata | rate_rdata;
 
   // Raise busy in reset and whenever accepts cannot be served. Busy rises one edge after the
-  // readout is disabled and falls two edges after it is enabled.
+  // readout is disabled and falls two edges after it is enabled. The wait for the first BC0
+  // follows the flag ahead of its register, so that a relearn, which clears the flag, holds busy
+  // without a gap in the cycle the phase error ends.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       enabled_q <= 1'b0;
       busy_q    <= 1'b1;
     end else begin
       enabled_q <= readout_enable;
-      busy_q <= resync_active || !readout_enable || !enabled_q || phase_error || !bc0_seen ||
+      busy_q <= resync_active || !readout_enable || !enabled_q || phase_error || !bc0_seen_next ||
           fc.busy;
     end
   end

@@ -18,7 +18,6 @@ module l1c_timebase
     input  logic                            drained_i,
     output crossing_t                       crossing_next_o,
     output logic      [OrbitCountWidth-1:0] orbit_next_o,
-    output logic                            bc0_seen_o,
     output logic                            bc0_seen_next_o,
     output logic                            resync_active_o,
     output logic                            realign_o,
@@ -148,7 +147,6 @@ module l1c_timebase
 
   assign crossing_next_o = crossing_next;
   assign orbit_next_o = orbit_next;
-  assign bc0_seen_o = bc0_seen_q;
   assign bc0_seen_next_o = bc0_seen_next;
   assign resync_active_o = resync_active_q;
   assign realign_o = realign_q;
