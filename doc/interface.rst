@@ -990,11 +990,11 @@ an edge, which includes a write whose ``pready_o`` is sampled at that edge.
    * - wait for the first BC0 after reset or a phase relearn
      - ``STATUS.bc0_seen`` is clear after edge ``e − 3``
 
-Readout is disabled in reset and stays disabled until you enable it, so busy stays set from reset
-until the later of your enabling write and the first BC0. A write whose ``pready_o`` is sampled at
-``W`` and which clears ``CONTROL.readout_enable`` sets ``busy_o`` from ``W + 2``. A write at
-``W`` that sets it holds ``busy_o`` through ``W + 2``, so the earliest edge at which busy is low
-is ``W + 3``. A resync started at ``s`` sets ``busy_o`` from ``s + 3`` through the second edge
+Readout is disabled in reset and stays disabled until you enable it, so after reset ``busy_o``
+stays set at least through the later of ``W + 2`` of your enabling write and ``b + 2`` of the
+first BC0, both given below. A write whose ``pready_o`` is sampled at ``W`` and which clears
+``CONTROL.readout_enable`` sets ``busy_o`` from ``W + 2``. A write at ``W`` that sets it holds
+``busy_o`` through ``W + 2``, so the earliest edge at which busy is low is ``W + 3``. A resync started at ``s`` sets ``busy_o`` from ``s + 3`` through the second edge
 after its end (see Reset and resync). Busy after reset does not wait for the receiver to align.
 
 A strobe sampled at ``f`` that is ignored for its phase sets ``busy_o`` from ``f + 3``. The
