@@ -363,8 +363,8 @@ that the model dropped.
 The model also counts the pending events for the busy levels. An event is pending from the third
 edge after its accept up to the edge before the one at which its last beat is taken, and a
 dropped accept is never pending. The model keeps the ``BUSY_LEVELS`` hysteresis state of every
-edge, and ``busy_o`` at edge ``e`` must show the state of edge ``e − 2`` whenever no other cause
-sets busy. The testbench compares the two on every such edge in ``readout_busy_levels``.
+edge, and ``busy_o`` at edge ``e`` shows the state of edge ``e − 2``. ``readout_busy_levels``
+also counts the edges it checked at each level case.
 
 A crossing record is the latest in the ring from the edge at which word 9 of its frame is sent,
 as the Latency ring section gives, and an accept at that edge sees it. The model judges the form
@@ -394,9 +394,42 @@ The model also gives the part of busy that the ring lifetime sets, for every kep
 ring held a record at its accept and whatever its place in the queue. Such an event sets
 ``busy_o`` from the later of the fourteenth edge after its strobe and the fourth edge after the
 record that puts its first crossing 384 serials behind is written, through the third edge after
-its copy edge. The answer is exact, so the testbench requires ``busy_o`` to be set on every edge
-at which the model sets it, and clear on every edge at which neither the ring lifetime nor the
-pending events set it and no other cause of busy has held for 20 edges.
+its copy edge.
+
+The model predicts ``busy_o`` on every edge from the release of reset as the OR of every cause
+at its own edges, as the Busy and drops section gives them. Besides the levels and the ring
+lifetime, it keeps for each cause of the control unit the spans of edges over which the cause
+holds, taken as the state stands after each edge:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Cause held after edge ``x``
+     - ``busy_o`` set from
+     - ``busy_o`` set through
+   * - reset (``rst_ni`` low)
+     - ``x + 1``
+     - ``x + 1``, so ``R0``
+   * - ``CONTROL.readout_enable`` clear
+     - ``x + 2``
+     - ``x + 3``
+   * - ``STATUS.resync_active`` set
+     - ``x + 3``
+     - ``x + 3``
+   * - ``STATUS.fc_phase_error`` set
+     - ``x + 3``
+     - ``x + 3``
+   * - ``STATUS.bc0_seen`` clear
+     - ``x + 3``
+     - ``x + 3``
+
+The testbench calls the model once on every edge, after every other report and read of that
+edge, because the model takes the causes as they stand at the end of the edge. The model then
+judges the end of a resync at that edge, leaving out its accepts, as a ``STATUS`` read does.
+The answer is a set of bits, one per cause, and the testbench requires ``busy_o`` to be set
+exactly when one of them is set, in every top-level test. Busy in reset is checked apart from
+the model, because the model starts at ``R0``.
 
 On request the model fills word 9 of lanes 16 to 23, which would carry row 26, with a non-zero
 pattern. The header CRC covers it and the towers of row 26 still read as zero.

@@ -362,16 +362,15 @@ Corner cases
        fill the derandomizer behind a stalled sink, a 17th waits with its window about 130
        serials behind, ``L1A_LATENCY`` is raised to 300 with readout disabled, and an 18th accept
        comes whose window reaches 384 serials behind while the 17th is still short of it. The
-       sink is released 150 crossings after that accept. ``busy_o`` must equal the ring lifetime
-       or the pending events on every edge that no other cause of busy has held for 20 edges, so
-       it must stay clear until the younger window crosses and rise at the fourth edge after that
-       record
+       sink is released 150 crossings after that accept. ``busy_o`` must equal the model on
+       every edge, so it must stay clear until the younger window crosses and rise at the fourth
+       edge after that record
      - ``pending_busy_younger``
      - ``busy_rise_at_younger_window``
    * - Accepts whose window is 512 or more serials behind: BC0 comes 600 crossings after the
        lanes' crossing zero, one accept reaches an idle readout, then 17 come on consecutive
        crossings into a sink stalled for 100 crossings after the last. Each is taken, copied in
-       its turn and sent without data, and ``busy_o`` must equal the model on every quiet edge.
+       its turn and sent without data, and ``busy_o`` must equal the model on every edge.
        The first must show busy clear at ``A + 13``, set at ``A + 14`` and ``G + 3`` and clear at
        ``G + 4``, and the last, copied after the release, set at ``G + 3`` and clear at ``G + 4``
      - ``pending_old_accept``
@@ -406,6 +405,15 @@ Corner cases
        an accept often shares its word with BC0
      - ``readout_orbit16``
      - ``fc_two_commands_in_one_word``
+   * - Busy from every cause at its own edges: readout disabled and enabled 20 times, each
+       write one edge later against the strobe phase than the one before and held 5 to 17 edges,
+       a fast-command resync and a ``CONTROL.resync``, a four-strobe phase glitch cleared by
+       strobes back on the phase, and a phase change relearned without BC0, on an orbit of 1,000
+       crossings. ``busy_o`` must equal the model's OR of every cause on every edge from the
+       release of reset, in this and in every other top-level test
+     - ``busy_causes``
+     - ``busy_fall_after_resync``, ``busy_fall_after_readout_enable``,
+       ``busy_fall_after_phase_error``, ``busy_fall_after_first_bc0``
    * - Busy at programmed levels (high 6, low 3): raised at the high level, held inside the band,
        released at the low level
      - ``readout_busy_levels``. The model follows the pending events, and the testbench compares

@@ -286,6 +286,19 @@ int l1c_model_busy_ring_younger(void);
  * phase error, no BC0 yet, the ring lifetime) are not included. */
 int l1c_model_busy_level(long long edge);
 
+/* busy_o expected at edge, as the bits of its causes: 1 the levels, 2 the
+ * ring lifetime, 4 reset, 8 a resync, 16 readout disabled, 32 a fast-command
+ * phase error, 64 no BC0 since reset or a phase relearn. Call it once on
+ * every edge from R0, after every other report and read of the edge. */
+#define L1C_MODEL_BUSY_LEVEL 1
+#define L1C_MODEL_BUSY_RING 2
+#define L1C_MODEL_BUSY_RESET 4
+#define L1C_MODEL_BUSY_RESYNC 8
+#define L1C_MODEL_BUSY_DISABLED 16
+#define L1C_MODEL_BUSY_PHASE 32
+#define L1C_MODEL_BUSY_NO_BC0 64
+int l1c_model_busy(long long edge);
+
 /* Accepted events whose last beat has not been fetched. */
 int l1c_model_pending(void);
 

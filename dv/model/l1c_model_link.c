@@ -1,4 +1,5 @@
 /* Lanes, read schedule, frames and readout */
+#include <limits.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -18,6 +19,20 @@
 #define RECORD_WORD9 9
 #define ACCEPT_RECORD 2
 #define BUSY_BEHIND 384
+
+/* Other causes of busy, in the bit order of l1c_model_busy after the levels and the ring */
+enum { CAUSE_RESET, CAUSE_RESYNC, CAUSE_DISABLED, CAUSE_PHASE, CAUSE_NO_BC0, BUSY_CAUSES };
+#define CAUSE_SPANS 4
+#define CAUSE_BEFORE_RESET 1000
+
+/* Edges from the first edge a cause holds to the rise of busy_o, and from its last edge to the
+ * last edge of busy_o. A cleared readout_enable shows at e - 2 and e - 3, the STATUS flags at
+ * e - 3 and reset at e - 1. */
+static const int cause_rise[BUSY_CAUSES] = {1, 3, 2, 3, 3};
+static const int cause_fall[BUSY_CAUSES] = {1, 3, 3, 3, 3};
+
+static void cause_clear(void);
+static void cause_note(int c, int held, long long edge);
 #define DERANDOMIZER 16
 #define DESCRIPTORS 32
 #define COPY_AFTER_ACCEPT 13
@@ -162,6 +177,10 @@ static struct {
   /* pending count of the Busy and drops section, from the third edge after the accept up to the
    * edge before the last beat, and its hysteresis state at the last two edges */
   int level_count, level_state, level_before;
+
+  /* spans of the other causes of busy, first and last edge held, last -1 while held */
+  long long cause_from[BUSY_CAUSES][CAUSE_SPANS], cause_to[BUSY_CAUSES][CAUSE_SPANS];
+  int cause_latest[BUSY_CAUSES], cause_open[BUSY_CAUSES];
 
   /* STATUS: link status of the last crossing that left the receiver, and the resync */
   int status_aligned, status_realign;
@@ -928,6 +947,13 @@ void l1c_model_reset(long long edge_r0) {
   m.last_copy_edge = edge_r0 - 100;
   m.pending = 0;
   m.level_count = m.level_state = m.level_before = 0;
+
+  /* Reset, the disabled readout and the missing BC0 hold from before the release */
+  cause_clear();
+  cause_note(CAUSE_RESET, 1, edge_r0 - CAUSE_BEFORE_RESET);
+  cause_note(CAUSE_RESET, 0, edge_r0);
+  cause_note(CAUSE_DISABLED, 1, edge_r0 - CAUSE_BEFORE_RESET);
+  cause_note(CAUSE_NO_BC0, 1, edge_r0 - CAUSE_BEFORE_RESET);
   m.status_aligned = m.status_realign = 0;
   m.resync_active = m.resync_saw_unaligned = 0;
   m.accept_edge = -1;
@@ -1327,6 +1353,56 @@ int l1c_model_busy_level(long long edge) {
 }
 
 int l1c_model_pending(void) { return m.pending; }
+
+/* Spans of the other causes */
+static void cause_clear(void) {
+  for (int c = 0; c < BUSY_CAUSES; c++) {
+    m.cause_open[c] = 0;
+    m.cause_latest[c] = 0;
+    for (int i = 0; i < CAUSE_SPANS; i++) m.cause_from[c][i] = m.cause_to[c][i] = LLONG_MIN / 4;
+  }
+}
+
+static void cause_note(int c, int held, long long edge) {
+  if (held && !m.cause_open[c]) {
+    m.cause_latest[c] = (m.cause_latest[c] + 1) % CAUSE_SPANS;
+    m.cause_from[c][m.cause_latest[c]] = edge;
+    m.cause_to[c][m.cause_latest[c]] = -1;
+    m.cause_open[c] = 1;
+  } else if (!held && m.cause_open[c]) {
+    m.cause_to[c][m.cause_latest[c]] = edge - 1;
+    m.cause_open[c] = 0;
+  }
+}
+
+static int cause_busy(int c, long long edge) {
+  for (int i = 0; i < CAUSE_SPANS; i++) {
+    long long from = m.cause_from[c][i], to = m.cause_to[c][i];
+    if (from == LLONG_MIN / 4) continue;
+    if (edge >= from + cause_rise[c] && (to == -1 || edge <= to + cause_fall[c])) return 1;
+  }
+  return 0;
+}
+
+/* Causes of busy_o at edge, as bits: the levels, the ring lifetime, then the causes in enum
+ * order. Call it once on every edge, after every other report of the edge, because it takes the
+ * state of the causes at the end of the edge. */
+int l1c_model_busy(long long edge) {
+  simulate_to(edge + 1);
+
+  /* judge the end of a resync at this edge, leaving out its accepts */
+  resync_end_step(edge + 1);
+  int resync = m.resync_active && (edge >= m.resync_start || m.cause_open[CAUSE_RESYNC]);
+  cause_note(CAUSE_RESYNC, resync, edge);
+  cause_note(CAUSE_DISABLED, !(m.global[L1C_G_CONTROL] & 1u), edge);
+  cause_note(CAUSE_PHASE, m.fc_phase_error, edge);
+  cause_note(CAUSE_NO_BC0, !m.fc_bc0_seen, edge);
+
+  int bits = l1c_model_busy_level(edge) | l1c_model_busy_ring(edge) << 1;
+  for (int c = 0; c < BUSY_CAUSES; c++)
+    if (cause_busy(c, edge)) bits |= 1 << (2 + c);
+  return bits;
+}
 
 /* A record is written, and is the latest, from the edge at which word 9 of its frame is sent */
 static long long record_edge(const slot_entry *slot) { return slot->edge + RECORD_WORD9; }

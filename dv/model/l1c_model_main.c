@@ -1242,6 +1242,49 @@ static void test_younger_busy(const char *cfg) {
 }
 
 /* Counter width and clearing */
+/* Busy from reset, a disabled readout, the BC0 wait and a phase error, each at its own edges */
+static void test_busy_causes(const char *cfg) {
+  printf("busy causes\n");
+  if (l1c_model_init(cfg, "readout", 11, -1, -1, -1, 0, 0)) {
+    check(0, "init");
+    return;
+  }
+  const long long r0 = 100, bc0 = r0 + 60, enable = r0 + 103, disable = r0 + 201, again = r0 + 205;
+  const long long glitch = r0 + 305, end = r0 + 600;
+  int bits[700], errors = 0;
+  long long cleared = -1;
+  l1c_model_reset(r0);
+  for (long long edge = r0; edge < end; edge++) {
+    l1c_model_advance(edge);
+
+    /* strobes every ten edges, one of them five edges off its phase */
+    long long strobe = edge == glitch ? glitch : (edge - r0) % 10 == 0 && edge > r0 ? edge : -1;
+    if (strobe >= 0) {
+      int was_error = l1c_model_fc_state(&(int){0}, &(long long){0}) >> 1;
+      l1c_model_fc_strobe(edge, l1c_hamming_encode(edge == bc0 ? 1 : 0));
+      int now_error = l1c_model_fc_state(&(int){0}, &(long long){0}) >> 1;
+      if (was_error && !now_error) cleared = edge;
+    }
+
+    /* enable, then disable and enable again four edges later */
+    if (edge == enable || edge == again) errors += l1c_model_apb_write(edge, 0x0008, 1, 0xF);
+    if (edge == disable) errors += l1c_model_apb_write(edge, 0x0008, 0, 0xF);
+    bits[edge - r0] = l1c_model_busy(edge);
+  }
+#define BIT(edge, mask) ((bits[(edge) - r0] & (mask)) != 0)
+  check(!errors, "busy cause writes taken");
+  check(BIT(r0, 4) && !BIT(r0 + 1, 4), "reset holds busy through R0");
+  check(BIT(bc0 + 2, 64) && !BIT(bc0 + 3, 64), "the BC0 wait holds busy through b + 2");
+  check(BIT(enable + 2, 16) && !BIT(enable + 3, 16), "an enabling write holds busy through W + 2");
+  check(!BIT(disable + 1, 16) && BIT(disable + 2, 16), "a disabling write sets busy from W + 2");
+  check(BIT(again + 2, 16) && !BIT(again + 3, 16) && bits[again + 3 - r0] == 0,
+        "busy clear from W + 3 after the second enable");
+  check(!BIT(glitch + 2, 32) && BIT(glitch + 3, 32), "a strobe off its phase sets busy from f + 3");
+  check(cleared > glitch && BIT(cleared + 2, 32) && !BIT(cleared + 3, 32),
+        "the clearing strobe holds busy through f' + 2");
+#undef BIT
+}
+
 static void test_counters(const char *cfg) {
   printf("counters\n");
   if (l1c_model_init(cfg, "links", 1, -1, -1, -1, 0, 0)) {
@@ -1451,6 +1494,7 @@ int main(int argc, char **argv) {
     test_full_derandomizer(cfg);
     test_full_queue(cfg);
     test_younger_busy(cfg);
+    test_busy_causes(cfg);
     test_counters(cfg);
     test_lock_wait(cfg);
     test_rates(cfg);

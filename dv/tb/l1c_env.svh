@@ -198,6 +198,7 @@ class l1c_env extends l1c_env_base;
       fc.glitch_at = g_zero + 2 * cfg.orbit + 100;
       fc.glitch_length = 4;
       fc.glitch_by = 4;
+      busy_sweep = $test$plusargs("BUSY_SWEEP");
       $display(
           "[tb] commands: counter reset at index %0d, resync at %0d, APB resync at %0d, phase change at %0d",
           g_zero + 450, g_zero + 700, g_apb_resync, fc.phase_change_at);
@@ -395,6 +396,12 @@ class l1c_env extends l1c_env_base;
       fc.l1a_enable = 0;
     end
     if (g == g_apb_resync - 30) fc.l1a_enable = 0;
+    if (busy_sweep && g == g_zero + 480) begin
+      fc.l1a_enable = 0;
+      sweep_base = e + 203;
+      $display("[tb] readout disabled and enabled %0d times from edge %0d, one edge later each time",
+               SweepWrites, sweep_base);
+    end
 
     // Keep accepts away from the strobes that end a phase error
     if (fc.glitch_at >= 0 && g == fc.glitch_at - 10) fc.l1a_enable = 0;
@@ -1094,6 +1101,8 @@ class l1c_env extends l1c_env_base;
     cover_bits = '0;
     vif.tb_cover_readout <= readout.cover_bits;
     readout.cover_bits = '0;
+    vif.tb_cover_busy <= busy_fall_cover;
+    busy_fall_cover = '0;
     vif.tb_cover_pending <= pending.cover_bits;
     pending.cover_bits = '0;
     vif.tb_cover_rates <= rates.cover_bits;
@@ -1157,6 +1166,8 @@ class l1c_env extends l1c_env_base;
         fc_ref.reset();
         fc.l1a_enable = 0;
         resync_state  = 0;
+        busy_seen_last = 1;
+        busy_causes_last = 0;
       end
       if (in_reset) begin
         reset_checks();
@@ -1224,6 +1235,8 @@ class l1c_env extends l1c_env_base;
         apb_setup();
         apb_done();
         resync_step(busy);
+        check_busy(busy);
+        busy_sweep_step();
         if (e > r0 + 100 && stage == 0 && resync_state == 0 && fc_ref.bc0_seen && busy && !busy_last) begin
           busy_rises++;
           if (busy_rises < 10) $display("[tb] busy rose at edge %0d", e);
@@ -1316,6 +1329,7 @@ class l1c_env extends l1c_env_base;
         sb.events_dropped);
     $display("[tb] busy rises in traffic %0d, busy edges %0d, resets %0d", busy_rises, busy_edges,
              resets);
+    busy_summary();
     $display("[tb] fast-command decoder against the model: %0d disagreements",
              fc_ref.model_errors);
     $display(

@@ -191,6 +191,22 @@ class l1c_env_base;
   // Busy against the pending events: edges checked at or above high, inside the band with busy
   // set and clear, and at or below low
   int busy_level_errors = 0;
+
+  // busy_o against every cause the model follows, on every edge from R0, and the falls after a
+  // cause that held it alone: a resync, readout disabled, a phase error and the wait for BC0
+  int busy_errors = 0;
+  longint busy_checks = 0;
+  int busy_causes_last = 0;
+  bit busy_seen_last = 1;
+  bit [3:0] busy_fall_cover = '0;
+  int busy_falls[4] = '{0, 0, 0, 0};
+  string busy_cause_name[4] = '{"a resync", "readout disabled", "a phase error", "the wait for BC0"};
+
+  // Readout disabled and enabled again at every edge phase of the strobe, accepts held off
+  bit busy_sweep = 0;
+  longint sweep_base = -1;
+  localparam int SweepWrites = 20;
+  localparam int SweepSpacing = 71;
   int busy_level_checks[4] = '{0, 0, 0, 0};
   int pending_most = 0;
 
@@ -499,6 +515,71 @@ class l1c_env_base;
     end
   endfunction
 
+  // Compare busy_o with every cause of the model, after every other report of the edge
+  function void check_busy(bit busy);
+    int causes;
+    causes = l1c_model_busy(e);
+    busy_checks++;
+    if (busy != (causes != 0)) begin
+      busy_errors++;
+      if (busy_errors < 10)
+        $display(
+            "[tb] ERROR edge %0d: busy_o %0d, the model gives %0d (causes 0x%02x, 0x%02x at the edge before, %0d pending)",
+            e, busy, causes != 0, causes, busy_causes_last, l1c_model_pending());
+    end
+
+    // Note a fall after one cause alone held busy
+    if (busy_seen_last && !busy && causes == 0)
+      for (int c = 0; c < 4; c++)
+      if (busy_causes_last == (8 << c)) begin
+        busy_falls[c]++;
+        busy_fall_cover[c] = 1;
+        if (busy_falls[c] <= 3) $display("[tb] busy fell at edge %0d after %s", e, busy_cause_name[c]);
+      end
+    busy_causes_last = causes;
+    busy_seen_last = busy;
+  endfunction
+
+  function void busy_sweep_step();
+    l1c_apb_txn txn;
+    longint k;
+    if (sweep_base < 0 || e < sweep_base) return;
+    k = e - sweep_base;
+    if (k < SweepWrites * SweepSpacing) begin
+      int i;
+      int offset;
+      i = int'(k / SweepSpacing);
+      offset = int'(k % SweepSpacing);
+      if (offset == 0) begin
+        txn = new(1, 'h0008, 0, "sweep disable");
+        apb.push(txn);
+      end
+      if (offset == 5 + 3 * (i % 5)) begin
+        txn = new(1, 'h0008, 1, "sweep enable");
+        apb.push(txn);
+      end
+    end
+    if (k == SweepWrites * SweepSpacing + 100) begin
+      if (stage == 0 && resync_state == 0) fc.l1a_enable = 1;
+      $display("[tb] readout sweep over at edge %0d", e);
+      sweep_base = -1;
+    end
+  endfunction
+
+  function void busy_summary();
+    $display(
+        "[tb] busy_o checked on %0d edges, %0d errors, falls after a resync %0d, readout disabled %0d, a phase error %0d, the wait for BC0 %0d",
+        busy_checks, busy_errors, busy_falls[0], busy_falls[1], busy_falls[2], busy_falls[3]);
+
+    // The sweep must see busy fall after each cause alone
+    if (busy_sweep)
+      foreach (busy_falls[c])
+      if (busy_falls[c] == 0) begin
+        run_errors++;
+        $display("[tb] ERROR: busy never fell after %s alone", busy_cause_name[c]);
+      end
+  endfunction
+
   // Only the pending events can raise busy_o at this edge
   function bit busy_quiet();
     return resync_state == 0 && fc_ref.bc0_seen && !fc_ref.phase_error && fc_ref.readout_enable;
@@ -691,7 +772,7 @@ class l1c_env_base;
     return sb.failures() + reset_errors + apb_errors + apb.protocol_errors + sink.protocol_errors +
         counter_errors + status_errors + run_errors + int'(watchdog_fired) + sums_ref.errors +
         spy.errors + rates.errors + strobes.errors + regs.errors + switches.errors + lock_wait.errors +
-        busy_level_errors +
+        busy_level_errors + busy_errors +
         fc_ref.model_errors + readout.errors + pending.errors;
   endfunction
 

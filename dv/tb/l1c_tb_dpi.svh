@@ -134,6 +134,7 @@ import "DPI-C" function longint l1c_model_window_overwrite(input int event_numbe
 import "DPI-C" function int l1c_model_busy_ring(input longint at_edge);
 import "DPI-C" function int l1c_model_busy_ring_younger();
 import "DPI-C" function int l1c_model_busy_level(input longint at_edge);
+import "DPI-C" function int l1c_model_busy(input longint at_edge);
 import "DPI-C" function int l1c_model_pending();
 import "DPI-C" function longint l1c_model_resync_end();
 import "DPI-C" function int l1c_model_accepts_dropped();

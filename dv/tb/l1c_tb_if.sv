@@ -34,4 +34,5 @@ interface l1c_tb_if;
   logic [             3:0]                    tb_cover_rates;
   logic [             9:0]                    tb_cover_pending;
   logic [            15:0]                    tb_cover_edges;
+  logic [             3:0]                    tb_cover_busy;
 endinterface

@@ -97,6 +97,16 @@ module tb_l1c_top;
   accept_dropped_at_drop_edge :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_pending[9]);
 
+  // Cover points of busy falling after each cause that held it alone
+  busy_fall_after_resync :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_busy[0]);
+  busy_fall_after_readout_enable :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_busy[1]);
+  busy_fall_after_phase_error :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_busy[2]);
+  busy_fall_after_first_bc0 :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_busy[3]);
+
   // Cover points of the rate settings written next to a closing edge
   rate_setting_written_before_close :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_rates[0]);

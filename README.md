@@ -421,5 +421,4 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | Rate results never saturate in a test | A 32-bit result cannot fill within one interval of at most 65,535 orbits, so only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
 | The testbench's own HT evaluation uses the frame's twelve jets | The C model computes HT over all 24 candidates and every sums word is compared with it. The testbench's cross-check of the model is exact only when a crossing has fewer than twelve jets, so it is skipped on the others. |
 | The energy sums interface has unnamed widths | `l1c_sums_if` declares its word as `logic [3:0][31:0]`, without named widths from the package. |
-| Busy has no specified edge after an enable, a resync, a BC0 or a phase relearn | The Busy and drops section gives exact edges for the levels and the ring lifetime, but not for the edge at which busy falls once readout is enabled, a resync has ended, the first BC0 has come or the phase has been learned again. The testbench compares `busy_o` with the model only after no such cause has held busy for 20 edges. |
 | Two guards are exercised by no test | The framer reads a store miss as zero words and the energy sums skip a crossing whose first core beat came before reset ended. Neither happens in the block, whose one reset restarts every unit together, so no test reaches them (the line counters do not count the framer's conditional expression). |
