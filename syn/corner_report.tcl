@@ -5,9 +5,6 @@ set report_file $::env(REPORTS_DIR)/6_corners.rpt
 set_cmd_units -time ps
 set out [open $report_file w]
 puts $out "design $::env(DESIGN_NAME)"
-if { [info exists ::env(VERILOG_TOP_PARAMS)] && $::env(VERILOG_TOP_PARAMS) ne "" } {
-  puts $out "parameters $::env(VERILOG_TOP_PARAMS)"
-}
 puts $out "geometry $::env(GEOMETRY)"
 puts $out [format "clock period %.0f ps" [get_property [get_clocks core_clock] period]]
 

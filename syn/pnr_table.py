@@ -20,7 +20,6 @@ CORNER_LINES = {
 }
 PLAIN_LINES = {
     "design": re.compile(r"^design (\S+)$"),
-    "parameters": re.compile(r"^parameters (.+)$"),
     "geometry": re.compile(r"^geometry (\S+)$"),
     "period": re.compile(rf"^clock period {NUMBER} ps$"),
     "signal_nets": re.compile(r"^signal nets: ([0-9]+)$"),
@@ -32,7 +31,6 @@ PLAIN_LINES = {
     "die_area": re.compile(rf"^die area: {NUMBER} um\^2$"),
 }
 VIOLATIONS = re.compile(r"Number of violations = ([0-9]+)")
-OPTIONAL_LINES = ("parameters",)
 LAYOUT_NAME = re.compile(r"^(?:(\w+)/)?(\w+)(?::(\w+=\w+(?:,\w+=\w+)*))?$")
 
 
@@ -108,7 +106,7 @@ def read_corner_report(path, layout):
                     break
             else:
                 raise LayoutError(f"{path}:{number}: unparsed line: {line}")
-    missing = [key for key in PLAIN_LINES if key not in values and key not in OPTIONAL_LINES]
+    missing = [key for key in PLAIN_LINES if key not in values]
     for corner in CORNERS:
         missing += [f"{corner} {key}" for key in CORNER_LINES
                     if key not in corners.get(corner, {})]
@@ -117,9 +115,6 @@ def read_corner_report(path, layout):
     params = layout.values()
     if values["design"] != layout.module or values["geometry"] != layout.geometry:
         raise LayoutError(f"{path}: holds {values['design']} at the {values['geometry']} geometry")
-    if values.get("parameters", "") != params:
-        raise LayoutError(f"{path}: parameters '{values.get('parameters', '')}', "
-                          f"expected '{params}'")
     if float(values["period"]) != PERIOD_PS:
         raise LayoutError(f"{path}: clock period {values['period']} ps, expected {PERIOD_PS:.0f}")
     values["corners"] = corners
@@ -155,6 +150,12 @@ def layout_row(build, layout, constraints):
     if not commit_file.is_file():
         raise LayoutError(f"{commit_file} is missing, the layout's commit is not recorded")
     commit = commit_file.read_text().strip()
+    params_file = folder / "params.txt"
+    if not params_file.is_file():
+        raise LayoutError(f"{params_file} is missing, the layout's parameters are not recorded")
+    if params_file.read_text().strip() != layout.values():
+        raise LayoutError(f"{params_file}: parameters '{params_file.read_text().strip()}', "
+                          f"expected '{layout.values()}'")
     values = read_corner_report(reports / "6_corners.rpt", layout)
     drc = read_drc_count(logs / "5_2_route.log")
 

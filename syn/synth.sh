@@ -135,6 +135,9 @@ case $step in
       echo "synth.sh: no git checkout, the layout table will not name this layout's commit" >&2
       rm -f "$work/commit.txt"
     fi
+
+    # Record the top parameters, which the flow hands to synthesis only
+    echo "${words[*]}" >"$work/params.txt"
     echo "synth.sh: layout of $run ($geometry geometry) to $target, logs in $work/logs"
     "${flow[@]}" "$target"
     echo "synth.sh: layout of $run reached $target"
