@@ -1228,7 +1228,7 @@ with its key, so an object word never receives a padding bit. No row is waived.
 Results
 -------
 
-The figures below come from one ``.ci/run`` of commit 55749c4 on a clean clone, the run that
+The figures below come from one ``.ci/run`` of commit 4cc203f on a clean clone, the run that
 also gives the project's measured results.
 
 .. list-table::
@@ -1239,22 +1239,22 @@ also gives the project's measured results.
      - Figure
      - Measured by
    * - Line coverage of the RTL
-     - 97.1% (696 of 717 points)
+     - 97.2% (723 of 744 points)
      - ``make coverage``
    * - Branch coverage of the RTL
-     - 97.9% (914 of 934 arms)
+     - 97.9% (917 of 937 arms)
      - ``make coverage``
    * - Cover points
-     - 133 of 133 hit, none waived
+     - 161 of 161 hit, none waived
      - ``make coverage``
    * - Runs
-     - 118 unit and top-level runs passed
+     - 131 unit and top-level runs passed
      - ``make coverage``
    * - Formal proofs
      - nine of nine pass, eight of them unbounded
      - ``make formal``
    * - Mutants
-     - 45 rows, 44 killed, row 19 proved equivalent, none waived
+     - 47 rows, 46 killed, row 19 proved equivalent, none waived
      - ``make mutants``
 
 

@@ -98,9 +98,10 @@ CI runs `.ci/run`, which calls `make formal`, `make lint`, `make elab`, `make te
 ## Measured results
 
 Every figure below was measured on this repository with the command in its row. The `make run`
-figures come from commit fc51a9c, whose RTL, model and testbench are those of commit 55749c4 apart
-from the model self-test. The `make test`, `make mutants`, `make formal` and `make coverage` figures
-come from one `.ci/run` of commit 55749c4 on a clean clone with an empty HOME.
+figures and the `make test`, `make mutants`, `make formal` and `make coverage` figures come from
+commit 4cc203f, the last before this README's commit that changes RTL, model or testbench, the
+latter four from one `.ci/run` on a clean clone with an empty HOME. Later commits change the
+README, the layout scripts and their table only.
 
 | Target | Requirement | Result | Measured by |
 |---|---|---|---|
@@ -110,12 +111,12 @@ come from one `.ci/run` of commit 55749c4 on a clean clone with an empty HOME.
 | e/γ ET residual | same, with exact positions | 7,631 of 7,631 candidates (100%), 11,913 e/γ and 226,952 τ objects with no field mismatch | `make run SCENE=pileup N=20000 SEED=11` |
 | Readout | nothing lost, busy never raised at one accept per 40 crossings | 400 events, nothing lost, busy never rose in traffic | `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50` |
 | Readout, three bursts within 39 crossings | busy never raised | 14 events pending, busy low | `make unit` (`l1c_readout`) |
-| Tests | every test passes | 119 of 119 (model self-test, 14 unit testbenches, 104 top-level tests) | `make test` |
-| Mutants | every one killed or proved equivalent, at most two waived | 45 rows: 44 killed, row 19 proved equivalent, none waived, none surviving | `make mutants` |
-| Line and branch coverage | 90% each | 97.1% of 717 line points and 97.9% of 934 branch arms in the RTL | `make coverage` |
-| Cover points | every one hit or waived with a reason | 133 of 133 hit, none waived | `make coverage` |
+| Tests | every test passes | 132 of 132 (model self-test, 14 unit testbenches, 117 top-level tests) | `make test` |
+| Mutants | every one killed or proved equivalent, at most two waived | 47 rows: 46 killed, row 19 proved equivalent, none waived, none surviving | `make mutants` |
+| Line and branch coverage | 90% each | 97.2% of 744 line points and 97.9% of 937 branch arms in the RTL | `make coverage` |
+| Cover points | every one hit or waived with a reason | 161 of 161 hit, none waived | `make coverage` |
 | Formal | ordering, nothing lost, progress, at small sizes | nine proofs pass, eight unbounded: readout event order and drops only under busy, output frame order, the frame at its fixed slot and header spacing, lane alignment against skew, bank switch at crossing zero, merge sorter rank placement; sink service is bounded at 50 cycles | `make formal` |
-| CI time | half an hour on 8 cores, under 180 CPU-minutes | 34 minutes 57 seconds on this 8-core machine beside a layout in detailed routing, two gate-level Verilator builds and the top-level tests of another branch, 138 CPU-minutes (7,926 s user, 342 s system), peak 1.4 GB. The longest top-level tests took 651 s (`readout_overwrite_wrap`), 611 s (`counters_saturate`) and 605 s (`rates_saturate`) in this run. An earlier run of commit 504248d with nothing else running took 12 minutes 1 second and 59.6 CPU-minutes | `.ci/run` on a clean clone with an empty HOME |
+| CI time | half an hour on 8 cores, under 180 CPU-minutes | 11 minutes 27 seconds on this 8-core machine beside two layouts, 62 CPU-minutes (3,491 s user, 235 s system), peak 1.3 GB. The longest top-level tests took 148 s (`readout_overwrite_wrap`), 139 s (`rates_saturate`) and 137 s (`counters_saturate`). A run of commit 35e280c held to four cores (`taskset -c 0-3`), beside three layouts and a gate-level build, took 35 minutes 28 seconds and 57 CPU-minutes | `.ci/run` on a clean clone with an empty HOME |
 
 Every proof except `bank_switch`, which runs at full size, runs at a reduced size, which its `dv/formal/*.sby` file states.
 
@@ -420,7 +421,7 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | The sink service proof is bounded | `dv/formal/readout_serve.sby` is a bounded proof of 50 cycles. The other eight proofs are unbounded. |
 | The lane alignment proof's skew properties have no simulation form | They rest on the proof's lane model (offsets, lock and mask held, orbits at least 160 cycles apart). In simulation the checker tests the window membership, the 16 quiet cycles before the window and the start of the first aligned crossing instead. |
 | Some cover points are weak | The two plateau-edge cover points of the calibration checker count equal towers of at least 5 GeV across the core and halo boundary, which pileup scenes also hit. The testbench's cover points `jet_tie_won_across_phi_edge` to `jet_tie_inside_core` confirm plateaus with equal 9 × 9 sums at the ports in the `ties` tests. |
-| CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. CI was not measured on a 2-core machine. |
+| CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. CI was not measured on a 2-core machine. Its 62 CPU-minutes put a 2-core run at about 35 to 45 minutes, from the four-core run's 35 minutes beside other work. |
 | Rate results never saturate in a test | A 32-bit result cannot fill within one interval of at most 65,535 orbits, so only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
 | The testbench's own HT evaluation uses the frame's twelve jets | The C model computes HT over all 24 candidates and every sums word is compared with it. The testbench's cross-check of the model is exact only when a crossing has fewer than twelve jets, so it is skipped on the others. |
 | Refusal at a `CONTROL.readout_enable` write is not predicted at its own edges | The Fast commands section disables readout for a strobe sampled at `f` when `CONTROL.readout_enable` is clear after `f + 1`, so a write whose `pready_o` is sampled at `W` applies from the strobe at `W − 1`. The testbench takes the new value only after the strobes of `W`, so an accept strobed at `W − 1` or `W` is not judged by that rule. No test places an accept there. |
