@@ -124,7 +124,8 @@ Every proof except `bank_switch`, which runs at full size, runs at a reduced siz
 
 Each unit is synthesized by the stock OpenROAD flow on ASAP7 from `syn/config.mk` and
 `syn/constraints.sdc` at 2,500 ps and timed at the slow corner (WC). `make synth` keeps a hash of
-each unit's inputs, synthesizes the units whose hash changed, elaborates the top once with the
+each unit's inputs (its sources, `syn/config.mk` and the SDC, but not the floorplans in
+`syn/floorplan.mk`), synthesizes the units whose hash changed, elaborates the top once with the
 units kept as modules, links the unit netlists under it and times the whole in OpenSTA, so every
 path between units is timed against its real driver and load. A flat run of the whole top was
 not made.
@@ -304,7 +305,7 @@ without the wires of a layout, by the linked top of `make synth` and, at the red
 0.35 GB, and the whole window's 235 s at 0.53 GB, two at a time beside layouts on this machine.
 The layouts of the parts are the rows marked as parts of `l1c_window` in the layout table.
 
-`syn/config.mk` sizes each part's die by its pins. Pins may sit on adjacent tracks, and each
+`syn/floorplan.mk` sizes each part's die by its pins. Pins may sit on adjacent tracks, and each
 part's core utilization gives every port bit at least as much die edge as the row stage has at
 15%, so the 9 × 9 parts take 35% and the 3 × 3 parts 10%.
 
@@ -401,7 +402,7 @@ group's `make synth` took 47 to 69 s at 0.35 GB, and the whole calibration's 140
 at a time on this machine while other jobs held its load average at about 16.
 
 The parts have 384 port bits, fewer for their cells than the whole calibration, so they take the
-default floorplan of `syn/config.mk` (40% utilization, default pin spacing). In
+default floorplan of `syn/floorplan.mk` (40% utilization, default pin spacing). In
 `syn/pnr_units.txt` each column group is written as
 `l1c_tower_cal/l1c_tower_cal_columns:FirstColumn=<column>` and is laid out with, for example,
 `make pnr DESIGN=l1c_tower_cal_columns GEOMETRY=reduced PARAMS="FirstColumn 0"`.
