@@ -48,17 +48,16 @@ endif
 # The gaps between the macros of a stack and below it are 4.3 to 4.6 um tall, so rows are cut up
 # to 5 um above and below a macro. With the default 2 um, the placer trapped port and hold
 # buffers in the rows left in those gaps, and detailed placement failed in clock tree synthesis.
-ifeq ($(DESIGN_NAME),l1c_readout_ring)
+ifneq ($(filter l1c_readout_ring l1c_readout_events,$(DESIGN_NAME)),)
   export MACRO_PLACEMENT_TCL = $(L1C_SYN_DIR)/readout_macros.tcl
   export MACRO_ROWS_HALO_Y = 5
-  export CORE_UTILIZATION = 45
-  export CORE_ASPECT_RATIO = 0.55
   export PLACE_DENSITY = 0.50
 endif
+ifeq ($(DESIGN_NAME),l1c_readout_ring)
+  export CORE_UTILIZATION = 45
+  export CORE_ASPECT_RATIO = 0.55
+endif
 ifeq ($(DESIGN_NAME),l1c_readout_events)
-  export MACRO_PLACEMENT_TCL = $(L1C_SYN_DIR)/readout_macros.tcl
-  export MACRO_ROWS_HALO_Y = 5
   export CORE_UTILIZATION = 30
   export CORE_ASPECT_RATIO = 0.35
-  export PLACE_DENSITY = 0.50
 endif
