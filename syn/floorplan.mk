@@ -9,11 +9,20 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 
-# The framer's many small cells left thousands of M2 end-of-line and spacing violations in
-# detailed routing at 40% utilization, so it is placed more loosely.
+# Framer
+#
+# The framer's many small cells left thousands of M2 end-of-line violations in detailed routing
+# at 40% and 30% utilization, so its die is sized by its 3,193 port bits as the window parts'
+# are, its pins may sit on adjacent tracks, and every cell is padded in placement. At 15% and an
+# aspect ratio of 0.35 each port bit has 0.27 um of die edge, against 0.30 um for the window's
+# row stage at 15%.
 ifeq ($(DESIGN_NAME),l1c_out_framer)
-  export CORE_UTILIZATION = 30
-  export PLACE_DENSITY = 0.50
+  export CORE_UTILIZATION = 15
+  export CORE_ASPECT_RATIO = 0.35
+  export PLACE_DENSITY = 0.40
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+  export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
+  export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 endif
 
 # Window parts
