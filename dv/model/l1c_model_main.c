@@ -353,6 +353,25 @@ static void test_residuals(const char *cfg) {
   check(close_jets == 0, "no two jet seeds within four towers in pileup");
 }
 
+/* Model start of the cases that run through the DPI functions */
+typedef struct {
+  int addr, data;
+} reg_write;
+
+// Start a scene, reset at r0 and make the writes three edges apart from r0 + 2
+static int start_model(const char *cfg, const char *scene, long long seed, int quadrant, int side,
+                       long long r0, const reg_write *writes, int count) {
+  if (l1c_model_init(cfg, scene, seed, -1, -1, -1, quadrant, side)) {
+    check(0, "init");
+    return -1;
+  }
+  l1c_model_reset(r0);
+  int errors = 0;
+  for (int i = 0; i < count; i++)
+    errors += l1c_model_apb_write(r0 + 2 + 3 * i, writes[i].addr, writes[i].data, 0xF);
+  return errors;
+}
+
 /* Pipeline test through the DPI functions with ideal and damaged lanes */
 typedef struct {
   int skew[L1C_LANES];
@@ -363,10 +382,8 @@ typedef struct {
 
 static void test_pipeline(const char *cfg) {
   printf("pipeline\n");
-  if (l1c_model_init(cfg, "pileup", 7, -1, -1, -1, 2, 0)) {
-    check(0, "init");
-    return;
-  }
+  const long long r0 = 1000, base = 1200;
+  if (start_model(cfg, "pileup", 7, 2, 0, r0, NULL, 0)) return;
   l1c_config config;
   l1c_config_load(cfg, &config);
   l1c_params params;
@@ -387,12 +404,10 @@ static void test_pipeline(const char *cfg) {
   plan.cut_lane = 12;
   plan.cut_seq = 330;
 
-  const long long r0 = 1000, base = 1200;
   const int crossings = 700, start = orbit - 150;
   int relock = (int)(config.global[L1C_G_LOCK] & 0xF) - 1;
   int apb_index = 0, apb_errors = 0;
   long long next_apb = r0 + 2;
-  l1c_model_reset(r0);
 
   static uint16_t raw[L1C_ROWS][L1C_COLS];
   static l1c_global_grid grid;
@@ -577,23 +592,16 @@ static const kept_frame *latest_record_kept(int count, long long edge) {
 
 static void test_alignment(const char *cfg) {
   printf("alignment and readout\n");
-  if (l1c_model_init(cfg, "readout", 3, -1, -1, -1, 1, 1)) {
-    check(0, "init");
-    return;
-  }
   const long long r0 = 500, base = 700;
   const int orbit = 64, start = 60, latency = 20, crossings = 420;
+  const reg_write setup[] = {{0x0014, orbit}, {0x0028, latency}, {0x002C, 0x13}, {0x0008, 1}};
+  int apb_errors = start_model(cfg, "readout", 3, 1, 1, r0, setup, 4);
+  if (apb_errors < 0) return;
   int skew[L1C_LANES];
   uint64_t state = 5;
   for (int l = 0; l < L1C_LANES; l++) skew[l] = (int)(l1c_splitmix64(&state) % 13);
   skew[9] = 12;
   skew[2] = 0;
-  l1c_model_reset(r0);
-  int apb_errors = 0;
-  apb_errors += l1c_model_apb_write(r0 + 2, 0x0014, orbit, 0xF);
-  apb_errors += l1c_model_apb_write(r0 + 5, 0x0028, latency, 0xF);
-  apb_errors += l1c_model_apb_write(r0 + 8, 0x002C, 0x13, 0xF);
-  apb_errors += l1c_model_apb_write(r0 + 11, 0x0008, 1, 0xF);
   int refused_write = l1c_model_apb_write(r0 + 14, 0x0014, 100, 0xF);
   int bad_window = 0;
   l1c_model_apb_write(r0 + 17, 0x0008, 0, 0xF);
@@ -821,16 +829,12 @@ enum { CANCEL_READING, CANCEL_IDLE, CANCEL_BEFORE_BEAT };
 
 static void test_cancel_case(const char *cfg, int mode) {
   int idle = mode == CANCEL_IDLE;
-  if (l1c_model_init(cfg, "readout", 4, -1, -1, -1, 0, 0)) {
-    check(0, "init");
-    return;
-  }
 
   /* Free-running read beats fall two edges after each window closes, with every lane unskewed */
   const long long r0 = 13, base = 5;
   const int orbit = 64, start = 30, crossings = 300;
-  l1c_model_reset(r0);
-  int apb_errors = l1c_model_apb_write(r0 + 2, 0x0014, orbit, 0xF);
+  int apb_errors = start_model(cfg, "readout", 4, 0, 0, r0, &(reg_write){0x0014, orbit}, 1);
+  if (apb_errors < 0) return;
   long long cancel_edge = -1, window_close = -1, first_close = -1, last_old = -1, first_new = -1;
   long long second_close = -1;
   int made = 0, windows = 0, count = 0;
@@ -921,15 +925,11 @@ static void test_cancel(const char *cfg) {
 /* Copy forms and busy from the ring lifetime through the DPI functions */
 static void test_copy_forms(const char *cfg) {
   printf("copy forms\n");
-  if (l1c_model_init(cfg, "readout", 9, -1, -1, -1, 0, 0)) {
-    check(0, "init");
-    return;
-  }
   const long long r0 = 500, base = 700;
   const int orbit = 1000, start = orbit - 100, crossings = 1300, latency = 128;
-  l1c_model_reset(r0);
-  int apb_errors = l1c_model_apb_write(r0 + 2, 0x0014, orbit, 0xF);
-  apb_errors += l1c_model_apb_write(r0 + 5, 0x0008, 1, 0xF);
+  const reg_write setup[] = {{0x0014, orbit}, {0x0008, 1}};
+  int apb_errors = start_model(cfg, "readout", 9, 0, 0, r0, setup, 2);
+  if (apb_errors < 0) return;
 
   int count = 0, aligned = 0, latest_index = -1;
   long long made = -1, accept_edge = base + 10 * 700 + 5, overwrite = -1, late_header = -1;
@@ -1022,12 +1022,10 @@ static void test_copy_forms(const char *cfg) {
  * the form of event 16, with its copy edge less the overwrite in copy and the forms of events 0 and
  * 1 in first and second. */
 static int full_derandomizer_form(const char *cfg, int offset, long long *copy, int *first, int *second) {
-  if (l1c_model_init(cfg, "readout", 9, -1, -1, -1, 0, 0)) return -1;
   const long long r0 = 500, base = 700, accept_edge = base + 10 * 700 + 5;
   const int orbit = 1000, start = orbit - 100, crossings = 1400, latency = 128, events = 17;
-  l1c_model_reset(r0);
-  if (l1c_model_apb_write(r0 + 2, 0x0014, orbit, 0xF) || l1c_model_apb_write(r0 + 5, 0x0008, 1, 0xF))
-    return -1;
+  const reg_write setup[] = {{0x0014, orbit}, {0x0008, 1}};
+  if (start_model(cfg, "readout", 9, 0, 0, r0, setup, 2)) return -1;
   int count = 0, fetched = 0, forms[17] = {0};
   long long made = -1, next_fetch = -1, overwrite = -1, start_edge = -1, copy_edge = -1;
   long long end = base + 10LL * (crossings - 10);
@@ -1096,14 +1094,12 @@ static void test_full_derandomizer(const char *cfg) {
  * drop less the strobe of the 49th accept, with the number of skipped accepts and the order of the
  * drained events. */
 static long long full_queue_case(const char *cfg, int slot_after, int *skipped_total, int *order_good) {
-  if (l1c_model_init(cfg, "readout", 9, -1, -1, -1, 0, 0)) return -1000;
   const long long r0 = 500, base = 700, accept_edge = base + 10 * 700 + 5;
   const int orbit = 1000, start = orbit - 100, crossings = 900, latency = 128, held = 48;
   const long long release = accept_edge + 10 * (held + 1) + 100;
   const int dropped_number = slot_after == 1 ? held + 1 : held;
-  l1c_model_reset(r0);
-  if (l1c_model_apb_write(r0 + 2, 0x0014, orbit, 0xF) || l1c_model_apb_write(r0 + 5, 0x0008, 1, 0xF))
-    return -1000;
+  const reg_write setup[] = {{0x0014, orbit}, {0x0008, 1}};
+  if (start_model(cfg, "readout", 9, 0, 0, r0, setup, 2)) return -1000;
   int count = 0, number = 0;
   long long made = -1, next_fetch = accept_edge + 10 * held + slot_after, drop_edge = -1;
   long long end = base + 10LL * (crossings - 10);
@@ -1169,16 +1165,11 @@ static void test_full_queue(const char *cfg) {
  * window alone from the fourteenth edge after its strobe, and its copy follows the older one. */
 static void test_younger_busy(const char *cfg) {
   printf("younger window\n");
-  if (l1c_model_init(cfg, "readout", 9, -1, -1, -1, 0, 0)) {
-    check(0, "init");
-    return;
-  }
   const long long r0 = 500, base = 700, accept_edge = base + 10 * 700 + 5;
   const int orbit = 1000, start = orbit - 100, crossings = 900, latency = 128;
-  l1c_model_reset(r0);
-  int apb_errors = l1c_model_apb_write(r0 + 2, 0x0014, orbit, 0xF);
-  apb_errors += l1c_model_apb_write(r0 + 5, 0x002C, 0x01, 0xF);
-  apb_errors += l1c_model_apb_write(r0 + 8, 0x0008, 1, 0xF);
+  const reg_write setup[] = {{0x0014, orbit}, {0x002C, 0x01}, {0x0008, 1}};
+  int apb_errors = start_model(cfg, "readout", 9, 0, 0, r0, setup, 3);
+  if (apb_errors < 0) return;
 
   int count = 0, ring_good = 1, younger_first = 0, forms[2] = {0, 0}, beats[2] = {0, 0};
   long long made = -1, ahead_serial = -1, copies[2] = {-1, -1}, starts[2] = {-1, -1};
@@ -1241,19 +1232,14 @@ static void test_younger_busy(const char *cfg) {
   check(forms[0] == 1 && forms[1] == 1 && beats[0] == 7 && beats[1] == 7, "both events with data");
 }
 
-/* Counter width and clearing */
 /* Busy from reset, a disabled readout, the BC0 wait and a phase error, each at its own edges */
 static void test_busy_causes(const char *cfg) {
   printf("busy causes\n");
-  if (l1c_model_init(cfg, "readout", 11, -1, -1, -1, 0, 0)) {
-    check(0, "init");
-    return;
-  }
   const long long r0 = 100, bc0 = r0 + 60, enable = r0 + 103, disable = r0 + 201, again = r0 + 205;
   const long long glitch = r0 + 305, end = r0 + 600;
+  if (start_model(cfg, "readout", 11, 0, 0, r0, NULL, 0)) return;
   int bits[700], errors = 0;
   long long cleared = -1;
-  l1c_model_reset(r0);
   for (long long edge = r0; edge < end; edge++) {
     l1c_model_advance(edge);
 
@@ -1285,17 +1271,14 @@ static void test_busy_causes(const char *cfg) {
 #undef BIT
 }
 
+/* Counter width and clearing */
 static void test_counters(const char *cfg) {
   printf("counters\n");
-  if (l1c_model_init(cfg, "links", 1, -1, -1, -1, 0, 0)) {
-    check(0, "init");
-    return;
-  }
   const long long r0 = 100, base = 200;
-  l1c_model_reset(r0);
 
   /* Keep the block unaligned so that only lane 0 counts */
-  int errors = l1c_model_apb_write(r0 + 2, 0x001C, 0xFFFFFF, 0xF);
+  int errors = start_model(cfg, "links", 1, 0, 0, r0, &(reg_write){0x001C, 0xFFFFFF}, 1);
+  if (errors < 0) return;
 
   /* Refused accepts */
   int refused_top = 0;
@@ -1334,16 +1317,12 @@ static void test_counters(const char *cfg) {
  * write that ends at an edge before that edge's lane words. Lane 5 stays silent, so only the
  * timeout ends the wait, and the earliest crossing zero falls 15 or 16 edges after its end. */
 static void test_lock_wait_case(const char *cfg, int after_end) {
-  if (l1c_model_init(cfg, "pileup", 2, -1, -1, -1, 0, 0)) {
-    check(0, "init");
-    return;
-  }
   const long long r0 = 10, base = 20;
   const int orbit = 16, start = 0;
+  const reg_write setup[] = {{0x0014, orbit}, {0x0020, 0x00640304}};
+  int errors = start_model(cfg, "pileup", 2, 0, 0, r0, setup, 2);
+  if (errors < 0) return;
   long long made = -1, write_at = -1;
-  l1c_model_reset(r0);
-  int errors = l1c_model_apb_write(r0 + 2, 0x0014, orbit, 0xF);
-  errors += l1c_model_apb_write(r0 + 5, 0x0020, 0x00640304, 0xF);
 
   /* Realign after the first alignment, then lower the timeout from 100 crossings to one so that
    * the wait ends at the write, after_end edges before a crossing zero */
@@ -1394,15 +1373,11 @@ static int rate_value(long long edge, int addr) {
 
 static void test_rates(const char *cfg) {
   printf("rate settings\n");
-  if (l1c_model_init(cfg, "pileup", 1, -1, -1, -1, 0, 0)) {
-    check(0, "init");
-    return;
-  }
 
   /* Strobes every ten edges from edge 15, BC0 on every fifth, so an orbit is 50 edges */
   const long long r0 = 10, first = 15;
   const int bc0 = l1c_model_fc_encode(1), plain = l1c_model_fc_encode(0);
-  l1c_model_reset(r0);
+  if (start_model(cfg, "pileup", 1, 0, 0, r0, NULL, 0)) return;
   long long close[8];
   int closes = 0, status_before[8], status_after[8], length_read = -1, l1a_at_close = -1;
   for (int i = 0; i < 8; i++) status_before[i] = status_after[i] = -1;
