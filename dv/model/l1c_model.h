@@ -278,18 +278,13 @@ int l1c_model_busy_ring(long long edge);
  * behind an older kept event that was not yet copied. */
 int l1c_model_busy_ring_younger(void);
 
-/* Busy as the pending events set it with BUSY_LEVELS, at edge, 1 or 0. An
- * event is pending from the third edge after its accept up to the edge
- * before the fetch of its event, a dropped accept never, and busy_o at edge
- * shows the hysteresis state of edge - 2. Call it after l1c_model_advance of
- * the edge. The other causes of busy (reset, resync, readout disabled,
- * phase error, no BC0 yet, the ring lifetime) are not included. */
-int l1c_model_busy_level(long long edge);
-
 /* busy_o expected at edge, as the bits of its causes: 1 the levels, 2 the
  * ring lifetime, 4 reset, 8 a resync, 16 readout disabled, 32 a fast-command
  * phase error, 64 no BC0 since reset or a phase relearn. Call it once on
- * every edge from R0, after every other report and read of the edge. */
+ * every edge from R0, after every other report and read of the edge. For
+ * the levels, an event is pending from the third edge after its accept up
+ * to the edge before the fetch of its event, a dropped accept never, and
+ * busy_o at edge shows the BUSY_LEVELS hysteresis state of edge - 2. */
 #define L1C_MODEL_BUSY_LEVEL 1
 #define L1C_MODEL_BUSY_RING 2
 #define L1C_MODEL_BUSY_RESET 4

@@ -1346,12 +1346,6 @@ static void level_step(void) {
   else if (m.level_count <= low) m.level_state = 0;
 }
 
-/* busy_o at edge shows the state at edge - 2 */
-int l1c_model_busy_level(long long edge) {
-  (void)edge;
-  return m.level_before;
-}
-
 int l1c_model_pending(void) { return m.pending; }
 
 /* Spans of the other causes */
@@ -1398,7 +1392,8 @@ int l1c_model_busy(long long edge) {
   cause_note(CAUSE_PHASE, m.fc_phase_error, edge);
   cause_note(CAUSE_NO_BC0, !m.fc_bc0_seen, edge);
 
-  int bits = l1c_model_busy_level(edge) | l1c_model_busy_ring(edge) << 1;
+  /* busy_o at edge shows the level state at edge - 2 */
+  int bits = m.level_before | l1c_model_busy_ring(edge) << 1;
   for (int c = 0; c < BUSY_CAUSES; c++)
     if (cause_busy(c, edge)) bits |= 1 << (2 + c);
   return bits;

@@ -1131,6 +1131,7 @@ class l1c_env extends l1c_env_base;
     int frames_before;
     int dropped_before;
     bit had_expected;
+    int causes;
 
     build();
     cfg.show();
@@ -1224,8 +1225,8 @@ class l1c_env extends l1c_env_base;
         accept_step();
         rates.step(e, busy, fc_ref.got_bc0, fc_ref.got_l1a, sink.event_done,
                    sb.events_dropped - dropped_before);
-        if (cfg.busy_check) check_busy_level(busy);
-        readout.step(e, busy, busy_quiet(), busy_levels, tvalid, tdata);
+        if (cfg.busy_check) note_busy_level();
+        readout.step(e, busy, busy_quiet(), tvalid, tdata);
         pending.step(e, busy, busy_quiet(), busy_levels, fc_ref.got_l1a, fc_ref.accepted);
 
         // Take APB transfers after the counts of the same edge, because a write in the cycle of
@@ -1235,7 +1236,9 @@ class l1c_env extends l1c_env_base;
         apb_setup();
         apb_done();
         resync_step(busy);
-        check_busy(busy);
+        causes = check_busy(busy);
+        readout.busy_count(busy, causes);
+        pending.busy_count(e, busy, causes);
         busy_sweep_step();
         if (e > r0 + 100 && stage == 0 && resync_state == 0 && fc_ref.bc0_seen && busy && !busy_last) begin
           busy_rises++;

@@ -188,10 +188,6 @@ class l1c_env_base;
   bit busy_last = 1;
   bit watchdog_fired = 0;
 
-  // Busy against the pending events: edges checked at or above high, inside the band with busy
-  // set and clear, and at or below low
-  int busy_level_errors = 0;
-
   // busy_o against every cause the model follows, on every edge from R0, and the falls after a
   // cause that held it alone: a resync, readout disabled, a phase error and the wait for BC0
   int busy_errors = 0;
@@ -207,7 +203,11 @@ class l1c_env_base;
   longint sweep_base = -1;
   localparam int SweepWrites = 20;
   localparam int SweepSpacing = 71;
+
+  // Level cases of the busy level test: edges at or above high, inside the band with busy set
+  // and clear, and at or below low, and the case of this edge until check_busy counts it
   int busy_level_checks[4] = '{0, 0, 0, 0};
+  int level_case = -1;
   int pending_most = 0;
 
   function new(virtual l1c_tb_if vif, l1c_tb_cfg cfg);
@@ -480,43 +480,26 @@ class l1c_env_base;
     end
   endfunction
 
-  // Compare busy_o with the level that the model's pending events give, where nothing else raises it
-  function void check_busy_level(bit busy);
-    int level;
-    int ring;
+  // Take the level case of an edge on which only the pending events and the ring lifetime can
+  // raise busy_o. Inside the band, check_busy tells set from clear by the model's level state.
+  function void note_busy_level();
     int pending;
     int high;
     int low;
-    int kind;
     bit quiet;
+    level_case = -1;
     quiet = stage == 0 && resync_state == 0 && fc_ref.bc0_seen && !fc_ref.phase_error;
     if (!quiet || !fc_ref.readout_enable || tx_index(e) < g_l1a_on) return;
     pending = l1c_model_pending();
     if (pending > pending_most) pending_most = pending;
-    level = l1c_model_busy_level(e);
-    ring  = l1c_model_busy_ring(e);
-    high  = busy_levels & 'h3F;
-    low  = (busy_levels >> 8) & 'h3F;
-    kind = pending >= high ? 0 : pending <= low ? 3 : level == 1 ? 1 : 2;
-    busy_level_checks[kind]++;
-    if (busy != (level[0] || ring == 1)) begin
-      busy_level_errors++;
-      if (busy_level_errors < 10)
-        $display(
-            "[tb] ERROR edge %0d: busy_o %0d with %0d events pending (high %0d, low %0d), expected %0d from the levels and %0d from the ring lifetime",
-            e,
-            busy,
-            pending,
-            high,
-            low,
-            level,
-            ring
-        );
-    end
+    high = busy_levels & 'h3F;
+    low = (busy_levels >> 8) & 'h3F;
+    level_case = pending >= high ? 0 : pending <= low ? 3 : 1;
   endfunction
 
-  // Compare busy_o with every cause of the model, after every other report of the edge
-  function void check_busy(bit busy);
+  // Compare busy_o with every cause of the model, after every other report of the edge, and
+  // return the causes
+  function int check_busy(bit busy);
     int causes;
     causes = l1c_model_busy(e);
     busy_checks++;
@@ -538,6 +521,12 @@ class l1c_env_base;
       end
     busy_causes_last = causes;
     busy_seen_last = busy;
+
+    // Count the level case of the edge
+    if (level_case == 1 && !causes[0]) level_case = 2;
+    if (level_case >= 0) busy_level_checks[level_case]++;
+    level_case = -1;
+    return causes;
   endfunction
 
   function void busy_sweep_step();
@@ -589,9 +578,9 @@ class l1c_env_base;
   function int busy_level_errors_at_end();
     if (!cfg.busy_check) return 0;
     $display(
-        "[tb] busy levels 0x%04x: %0d edges at or above high, %0d in the band set and %0d clear, %0d at or below low, at most %0d pending, %0d errors",
+        "[tb] busy levels 0x%04x: %0d edges at or above high, %0d in the band set and %0d clear, %0d at or below low, at most %0d pending",
         busy_levels, busy_level_checks[0], busy_level_checks[1], busy_level_checks[2],
-        busy_level_checks[3], pending_most, busy_level_errors);
+        busy_level_checks[3], pending_most);
     if (busy_level_checks[0] == 0 || busy_level_checks[1] == 0 || busy_level_checks[2] == 0 ||
         busy_level_checks[3] == 0 || sb.events_dropped > 0 || pending_most >= 32) begin
       $display(
@@ -772,7 +761,7 @@ class l1c_env_base;
     return sb.failures() + reset_errors + apb_errors + apb.protocol_errors + sink.protocol_errors +
         counter_errors + status_errors + run_errors + int'(watchdog_fired) + sums_ref.errors +
         spy.errors + rates.errors + strobes.errors + regs.errors + switches.errors + lock_wait.errors +
-        busy_level_errors + busy_errors +
+        busy_errors +
         fc_ref.model_errors + readout.errors + pending.errors;
   endfunction
 

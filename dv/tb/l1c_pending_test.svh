@@ -81,7 +81,8 @@ class l1c_pending_test;
   int hold_worst = 0;
   int region_after = 0;
 
-  // busy_o against the model on every quiet edge: the ring lifetime or the pending events
+  // Quiet edges on which the ring lifetime or the pending events set busy_o, and those on which
+  // they leave it clear
   bit busy_exact = 0;
   int exact_set = 0;
   int exact_clear = 0;
@@ -401,36 +402,26 @@ class l1c_pending_test;
       "orbit": orbit_step(e);
       "region": region_step(e);
       "busy_edge": busy_edge_step(e, busy);
-      "long_stall": long_stall_step(e, busy, quiet, busy_levels);
+      "long_stall": long_stall_step(e, quiet, busy_levels);
       "first_record": if (checked == planned) finished = 1;
       "busy_younger": busy_younger_step(e);
       "old_accept": old_accept_step(e, busy);
       "drop_edge": drop_edge_step(e);
       default: ;
     endcase
-    if (busy_exact) exact_busy_step(e, busy, quiet);
+    if (busy_exact) quiet_edges = quiet ? quiet_edges + 1 : 0;
     if (stalled) sink.ready = 0;
   endfunction
 
-  // busy_o must equal the ring lifetime or the pending events on every quiet edge
-  function void exact_busy_step(longint e, bit busy, bit quiet);
+  // Count the quiet edges by the causes of busy_o that check_busy has just compared, and the
+  // rises for a window behind an older event not yet copied
+  function void busy_count(longint e, bit busy, int causes);
     int ring;
-    bit expected;
-    ring = l1c_model_busy_ring(e);
-    expected = ring == 1 || l1c_model_busy_level(e) == 1;
-    quiet_edges = quiet ? quiet_edges + 1 : 0;
+    if (!busy_exact) return;
+    ring = causes[1];
     if (quiet_edges > QuietEdges) begin
-      if (expected) exact_set++;
+      if (causes[1:0] != 0) exact_set++;
       else exact_clear++;
-      if (busy != expected)
-        fail(e, $sformatf(
-             "busy_o %0d, the ring lifetime gives %0d and the pending events %0d",
-             busy,
-             ring,
-             l1c_model_busy_level(
-                 e
-             )
-             ));
       if (ring == 1 && l1c_model_busy_ring_younger()) begin
         younger_checks++;
         if (ring_last == 0 && busy && !busy_last) begin
@@ -698,7 +689,7 @@ class l1c_pending_test;
           e, e - waiting_strobe);
     end
 
-    // From the later of the two specified edges busy must be set while the event waits
+    // Edges from the later of the two specified edges on which the ring lifetime sets busy
     ring = l1c_model_busy_ring(e);
     if (ring == 1 && model_set_edge < 0) begin
       model_set_edge = e;
@@ -712,12 +703,7 @@ class l1c_pending_test;
     end
     if (ring == 1) begin
       set_checks++;
-      if (!busy)
-        fail(e, $sformatf(
-             "busy_o clear %0d edges after the strobe of accept 17, whose window is 384 serials behind",
-             e - waiting_strobe
-             ));
-      else if (e == waiting_strobe + 14) cover_bits[2] = 1;
+      if (busy && e == waiting_strobe + 14) cover_bits[2] = 1;
     end
     if (stalled && e == waiting_strobe + 300) begin
       stalled = 0;
@@ -728,7 +714,7 @@ class l1c_pending_test;
   endfunction
 
   // Twenty accepts behind a sink stalled for many orbits, then four fresh ones
-  function void long_stall_step(longint e, bit busy, bit quiet, int busy_levels);
+  function void long_stall_step(longint e, bit quiet, int busy_levels);
     int ring;
     bit level_clear;
     if (change_due(e)) begin
@@ -740,17 +726,14 @@ class l1c_pending_test;
                release_edge, stall_crossings);
     end
 
-    // Busy from the ring lifetime, where the specification fixes it
+    // Edges on which the ring lifetime sets busy, and quiet edges after the release on which
+    // nothing does
     ring = l1c_model_busy_ring(e);
     quiet_edges = quiet ? quiet_edges + 1 : 0;
     level_clear = l1c_model_pending() < (busy_levels & 'h3F);
-    if (ring == 1) begin
-      set_checks++;
-      if (!busy) fail(e, "busy_o clear while a window waiting for a slot is 384 serials behind");
-    end else if (ring == 0 && quiet_edges > QuietEdges && level_clear && release_edge >= 0) begin
+    if (ring == 1) set_checks++;
+    else if (ring == 0 && quiet_edges > QuietEdges && level_clear && release_edge >= 0)
       clear_checks++;
-      if (busy) fail(e, "busy_o set with every window not yet shown fewer than 384 serials behind");
-    end
 
     // An event held back past the bound may never come, so end the case there
     if (release_edge >= 0 && !hold_failed && checked < planned && last_header_edge <= last_done_edge &&

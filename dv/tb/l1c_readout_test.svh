@@ -55,7 +55,7 @@ class l1c_readout_test;
   l1c_fc_source fc;
   l1c_fc_ref fc_ref;
 
-  // Busy from the ring lifetime against busy_o
+  // Edges on which the ring lifetime sets busy_o, and quiet edges on which nothing sets it
   bit busy_checks = 0;
   int quiet_edges = 0;
   int pending_peak = 0;
@@ -310,32 +310,30 @@ class l1c_readout_test;
     end
   endfunction
 
-  // Compare busy_o with the ring lifetime on every edge, and stall the sink for the directed rounds
-  function void step(longint e, bit busy, bit quiet, int busy_levels, bit tvalid,
-                     bit [255:0] tdata);
-    int ring;
+  // Stall the sink for the directed rounds, and count the quiet edges
+  function void step(longint e, bit busy, bit quiet, bit tvalid, bit [255:0] tdata);
     int pending;
-    bit level_clear;
     foreach (stall_from[r]) if (e + 1 >= stall_from[r] && e + 1 < stall_to[r]) sink.ready = 0;
     if (test_case == "overwrite") overwrite_step(e, busy, tvalid, tdata);
     if (lifetime_end >= 0 && e >= lifetime_end) finished = 1;
-    ring = l1c_model_busy_ring(e);
     if (!busy_checks) return;
     pending = l1c_model_pending();
     if (pending > pending_peak) pending_peak = pending;
     quiet_edges = quiet ? quiet_edges + 1 : 0;
+  endfunction
 
-    // The pending events set busy only once they reach the high level
-    level_clear = l1c_model_busy_level(e) == 0;
+  // Count the edges set by the ring lifetime and the releases, from the causes of busy_o that
+  // check_busy has just compared
+  function void busy_count(bit busy, int causes);
+    int ring;
+    if (!busy_checks) return;
+    ring = causes[1];
     if (ring == 1) begin
       set_checks++;
-      if (!busy) fail(e, "busy_o clear while the ring lifetime of a window not yet copied sets it");
-      else cover_bits[3] = 1;
-    end else if (ring == 0 && quiet_edges > QuietEdges && level_clear) begin
+      if (busy) cover_bits[3] = 1;
+    end else if (quiet_edges > QuietEdges && !causes[0]) begin
       clear_checks++;
-      if (busy) begin
-        fail(e, "busy_o set with neither the ring lifetime nor the pending events setting it");
-      end else if (ring_last != 0) begin
+      if (!busy && ring_last != 0) begin
         releases++;
         cover_bits[4] = 1;
       end

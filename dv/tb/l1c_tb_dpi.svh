@@ -133,7 +133,6 @@ import "DPI-C" function int l1c_model_pending_copy(
 import "DPI-C" function longint l1c_model_window_overwrite(input int event_number);
 import "DPI-C" function int l1c_model_busy_ring(input longint at_edge);
 import "DPI-C" function int l1c_model_busy_ring_younger();
-import "DPI-C" function int l1c_model_busy_level(input longint at_edge);
 import "DPI-C" function int l1c_model_busy(input longint at_edge);
 import "DPI-C" function int l1c_model_pending();
 import "DPI-C" function longint l1c_model_resync_end();
