@@ -319,7 +319,11 @@ of ``STATUS``, ``ORBIT_COUNT``, ``EVENT_COUNT`` and ``CROSSING``. The testbench 
 fast-command strobe to the model before its effects, and the model decodes it as the block does:
 the phase and its relearn, single error correction, the local crossing counter, the orbit counter
 and the BC0 check. The testbench's own decoder runs beside it and is compared with it after
-every strobe. ``STATUS.busy`` is ``busy_o`` as sampled at the setup edge of the read, which the
+every strobe. The testbench decides which accepts are refused before the first BC0, during a phase
+error and while readout is disabled, and passes that decision with each accept. It takes
+``CONTROL.readout_enable`` as it stands after the edge after the strobe, so a ``CONTROL`` write
+still in flight counts when its ``pready_o``, three edges after its setup edge, falls at that
+edge. ``STATUS.busy`` is ``busy_o`` as sampled at the setup edge of the read, which the
 testbench gives.
 
 ``STATUS.aligned`` and ``STATUS.realign_needed`` are bits 48 and 49 of the link quality word of

@@ -414,6 +414,23 @@ Corner cases
      - ``busy_causes``
      - ``busy_fall_after_resync``, ``busy_fall_after_readout_enable``,
        ``busy_fall_after_phase_error``, ``busy_fall_after_first_bc0``
+   * - Accepts next to a ``CONTROL.readout_enable`` write: one accept on a strobe from three edges
+       before to three edges after the edge ``W`` at which the write's ``pready_o`` is sampled,
+       for a write that clears the bit and for one that sets it, 14 cases in all. An accept
+       strobed at ``W − 1`` or later is judged by the new value, so a clear refuses it and a set
+       takes it, and one strobed at ``W − 2`` or earlier by the old value. ``EVENT_COUNT`` and
+       ``CNT_REFUSED`` are read after each accept and compared with the model, and the event
+       stream with the model's events. The testbench also checks its own verdict against that
+       rule, and ``busy_o`` at ``W + 1``, ``W + 2`` and ``W + 3``, which must be clear, set and set
+       after a clear, and set, set and clear after a set
+     - ``readout_enable_edges``
+     - ``accept_three_before_readout_disable``, ``accept_two_before_readout_disable``,
+       ``accept_one_before_readout_disable``, ``accept_at_readout_disable``,
+       ``accept_one_after_readout_disable``, ``accept_two_after_readout_disable``,
+       ``accept_three_after_readout_disable``, ``accept_three_before_readout_enable``,
+       ``accept_two_before_readout_enable``, ``accept_one_before_readout_enable``,
+       ``accept_at_readout_enable``, ``accept_one_after_readout_enable``,
+       ``accept_two_after_readout_enable``, ``accept_three_after_readout_enable``
    * - Busy at programmed levels (high 6, low 3): raised at the high level, held inside the band,
        released at the low level
      - ``readout_busy_levels``. The model follows the pending events, and the testbench compares
@@ -1088,6 +1105,21 @@ then showed, so they confirm a case at the ports rather than a condition inside 
      - ``tb_l1c_top``
      - an accept whose 32nd waiting copy starts at ``A + 3`` is dropped, and the next event follows
        the drop as the model gives
+   * - ``accept_three_before_readout_disable``, ``accept_two_before_readout_disable``,
+       ``accept_one_before_readout_disable``, ``accept_at_readout_disable``,
+       ``accept_one_after_readout_disable``, ``accept_two_after_readout_disable``,
+       ``accept_three_after_readout_disable``
+     - ``tb_l1c_top``
+     - an accept strobed three, two or one edges before, at, or one, two or three edges after
+       the ``pready_o`` edge of a write that clears ``CONTROL.readout_enable`` is taken or refused
+       as the model gives, and no check of the testbench failed from four edges before the
+       write to the end of the ``EVENT_COUNT`` and ``CNT_REFUSED`` reads after the accept
+   * - ``accept_three_before_readout_enable``, ``accept_two_before_readout_enable``,
+       ``accept_one_before_readout_enable``, ``accept_at_readout_enable``,
+       ``accept_one_after_readout_enable``, ``accept_two_after_readout_enable``,
+       ``accept_three_after_readout_enable``
+     - ``tb_l1c_top``
+     - the same for a write that sets ``CONTROL.readout_enable``
    * - ``rate_interval_closed``
      - ``l1c_ctrl_checker``
      - a rate interval ends

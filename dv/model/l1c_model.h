@@ -199,7 +199,8 @@ int l1c_model_frame_residual(int cls, int index, double *fixed_et,
 
 /* Reports an L1 accept decoded at edge, at local crossing t, with the
  * orbit counter at the accept. refused is 1 when the testbench knows the
- * block refuses it (before the first BC0, phase error, readout disabled).
+ * block refuses it (before the first BC0, phase error, readout disabled as
+ * CONTROL.readout_enable stands after edge + 1).
  * The model adds the resync, from its start edge up to the edge before its
  * end, and returns 1 when the accept is refused. busy is busy_o at the
  * accept, which the model does not need: an accept is dropped at its third

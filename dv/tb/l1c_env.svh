@@ -93,6 +93,9 @@ class l1c_env extends l1c_env_base;
     strobes = new(apb);
     strobes.active = cfg.scene == "strobes";
     strobes.plan(fc, store, g_l1a_on + 100);
+    enable_edges = new(apb);
+    enable_edges.active = cfg.scene == "enable_edge";
+    enable_edges.plan(fc, g_l1a_on + 100);
     regs = new(apb);
     regs.active = cfg.scene == "registers";
     regs.plan(fc, g_l1a_on + 200, cfg.orbit);
@@ -956,6 +959,7 @@ class l1c_env extends l1c_env_base;
     return (!spy.active || spy.finished) && (!rates.active || rates.finished) &&
         (!strobes.active || strobes.finished) && (!regs.active || regs.finished) &&
         (!switches.active || switches.finished) && (!lock_wait.active || lock_wait.finished) &&
+        (!enable_edges.active || enable_edges.finished) &&
         readout.finished && pending.finished;
   endfunction
 
@@ -1111,6 +1115,8 @@ class l1c_env extends l1c_env_base;
     edge_cover = '0;
     switches.cover_bits = '0;
     lock_wait.cover_bits = '0;
+    vif.tb_cover_enable <= enable_edges.cover_bits;
+    enable_edges.cover_bits = '0;
   endfunction
 
   task run();
@@ -1219,6 +1225,7 @@ class l1c_env extends l1c_env_base;
           pending.event_done(e, sink.event_q[0], sb.last_forms, sb.failures() == failures_before);
           last_event_edge = e;
         end
+        fc_ref.strobe_enable = readout_enable_after(e + 1);
         fc_ref.step(e, fc_valid, fc_word, busy);
         if (fc_valid) last_strobe_edge = e;
         accept_step();
@@ -1256,6 +1263,7 @@ class l1c_env extends l1c_env_base;
         spy.step(e, LaneStart + 10 * (g_l1a_on + 20));
         rates.sequence_step(e);
         strobes.step(e);
+        if (enable_edges.active) enable_edges.step(e, busy, fc_ref.got_l1a, errors());
         if (strobes.timebase_cover) begin
           cover_bits[11] = 1;
           strobes.timebase_cover = 0;
@@ -1323,6 +1331,7 @@ class l1c_env extends l1c_env_base;
     regs.summary();
     switches.summary();
     lock_wait.summary();
+    enable_edges.summary();
     $display(
         "[tb] accepts sent %0d, accepted %0d (while busy %0d), refused %0d, events %0d, dropped %0d",
         fc.sent_l1a, fc_ref.accepted, fc_ref.accepted_busy, fc_ref.refused, sb.events,

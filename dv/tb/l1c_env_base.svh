@@ -20,6 +20,7 @@ class l1c_env_base;
   l1c_reg_test regs;
   l1c_switch_test switches;
   l1c_lock_wait_test lock_wait;
+  l1c_enable_test enable_edges;
 
   // Time and reset
   longint e = 0;
@@ -223,7 +224,7 @@ class l1c_env_base;
         cfg.scene == "counters" || cfg.scene == "strobes" || cfg.scene == "registers" ||
         cfg.scene == "cancel" || cfg.scene == "restart" || cfg.scene == "orbit_take" ||
         cfg.scene == "window_edge" || cfg.scene == "mask_edge" || cfg.scene == "switch_gap" ||
-        cfg.scene == "lock_wait" || cfg.scene == "resync_edge")
+        cfg.scene == "lock_wait" || cfg.scene == "resync_edge" || cfg.scene == "enable_edge")
       return "pileup";
     return cfg.scene;
   endfunction
@@ -362,7 +363,7 @@ class l1c_env_base;
                    txn.done_edge, txn.addr, txn.data, txn.origin, txn.slverr, pslverr);
         end
         if (!txn.slverr) begin
-          if (txn.addr == 'h0008) fc_ref.readout_enable = txn.data[0];
+          if (txn.addr == 'h0008 && txn.strb[0]) fc_ref.readout_enable = txn.data[0];
           if (txn.addr == 'h0024 && txn.strb[0]) fc_ref.relearn = txn.data & 'hF;
           if (txn.addr == 'h001C) sb.lane_mask = longint'(txn.data) & 'hFF_FFFF;
           if (txn.addr == 'h0010) begin
@@ -580,6 +581,16 @@ class l1c_env_base;
       end
   endfunction
 
+  // CONTROL.readout_enable as it stands after edge at. A CONTROL write still in flight counts
+  // when its pready_o, three edges after its setup edge, is sampled at that edge or earlier.
+  function bit readout_enable_after(longint at);
+    l1c_apb_txn txn;
+    txn = apb.current;
+    if (txn != null && txn.write && txn.addr == 'h0008 && txn.strb[0] && txn.setup_edge + 3 <= at)
+      return txn.data[0];
+    return fc_ref.readout_enable;
+  endfunction
+
   // Only the pending events can raise busy_o at this edge
   function bit busy_quiet();
     return resync_state == 0 && fc_ref.bc0_seen && !fc_ref.phase_error && fc_ref.readout_enable;
@@ -772,6 +783,7 @@ class l1c_env_base;
     return sb.failures() + reset_errors + apb_errors + apb.protocol_errors + sink.protocol_errors +
         counter_errors + status_errors + run_errors + int'(watchdog_fired) + sums_ref.errors +
         spy.errors + rates.errors + strobes.errors + regs.errors + switches.errors + lock_wait.errors +
+        enable_edges.errors +
         busy_level_errors + busy_errors +
         fc_ref.model_errors + readout.errors + pending.errors;
   endfunction

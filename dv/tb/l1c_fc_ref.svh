@@ -6,6 +6,9 @@ class l1c_fc_ref;
   int relearn = 8;
   bit readout_enable = 0;
 
+  // CONTROL.readout_enable as it stands after the edge after the strobe, which judges its accept
+  bit strobe_enable = 0;
+
   // Phase tracking
   bit have_phase;
   int phase;
@@ -54,6 +57,7 @@ class l1c_fc_ref;
     crossing = 0;
     orbit_count = 0;
     readout_enable = 0;
+    strobe_enable = 0;
     orbit = 3564;
     relearn = 8;
     single_errors = 0;
@@ -199,7 +203,7 @@ class l1c_fc_ref;
     // refusal during a resync, whose end depends on the events it counts as pending.
     orbit_at_accept = orbit_count;
     if (cmd[1]) begin
-      refuse = !bc0_seen || phase_error || !readout_enable;
+      refuse = !bc0_seen || phase_error || !strobe_enable;
       refuse = l1c_model_l1a(e, crossing, orbit_at_accept, int'(refuse), int'(busy)) != 0;
       if (refuse) begin
         refused++;

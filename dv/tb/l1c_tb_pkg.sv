@@ -23,6 +23,7 @@ package l1c_tb_pkg;
   `include "l1c_reg_test.svh"
   `include "l1c_switch_test.svh"
   `include "l1c_lock_wait_test.svh"
+  `include "l1c_enable_test.svh"
   `include "l1c_env_base.svh"
   `include "l1c_env.svh"
 endpackage

@@ -107,6 +107,36 @@ module tb_l1c_top;
   busy_fall_after_first_bc0 :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_busy[3]);
 
+  // Cover points of the accepts next to a CONTROL.readout_enable write
+  accept_three_before_readout_disable :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[0]);
+  accept_two_before_readout_disable :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[1]);
+  accept_one_before_readout_disable :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[2]);
+  accept_at_readout_disable :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[3]);
+  accept_one_after_readout_disable :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[4]);
+  accept_two_after_readout_disable :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[5]);
+  accept_three_after_readout_disable :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[6]);
+  accept_three_before_readout_enable :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[7]);
+  accept_two_before_readout_enable :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[8]);
+  accept_one_before_readout_enable :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[9]);
+  accept_at_readout_enable :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[10]);
+  accept_one_after_readout_enable :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[11]);
+  accept_two_after_readout_enable :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[12]);
+  accept_three_after_readout_enable :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[13]);
+
   // Cover points of the rate settings written next to a closing edge
   rate_setting_written_before_close :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_rates[0]);

@@ -429,5 +429,4 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. CI was not measured on a 2-core machine. Its 62 CPU-minutes put a 2-core run at about 35 to 45 minutes, from the four-core run's 35 minutes beside other work. |
 | Rate results never saturate in a test | A 32-bit result cannot fill within one interval of at most 65,535 orbits, so only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
 | The testbench's own HT evaluation uses the frame's twelve jets | The C model computes HT over all 24 candidates and every sums word is compared with it. The testbench's cross-check of the model is exact only when a crossing has fewer than twelve jets, so it is skipped on the others. |
-| Refusal at a `CONTROL.readout_enable` write is not predicted at its own edges | The Fast commands section disables readout for a strobe sampled at `f` when `CONTROL.readout_enable` is clear after `f + 1`, so a write whose `pready_o` is sampled at `W` applies from the strobe at `W − 1`. The testbench takes the new value only after the strobes of `W`, so an accept strobed at `W − 1` or `W` is not judged by that rule. No test places an accept there. |
 | Two guards are exercised by no test | The framer reads a store miss as zero words and the energy sums skip a crossing whose first core beat came before reset ended. Neither happens in the block, whose one reset restarts every unit together, so no test reaches them (the line counters do not count the framer's conditional expression). |
