@@ -564,6 +564,10 @@ over the 3 × 3 square, and ``Estrip`` the ECAL sum of rows ``r − 1`` to ``r +
 ``c``. Towers outside the grid are zero. ``sat9``, ``sat3`` and ``esat3`` are set when a tower
 of the 9 × 9 or 3 × 3 square is saturated, or its ECAL is saturated, respectively.
 
+The window values of a site in a halo row (rows 0 to 3 and 22 to 25) are not defined, because
+its squares reach rows of the crossings before and after. No later stage reads them, since jet,
+e/γ and τ seeds and candidates are taken at core sites only.
+
 Jets
 ~~~~
 
