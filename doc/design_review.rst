@@ -28,8 +28,10 @@ names in ``make test``.
        crossing serial and are read with the consumer's own tag. Every store has a serial-match
        assertion.
      - The serial-match assertions of the jet finder's ρ store, the merge sorters' ρ stores, the
-       energy sums' tower store and HT input, and the framer's five input stores, on for every
-       read in every top-level test, with ρ different on every crossing in ``pileup_short``.
+       energy sums' tower store, which the jets of HT read, and the framer's five input stores, on
+       for every read in every top-level test, with ρ different on every crossing in
+       ``pileup_short``. The energy sums store alone may miss a read before its first write after
+       reset.
        ``pileup_iso`` compares every e/γ and τ isolation flag with the model and with the
        testbench's own evaluation, and fails unless some flags would flip with the ρ of the
        previous or next crossing. The ``sums_q*`` tests and every pileup test compare words 7
@@ -42,7 +44,7 @@ names in ``make test``.
      - The comparison uses global φ 0 to 71 without wrap and global η, which makes the order
        total. A plateau is a set of equal towers pairwise within the comparison radius.
      - ``saturated`` and ``saturated_q3s1`` (one jet of 0xFFF on the quadrant 3, η side 1 chip and
-       none elsewhere), ``saturated_q0s1`` to ``saturated_q2s1`` on the other chip positions,
+       none elsewhere), ``saturated_q0s1`` to ``saturated_q3s0`` on the other six chip positions,
        ``plateau``, the ``ties`` tests (equal 9 × 9 sums across the φ edge, across η = 0 and in
        the core), the model self-test over all eight chips, and the window unit test with
        plateaus at the core and halo boundary, the quadrant seam and across η = 0.
@@ -101,7 +103,9 @@ names in ``make test``.
      - hang
      - The phase is learned again after a programmed number of strobes on one new phase, with
        a status flag and busy meanwhile. Resync can also be requested through APB.
-     - The control unit test (phase change under traffic and relearn) and ``commands``.
+     - The control unit test (phase change under traffic and relearn), ``commands`` and
+       ``busy_causes`` (a phase glitch and a phase change relearned without BC0, with ``busy_o``
+       compared with the model on every edge).
    * - 10
      - Writing the orbit length while running made the read timebase run past the new length.
      - missed requirement
@@ -129,8 +133,9 @@ names in ``make test``.
      - data corruption
      - Until the first BC0 after reset or a relearn, busy stays raised and accepts are refused
        and counted.
-     - The control unit test (accepts refused before the first BC0 and after a relearn) and
-       ``commands``.
+     - The control unit test (accepts refused before the first BC0 and after a relearn),
+       ``commands`` (an accept before the first BC0) and ``busy_causes`` (busy held until the
+       first BC0 and through a relearn's wait for BC0, compared with the model on every edge).
    * - 13
      - Three bursts of eight accepts starting within 39 crossings of each other raise busy at
        a derandomizer watermark of 12, under the specification's own accept model, in about
@@ -174,7 +179,10 @@ names in ``make test``.
        edge before, at and after the edge at which ``STATUS.aligned`` sets, and ``restart_align``,
        ``cancel_switch`` and ``cancel_switch_idle`` start realignments inside a window, just
        before one opens, and between its close and the first crossing of the new schedule, each
-       compared with the model.
+       compared with the model. ``lock_wait_edges16`` and ``lock_wait_edges`` place the first
+       crossing zero 12 to 20 edges after each way the lock wait ends, ``resync_start_edges``
+       starts realignments so that read beats fall three and four edges after the start, and
+       ``orbit_take_edges`` writes ``ORBIT_LENGTH`` at the take edge and one edge after it.
    * - 16
      - A window that waits in the descriptor queue for 65,536 crossings or more, because the
        sink stalls, finds in the ring a record written 128 × 512 serials later with the same
@@ -190,7 +198,9 @@ names in ``make test``.
      - The readout unit test (the sink stalled for 65,636 crossings on a 256-crossing orbit, the
        windows left in the queue sent without data by the testbench's own rule, at least four of
        them, and busy held from the third edge after the first queued window is 384 serials
-       behind to the end of the stall), at both geometries.
+       behind to the end of the stall), at both geometries. At the top, ``readout_overwrite_wrap``
+       releases the sink 65,060 crossings after the last overwrite on a 1,024-crossing orbit, and
+       every waiting window must be sent without data.
    * - 17
      - The copy engine wrapped the expected crossing number of each record at the live
        ``ORBIT_LENGTH``. With the sink stalled, a window on crossings 1000 to 1004 accepted,
@@ -201,14 +211,18 @@ names in ``make test``.
        Accept windows section states which length is used and that you must resync before
        enabling the readout again.
      - The readout unit test (orbit length and region changed while a window waits behind a
-       full derandomizer), at both geometries.
+       full derandomizer), at both geometries, and ``pending_orbit`` at the top (``ORBIT_LENGTH``
+       written from 3564 to 200 while windows on crossings 1000 to 1019 wait, each sent with
+       data).
    * - 18
      - The quadrant and η side of the event header were taken from ``REGION`` when the header
        beat was loaded, so a ``REGION`` write with events pending changed their headers.
      - data corruption
      - The three bits are taken at the accept and kept with the event.
      - The readout unit test (the same case as 17, every header compared with the bits at its
-       accept), at both geometries.
+       accept), at both geometries, and ``pending_region`` at the top (18 events accepted on
+       quadrant 1, η side 1 wait while ``REGION`` is written, and every header must carry the
+       region of its accept).
    * - 19
      - Busy from the ring lifetime for a window already 384 serials behind at its accept reached
        ``busy_o`` at the sixteenth edge after the strobe, not the fourteenth, because the guard
@@ -219,7 +233,8 @@ names in ``make test``.
        unchanged.
      - The readout unit test (a window 400 serials behind accepted with the derandomizer full,
        busy checked from the tenth edge after the accept reaches the readout), at both
-       geometries.
+       geometries, and ``pending_busy_edge`` at the top (``busy_o`` set from the fourteenth edge
+       after the strobe on every edge at which the model requires it).
    * - 20
      - A window that waited about 40,000 crossings behind a stalled sink read as ahead when it
        was popped, because its distance to the latest record wraps at 32,768. The copy engine
@@ -228,7 +243,9 @@ names in ``make test``.
      - loss of service
      - An overwritten window is copied at once, whatever its distance reads.
      - The readout unit test (the sink stalled for 40,000 crossings, drained within 1,000
-       crossings of its release), at both geometries.
+       crossings of its release), at both geometries, and ``pending_long_stall`` at the top (the
+       same stall with 20 events pending, every header beat within 1,000 edges of the beat
+       before it after the release).
    * - 21
      - An accept taken before the first ring record after reset counted from a latest record of
        serial 0 and crossing 0. An accept at crossing 5 with a latency of 0 and a window of one
@@ -237,7 +254,9 @@ names in ``make test``.
      - Such an accept is marked at the accept and sent without data, and the lifetime guard
        ignores it. The Copy timing section states the rule.
      - The readout unit test (that accept, with the record source started afterwards), at both
-       geometries, and the ``accept_before_first_record`` cover point.
+       geometries, the ``accept_before_first_record`` cover point, and ``pending_first_record``
+       at the top (six accepts straddling the first record, those taken before it sent without
+       data and the later ones with data).
    * - 22
      - A realignment that started at ``w0 + 17`` while the old schedule's last crossing had its
        header beat at ``w0 + 18`` was specified to read the next old crossing at ``A + 3``,
@@ -264,5 +283,7 @@ names in ``make test``.
        when the window is already 384 serials behind or when the latest record reaches that
        distance, and any flag holds busy. The Busy and drops section gives the edges.
      - The readout unit test (that case, and its own copy of the schedule comparing ``busy`` on
-       every edge of the test), at both geometries.
+       every edge of the test), at both geometries, and ``pending_busy_younger`` at the top
+       (``busy_o`` equal to the model on every edge, so it must rise when a younger window
+       reaches 384 serials behind while the older one waiting is still short of it).
 

@@ -386,8 +386,9 @@ Corner cases
      - ``accept_kept_at_drop_edge``, ``accept_dropped_at_drop_edge``
    * - Accepts before the first ring record: ``L1A_LATENCY`` of 0, a window of one crossing and
        readout enabled before BC0, which comes on the fourth strobe after reset, then six accepts
-       on the strobes after it. The first two find no record in the ring and must be sent
-       without data, the others lie three crossings ahead of the ring and are sent with data
+       on the strobes after it. Those taken before the first record is written must be sent
+       without data, and the later ones lie ahead of the ring and are sent with data. The test
+       fails unless the accepts straddle the first record
      - ``pending_first_record``
      - ``event_without_record_sent_without_data``
    * - ``RATE_INTERVAL`` and threshold writes whose ``pready_o`` is sampled three, two and one
@@ -704,8 +705,8 @@ case and the cover points that show the case was reached.
      - ``lane_out_of_alignment``, ``realign_needed_raised``, ``skew_sixteen``
    * - 9
      - Commands ignored for good after a phase change of the source
-     - ``l1c_ctrl``, ``commands``
-     - ``fc_phase_relearned``
+     - ``l1c_ctrl``, ``commands``, ``busy_causes``
+     - ``fc_phase_relearned``, ``busy_fall_after_phase_error``
    * - 10
      - Orbit length written while running
      - ``l1c_ctrl``, ``reconfig_orbit200``, ``resync_queued`` (a length in range written while
@@ -720,8 +721,8 @@ case and the cover points that show the case was reached.
      - ``alignment_done``, ``lane_out_of_alignment``
    * - 12
      - Accepts read the wrong crossing before the first BC0
-     - ``l1c_ctrl``, ``commands``
-     - ``fc_accept_refused``
+     - ``l1c_ctrl``, ``commands``, ``busy_causes``
+     - ``fc_accept_refused``, ``busy_fall_after_first_bc0``
    * - 13
      - Busy under the specification's own accept model
      - ``l1c_readout``, ``readout``
@@ -732,20 +733,51 @@ case and the cover points that show the case was reached.
      - ``lane_lost_and_relocked``
    * - 15
      - Edges of a realignment, the lock wait and a new orbit length moved in the specification
-     - ``l1c_link_rx``, ``lock_wait_zero16``, ``lock_wait_zero15``, ``resync_status_edges``,
+     - ``l1c_link_rx``, ``lock_wait_zero16``, ``lock_wait_zero15``, ``lock_wait_edges16``,
+       ``lock_wait_edges``, ``resync_status_edges``, ``resync_start_edges``, ``orbit_take_edges``,
        ``restart_align``, ``cancel_switch``, ``cancel_switch_idle``, ``switch_gap_edges``
-     - ``alignment_done``, ``align_zero_just_after_lock_wait``, ``switch_cancelled_while_idle``,
+     - ``alignment_done``, ``align_zero_just_after_lock_wait``, ``lock_wait_by_lock_zero16``,
+       ``lock_wait_by_timeout_zero16``, ``lock_wait_by_timeout_write_zero16``,
+       ``lock_wait_zero15_waits_an_orbit``, ``resync_beat_three_after_start_read``,
+       ``resync_beat_four_after_start_unaligned``, ``orbit_length_taken_at_strobe``,
+       ``orbit_length_after_take_edge``, ``switch_cancelled_while_idle``,
        ``switch_cancelled_at_gap_start``, ``switch_cancelled_at_gap_end``,
        ``switch_kept_two_before_beat``
+   * - 16
+     - A window held in the queue past the 16-bit serial is sent with another crossing's frames
+     - ``l1c_readout``, ``readout_overwrite_wrap``
+     - ``event_sent_without_data``, ``waiting_window_overwritten_past_serial_wrap``, and the
+       unit testbench counts the windows lost in the queue
+   * - 17
+     - A window copied after an ``ORBIT_LENGTH`` write wraps at the new length and is sent
+       without data
+     - ``l1c_readout``, ``pending_orbit``
+     - ``window_kept_across_orbit_write``
+   * - 18
+     - A ``REGION`` write changes the headers of pending events
+     - ``l1c_readout``, ``pending_region``
+     - ``region_kept_across_region_write``
+   * - 19
+     - Busy for a window already past the ring lifetime at its accept comes two edges late
+     - ``l1c_readout``, ``pending_busy_edge``
+     - ``busy_from_accept_strobe``, ``busy_port_raised``
+   * - 20
+     - A window that waits past half the serial range reads as ahead and holds the readout
+     - ``l1c_readout``, ``pending_long_stall``
+     - ``waiting_window_sent_without_data``
+   * - 21
+     - An accept before the first ring record is sent with data
+     - ``l1c_readout``, ``pending_first_record``
+     - ``accept_before_first_record``, ``event_without_record_sent_without_data``
    * - 22
      - A cancel one edge before the old schedule's last read beat read that crossing two edges
        late in the model
      - ``switch_gap_edges``, the model self-test (cancelled switch)
      - ``switch_cancelled_before_last_old_beat``
-   * - 16
-     - A window held in the queue past the 16-bit serial is sent with another crossing's frames
-     - ``l1c_readout``
-     - ``event_sent_without_data``, and the testbench counts the windows lost in the queue
+   * - 23
+     - Busy from the ring lifetime watches only the oldest window not yet copied
+     - ``l1c_readout``, ``pending_busy_younger``
+     - ``busy_rise_at_younger_window``
 
 
 Cover points
@@ -1088,6 +1120,12 @@ then showed, so they confirm a case at the ports rather than a condition inside 
      - ``tb_l1c_top``
      - an accept whose 32nd waiting copy starts at ``A + 3`` is dropped, and the next event follows
        the drop as the model gives
+   * - ``busy_fall_after_resync``, ``busy_fall_after_readout_enable``,
+       ``busy_fall_after_phase_error``, ``busy_fall_after_first_bc0``
+     - ``tb_l1c_top``
+     - ``busy_o`` falls, as the model requires, on the edge after one at which a single cause
+       held it: a resync, readout disabled, a fast-command phase error, or no BC0 since reset or
+       a phase relearn
    * - ``rate_interval_closed``
      - ``l1c_ctrl_checker``
      - a rate interval ends
