@@ -51,6 +51,7 @@ module tb_l1c_energy_sums;
     int         start;
     int         style;
     bit         optional;
+    bit         dropped;
   endclass
 
   typedef struct {
@@ -100,6 +101,7 @@ module tb_l1c_energy_sums;
   regs_t exec_regs;
   regs_t plan_regs;
   expected_t expected_at[int];
+  int silent_at[int];
   int read_expected_at[int];
   int cos_table[PhiPositions];
   int sin_table[PhiPositions];
@@ -115,6 +117,9 @@ module tb_l1c_energy_sums;
   int checks = 0;
   int sums_checked = 0;
   int optional_seen = 0;
+  int dropped_checked = 0;
+  int dropped_planned = 0;
+  int whole_after_reset = 0;
   int reads_checked = 0;
   int clamps = 0;
   int quadrant_seen[4];
@@ -324,6 +329,13 @@ module tb_l1c_energy_sums;
     end
     if (expected_at.exists(index)) expected_at.delete(index);
 
+    // A dropped crossing leaves no sums at its own edge either
+    if (silent_at.exists(index)) begin
+      if (sums_bus.valid === 1'b0) dropped_checked++;
+      else fail($sformatf("sums for serial %0d, which reset cut", silent_at[index]));
+      silent_at.delete(index);
+    end
+
     checks++;
     if (read_expected_at.exists(index)) begin
       if (cfg_rdata !== read_expected_at[index]) begin
@@ -369,7 +381,9 @@ module tb_l1c_energy_sums;
     end
 
     // The crossing's registers are stable from its first beat to its jets
-    if (item.cand_of != null && !item.reset) begin
+    if (item.cand_of != null && !item.reset && item.cand_of.dropped) begin
+      silent_at[item.cand_of.start-BeatEdge+SumsEdge] = item.cand_of.serial;
+    end else if (item.cand_of != null && !item.reset) begin
       crossing_c crossing;
       crossing = item.cand_of;
       expected_at[crossing.start-BeatEdge+SumsEdge] = expect_sums(crossing);
@@ -506,6 +520,7 @@ module tb_l1c_energy_sums;
     crossing.serial = planned_serial;
     crossing.start = tower_cursor;
     crossing.optional = 0;
+    crossing.dropped = 0;
     if (tower_cursor <= last_write[bank]) begin
       $display("FAIL: crossing %0d of bank %0d planned over a write", planned_serial, bank);
       $fatal(1, "plan");
@@ -598,6 +613,38 @@ module tb_l1c_energy_sums;
     if (tower_cursor < first + cycles) tower_cursor = first + cycles;
     op_cursor = first + cycles;
     planned_serial = 0;
+  endfunction
+
+  // Reset over beats first_beat to last_beat of the next crossing. The sums of a crossing cover
+  // core rows 4 to 21, which arrive on beats 2 to 8, and reset drops the crossings in flight. A
+  // crossing whose first core beat is sampled before reset ends has lost rows, so it must leave
+  // no sums, while one whose core beats all follow reset is whole and leaves its full sums.
+  function automatic void plan_cut(int first_beat, int last_beat);
+    int start;
+    start = tower_cursor;
+    ensure(start + last_beat);
+    for (int index = start + first_beat; index <= start + last_beat; index++) begin
+      plan[index].reset = 1;
+    end
+    foreach (crossings[index]) begin
+      if (crossings[index].start - BeatEdge + SumsEdge >= start + first_beat) begin
+        crossings[index].optional = 1;
+      end
+    end
+    reset_regs(plan_regs);
+    for (int bank = 0; bank < Banks; bank++) begin
+      last_use[bank]   = start + last_beat;
+      last_write[bank] = -1;
+    end
+    op_cursor = start + last_beat + 1;
+    planned_serial = 0;
+    plan_crossing(int'($urandom_range(1)), StyleRandom);
+    if (last_beat >= int'(CoreRowFirst / RowsPerGroup + 1)) begin
+      crossings[$].dropped = 1;
+      dropped_planned++;
+    end else begin
+      whole_after_reset++;
+    end
   endfunction
 
   function automatic cfg_op_t make_op(bit write, logic [15:0] addr, int bank, int data = 0);
@@ -737,6 +784,23 @@ module tb_l1c_energy_sums;
     plan_crossings(crossings_per_phase / 2, -1, -1);
     plan_bank_writes(1, 0);
     plan_crossings(crossings_per_phase / 2, -1, -1);
+
+    // Reset ends on each beat of a crossing, the first core beat before it or after it
+    $display("tb_l1c_energy_sums: phase 5, crossings cut by reset");
+    for (int bank = 0; bank < Banks; bank++) begin
+      if (tower_cursor <= last_write[bank]) plan_gap(last_write[bank] + 1 - tower_cursor);
+    end
+    if (tower_cursor < op_cursor) plan_gap(op_cursor - tower_cursor);
+    for (int last_beat = 0; last_beat < int'(BeatsPerCrossing) - 1; last_beat++) begin
+      plan_cut(last_beat - 2, last_beat);
+      plan_crossings(3, -1, -1);
+    end
+    plan_cut(-6, 3);
+    plan_crossings(3, -1, -1);
+    plan_cut(3, 4);
+    plan_crossings(3, -1, -1);
+    plan_cut(5, 5);
+    plan_crossings(3, -1, -1);
     plan_gap(SumsEdge - BeatEdge + 2);
     ensure(op_cursor + 2);
 
@@ -763,9 +827,14 @@ module tb_l1c_energy_sums;
     if (jets_saturated == 0) fail("no saturated jet contributed");
     if (reads_checked == 0) fail("no register read checked");
     if (expected_at.size() != 0) fail($sformatf("%0d sums never checked", expected_at.size()));
+    if (dropped_checked != dropped_planned) begin
+      fail($sformatf("%0d of %0d cut crossings checked", dropped_checked, dropped_planned));
+    end
 
     $display("tb_l1c_energy_sums: %0d crossings, %0d sums checked, %0d optional seen",
              crossings.size(), sums_checked, optional_seen);
+    $display("tb_l1c_energy_sums: %0d crossings cut by reset left no sums, %0d whole after reset",
+             dropped_checked, whole_after_reset);
     $display(
         "tb_l1c_energy_sums: %0d reads, towers %0d at threshold, %0d below, %0d masked, %0d saturated",
         reads_checked, towers_at_threshold, towers_below_threshold, towers_masked,
