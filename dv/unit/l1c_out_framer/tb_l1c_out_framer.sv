@@ -4,6 +4,8 @@ module tb_l1c_out_framer;
   import l1c_pkg::*;
 
   localparam int unsigned Crossings = 600;
+  localparam int unsigned MissCrossings = 60;
+  localparam int unsigned AllCrossings = Crossings + MissCrossings;
   localparam int unsigned OrbitLength = 40;
   localparam int unsigned ResetEdges = 8;
   localparam longint unsigned FirstBeatDelay = 12;
@@ -21,6 +23,26 @@ module tb_l1c_out_framer;
   localparam logic [CrcWidth-1:0] CheckValue = 32'hFC89_1918;
   localparam int unsigned PayloadWords = BeatsPerCrossing - 1;
 
+  // Inputs that can be withheld from a crossing, one bit each
+  localparam int unsigned InputJets = 0;
+  localparam int unsigned InputEgamma = 1;
+  localparam int unsigned InputTau = 2;
+  localparam int unsigned InputSums = 3;
+  localparam int unsigned InputStatus = 4;
+  localparam int unsigned Inputs = 5;
+  localparam logic [Inputs-1:0] MissPatterns[10] = '{
+      5'b00001,
+      5'b00010,
+      5'b00100,
+      5'b01000,
+      5'b10000,
+      5'b11111,
+      5'b01001,
+      5'b00110,
+      5'b10010,
+      5'b11000
+  };
+
   typedef object_t [ObjectsPerClass-1:0] objects_t;
   typedef logic [LaneWordWidth-1:0] word_t;
   typedef word_t [OutputLanes-1:0][BeatsPerCrossing-1:0] frame_t;
@@ -31,19 +53,23 @@ module tb_l1c_out_framer;
   int unsigned errors = 0;
   int unsigned frames_checked = 0;
   int unsigned records_checked = 0;
+  int unsigned misses_seen[Inputs];
+  int unsigned assertion_windows = 0;
+  bit assertions_off = 1'b0;
 
   // Plan of the run, by serial
-  longint unsigned first_edge[Crossings];
-  crossing_t crossing_of[Crossings];
-  logic bank_of[Crossings];
-  logic aligned_of[Crossings];
-  objects_t jets_of[Crossings];
-  objects_t egamma_of[Crossings];
-  objects_t tau_of[Crossings];
-  logic [3:0][31:0] sums_of[Crossings];
-  lane_status_t [InputLanes-1:0] lanes_of[Crossings];
-  logic realign_of[Crossings];
-  frame_t frame_of[Crossings];
+  longint unsigned first_edge[AllCrossings];
+  crossing_t crossing_of[AllCrossings];
+  logic bank_of[AllCrossings];
+  logic aligned_of[AllCrossings];
+  objects_t jets_of[AllCrossings];
+  objects_t egamma_of[AllCrossings];
+  objects_t tau_of[AllCrossings];
+  logic [3:0][31:0] sums_of[AllCrossings];
+  lane_status_t [InputLanes-1:0] lanes_of[AllCrossings];
+  logic realign_of[AllCrossings];
+  frame_t frame_of[AllCrossings];
+  logic [Inputs-1:0] withheld_of[AllCrossings];
 
   // Plan of the run, by edge
   tag_t tag_at[longint unsigned];
@@ -55,6 +81,7 @@ module tb_l1c_out_framer;
   int frame_at[longint unsigned];
   int word_at[longint unsigned];
   int record_at[longint unsigned];
+  bit quiet_at[longint unsigned];
   longint unsigned last_edge = 64'h7FFF_FFFF_FFFF_FFFF;
 
   l1c_raw_if raw_bus ();
@@ -160,7 +187,7 @@ module tb_l1c_out_framer;
     crossing = '0;
     bank = 1'b0;
     aligned = 1'b0;
-    for (int serial = 0; serial < Crossings; serial++) begin
+    for (int serial = 0; serial < AllCrossings; serial++) begin
       // Alignments: an idle gap below one frame and a jump of the crossing number
       if (serial == 25) begin
         at += 7;
@@ -189,7 +216,19 @@ module tb_l1c_out_framer;
       for (int lane = 0; lane < InputLanes; lane++) begin
         lanes_of[serial][lane] = lane_status_t'($urandom_range(0, 2));
       end
-      realign_of[serial] = $urandom_range(0, 7) == 0;
+      realign_of[serial]  = $urandom_range(0, 7) == 0;
+
+      // Withhold inputs from every other crossing after the main run, from four in a row at its
+      // end, and from crossings read while not aligned
+      withheld_of[serial] = '0;
+      if (serial >= Crossings) begin
+        int miss;
+        miss = serial - Crossings;
+        if (miss % 2 == 0) withheld_of[serial] = MissPatterns[(miss/2)%10];
+        if (miss >= MissCrossings - 4) withheld_of[serial] = '1;
+        aligned = !(miss >= 40 && miss < 46);
+        aligned_of[serial] = aligned;
+      end
       for (int beat = 0; beat < BeatsPerCrossing; beat++) begin
         tag_t tag;
         tag = '0;
@@ -208,40 +247,69 @@ module tb_l1c_out_framer;
     last_edge = at + FrameOffset + 2 * FrameEdges;
 
     // Inputs arrive at their own times after the header beat
-    for (int serial = 0; serial < Crossings; serial++) begin
-      plan_once(jets_at, first_edge[serial] + JetOffset, serial, "jet");
-      plan_once(egamma_at, first_edge[serial] + 64'($urandom_range(
-                ClusterOffsetMin, ClusterOffsetMax)), serial, "e/gamma");
-      plan_once(tau_at, first_edge[serial] + 64'($urandom_range(ClusterOffsetMin, ClusterOffsetMax
-                )), serial, "tau");
-      plan_once(sums_at, first_edge[serial] + 64'($urandom_range(SumsOffsetMin, SumsOffsetMax)),
-                serial, "sums");
+    for (int serial = 0; serial < AllCrossings; serial++) begin
+      longint unsigned egamma_edge;
+      longint unsigned tau_edge;
+      longint unsigned sums_edge;
+      egamma_edge = first_edge[serial] + 64'($urandom_range(ClusterOffsetMin, ClusterOffsetMax));
+      tau_edge = first_edge[serial] + 64'($urandom_range(ClusterOffsetMin, ClusterOffsetMax));
+      sums_edge = first_edge[serial] + 64'($urandom_range(SumsOffsetMin, SumsOffsetMax));
+      if (!withheld_of[serial][InputJets]) begin
+        plan_once(jets_at, first_edge[serial] + JetOffset, serial, "jet");
+      end
+      if (!withheld_of[serial][InputEgamma]) plan_once(egamma_at, egamma_edge, serial, "e/gamma");
+      if (!withheld_of[serial][InputTau]) plan_once(tau_at, tau_edge, serial, "tau");
+      if (!withheld_of[serial][InputSums]) plan_once(sums_at, sums_edge, serial, "sums");
       // Link status comes with the next header beat
-      plan_once(status_at,
-                serial + 1 < Crossings ? first_edge[serial+1] : first_edge[serial] + FrameEdges,
-                serial, "status");
+      if (!withheld_of[serial][InputStatus]) begin
+        plan_once(
+            status_at,
+            serial + 1 < AllCrossings ? first_edge[serial+1] : first_edge[serial] + FrameEdges,
+            serial, "status");
+      end
+
+      // Quiet the checkers over the words of a frame that reads a missing input
+      if (withheld_of[serial] != '0) begin
+        for (longint unsigned word = 0; word <= FrameEdges; word++) begin
+          quiet_at[first_edge[serial]+FrameOffset+word] = 1'b1;
+        end
+        assertion_windows++;
+      end
     end
   endtask
 
-  // Build every expected frame from the plan
+  // Build every expected frame from the plan. The specification sends a frame at its slot for
+  // every crossing read and has it carry its own crossing's inputs only, but it never lets an
+  // input go missing, so it gives no rule for a frame without one. The test expects the frame in
+  // full at its slot with its header and CRC chain, and in place of each missing input the empty
+  // form of its fields, never the words of an older crossing: zero object words (no object), zero
+  // sums with clear flags, and a quality word whose lane, aligned and realign needed bits are
+  // clear. The bank bit comes with the crossing itself and stays.
   task automatic expect_frames();
     word_t previous[OutputLanes][PayloadWords];
     bit have_previous;
     objects_t lane_objects[OutputLanes];
     word_t quality;
     have_previous = 1'b0;
-    for (int serial = 0; serial < Crossings; serial++) begin
+    for (int serial = 0; serial < AllCrossings; serial++) begin
+      logic [Inputs-1:0] present;
+      logic [3:0][31:0] sums;
+      present = ~withheld_of[serial];
+
       // Crossings read while not aligned carry no objects and no sums
-      lane_objects[0] = aligned_of[serial] ? jets_of[serial] : '0;
-      lane_objects[1] = aligned_of[serial] ? egamma_of[serial] : '0;
-      lane_objects[2] = aligned_of[serial] ? tau_of[serial] : '0;
+      lane_objects[0] = aligned_of[serial] && present[InputJets] ? jets_of[serial] : '0;
+      lane_objects[1] = aligned_of[serial] && present[InputEgamma] ? egamma_of[serial] : '0;
+      lane_objects[2] = aligned_of[serial] && present[InputTau] ? tau_of[serial] : '0;
+      sums = aligned_of[serial] && present[InputSums] ? sums_of[serial] : '0;
       quality = '0;
-      for (int lane = 0; lane < InputLanes; lane++) begin
-        quality[2*lane]   = lanes_of[serial][lane].missing;
-        quality[2*lane+1] = lanes_of[serial][lane].crc_error;
+      if (present[InputStatus]) begin
+        for (int lane = 0; lane < InputLanes; lane++) begin
+          quality[2*lane]   = lanes_of[serial][lane].missing;
+          quality[2*lane+1] = lanes_of[serial][lane].crc_error;
+        end
+        quality[2*InputLanes]   = aligned_of[serial];
+        quality[2*InputLanes+1] = realign_of[serial];
       end
-      quality[2*InputLanes]   = aligned_of[serial];
-      quality[2*InputLanes+1] = realign_of[serial];
       quality[2*InputLanes+2] = bank_of[serial];
       for (int lane = 0; lane < OutputLanes; lane++) begin
         word_t header;
@@ -256,10 +324,8 @@ module tb_l1c_out_framer;
             lane_objects[lane][2*word-1], lane_objects[lane][2*word-2]
           };
         end
-        frame_of[serial][lane][7] = aligned_of[serial] ? {sums_of[serial][1], sums_of[serial][0]} :
-            '0;
-        frame_of[serial][lane][8] = aligned_of[serial] ? {sums_of[serial][3], sums_of[serial][2]} :
-            '0;
+        frame_of[serial][lane][7] = {sums[1], sums[0]};
+        frame_of[serial][lane][8] = {sums[3], sums[2]};
         frame_of[serial][lane][9] = quality;
         for (int word = 0; word < PayloadWords; word++) begin
           previous[lane][word] = frame_of[serial][lane][word+1];
@@ -350,6 +416,36 @@ module tb_l1c_out_framer;
     status_bus.bank_flip <= 1'b0;
   end
 
+  // Turn every assertion off over the reads that miss, because the stores' checkers flag each miss
+  // and Verilator ignores the scope argument of $assertoff
+  always @(negedge clk) begin
+    if (quiet_at.exists(edge_count + 1) && !assertions_off) begin
+      $assertoff;
+      assertions_off = 1'b1;
+    end else if (!quiet_at.exists(edge_count + 1) && assertions_off) begin
+      $asserton;
+      assertions_off = 1'b0;
+    end
+  end
+
+  // Count the reads that miss, which must all belong to withheld inputs
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int input_index = 0; input_index < Inputs; input_index++) begin
+        if (dut.read_strobe[input_index] && !dut.read_hit[input_index]) begin
+          if (int'(dut.word_tag.serial) < AllCrossings &&
+              withheld_of[dut.word_tag.serial][input_index]) begin
+            misses_seen[input_index]++;
+          end else begin
+            $display("tb_l1c_out_framer: input %0d of serial %0d missed without being withheld",
+                     input_index, dut.word_tag.serial);
+            errors++;
+          end
+        end
+      end
+    end
+  end
+
   // Compare the lanes and the record with the plan
   always @(negedge clk) begin
     if (rst_n) begin
@@ -431,15 +527,27 @@ module tb_l1c_out_framer;
     check_crc_step();
     plan_run(edge_count + FirstBeatDelay);
     expect_frames();
-    $display("tb_l1c_out_framer: planned %0d crossings up to edge %0d", Crossings, last_edge);
+    $display(
+        "tb_l1c_out_framer: planned %0d crossings up to edge %0d, the last %0d with inputs withheld",
+        AllCrossings, last_edge, MissCrossings);
     repeat (ResetEdges) @(posedge clk);
     rst_n <= 1'b1;
     wait (edge_count == last_edge);
     @(negedge clk);
-    if (frames_checked != Crossings || records_checked != Crossings) begin
+    if (frames_checked != AllCrossings || records_checked != AllCrossings) begin
       $display("tb_l1c_out_framer: checked %0d frames and %0d records of %0d", frames_checked,
-               records_checked, Crossings);
+               records_checked, AllCrossings);
       errors++;
+    end
+    $display(
+        "tb_l1c_out_framer: missed reads of jets %0d, e/gamma %0d, tau %0d, sums %0d, status %0d, %0d frames with assertions off",
+        misses_seen[InputJets], misses_seen[InputEgamma], misses_seen[InputTau],
+        misses_seen[InputSums], misses_seen[InputStatus], assertion_windows);
+    for (int input_index = 0; input_index < Inputs; input_index++) begin
+      if (misses_seen[input_index] == 0) begin
+        $display("tb_l1c_out_framer: no read of input %0d missed", input_index);
+        errors++;
+      end
     end
     if (errors == 0) begin
       $display("tb_l1c_out_framer: %0d frames and records match, CRC included", frames_checked);
