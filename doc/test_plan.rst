@@ -568,6 +568,27 @@ and they are tested in the same way: alone, in mid-traffic, followed by an acces
        ``l1c_energy_sums`` for the units, whose testbenches keep the bus running through reset
      - ``frame_cut_by_reset``, ``merge_crossing_cut_by_reset``,
        ``store_missed_before_first_write``
+   * - A reset that ends on any beat of a crossing in the energy sums. The crossing's sums cover
+       core rows 4 to 21, which arrive on beats 2 to 8, so a crossing whose beat 2 is sampled
+       before reset ends has lost rows and must leave no sums word, while one whose core beats
+       all follow reset must leave its full sums. The block cannot show this, because its one
+       reset also stops the calibration's tower bus
+     - ``l1c_energy_sums``, whose last phase ends nine resets on beats 0 to 8 of a crossing and
+       three more on beats 3 to 5, one starting before the crossing and two after its beat 2. It
+       checks the three crossings that follow each reset as well
+     - ``store_missed_before_first_write``
+   * - An input of the framer that never arrives, so that a result store misses. The
+       specification gives no rule for it, because in the block every crossing read after reset
+       passes whole through every unit. The test expects the frame at its slot with its header
+       and CRC chain and the empty form of each missing input: zero object words, zero sums with
+       clear flags, and a link quality word with only the bank bit, never an older crossing's
+       words from the same store slot
+     - ``l1c_out_framer``, which after its main run withholds one to five of the five inputs from
+       32 of 60 crossings, six of them read with aligned clear and four of them in a row, and
+       counts the reads that miss. Every assertion is off over those 32 frames, because the
+       serial-match assertion of each store fires on every miss and Verilator applies
+       ``$assertoff`` to the whole design
+     - none, the testbench counts the missed reads of each input
    * - Resync by fast command and by ``CONTROL.resync`` under traffic
      - ``commands``, ``spy_resync``, ``resync_queued``, ``orbit_change``, ``l1c_readout``,
        ``l1c_ctrl``. The frames read in the first 20 edges after a resync are compared with the
