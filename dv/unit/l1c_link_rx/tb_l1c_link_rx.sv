@@ -1407,6 +1407,56 @@ module tb_l1c_link_rx;
     if (orbit_eff != 16) fail("model: orbit length not restored");
     expect_phase();
 
+    // Realign with the latest arrival 5 and 15 edges after the window opens, on every offset of
+    // the old read grid, so that on one offset the new schedule starts on the last window edge.
+    // The lanes relock with a verify setting of zero. The specification gives the field as 1 to
+    // 15, and the header found in hunt always counts, so the test expects a lane to lock on its
+    // first header, as with a setting of one.
+    $display("== new schedule on the last window edge, verify 0");
+    reg_write(RegLockConfig, 32'h0028_0300);
+    for (int spread = 5; spread <= 15; spread += 10) begin
+      for (int lane = 0; lane < Lanes; lane++) skew[lane] = $urandom_range(0, spread);
+      skew[0] = 0;
+      skew[Lanes-1] = spread;
+      for (offset = 0; offset < 10; offset++) begin
+        base = cur_r + 20 + offset;
+        lanes_start(base, skew);
+        run(8 * 10);
+        drive_realign = 1;
+        step();
+        wait_aligned(4 * 16 * 10);
+        $display("[%0d] spread %0d offset %0d: window at %0d, P %0d", now_edge, spread, offset,
+                 al_w0, last_p);
+        run(2 * 10);
+        expect_phase();
+        if (last_p - al_w0 != spread) fail("model: spread not reached");
+        expect_reg(RegLaneAligned, 32'(m_lane_aligned), "LANE_ALIGNED");
+      end
+    end
+    reg_write(RegLockConfig, 32'h0028_0303);
+
+    // Clear the alignment counter by a write after a lane with wrong crossing numbers is counted
+    $display("== CNT_ALIGNMENT cleared by a write");
+    lane_wrong = $urandom_range(0, Lanes - 1);
+    src_wrong[lane_wrong] = 1;
+    run(20 * 10);
+    drive_realign = 1;
+    step();
+    wait_alignment(align_count + 1, 6 * 16 * 10);
+    run(2 * 10);
+    expect_counter(-1, 0, "CNT_ALIGNMENT");
+    if (ev_alignment.size() == 0) fail("model: no lane out of alignment");
+    reg_write(RegCntAlignment, 32'hFFFF_FFFF);
+    expect_counter(-1, 0, "CNT_ALIGNMENT after a write");
+    if (ev_alignment.size() != 0) fail("model: CNT_ALIGNMENT not cleared");
+    src_wrong[lane_wrong] = 0;
+    run(20 * 10);
+    drive_realign = 1;
+    step();
+    wait_aligned(6 * 16 * 10);
+    run(16 * 10);
+    expect_phase();
+
     $display("tb_l1c_link_rx: %0d edges, %0d crossings read, %0d alignments, %0d errors", now_edge,
              crossings_read, align_count, errors);
     if (errors == 0) begin
