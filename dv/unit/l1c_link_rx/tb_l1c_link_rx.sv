@@ -7,7 +7,9 @@ module tb_l1c_link_rx;
   localparam logic [Lanes-1:0] AllLanes = '1;
   localparam int Orbit = 64;
   localparam int History = 256;
-  localparam int WatchdogEdges = 400000;
+  // The saturation of CNT_ALIGNMENT takes about 600,000 edges with the six lanes of the reduced
+  // geometry
+  localparam int WatchdogEdges = 1000000;
   localparam int QuietEdges = 16;
   localparam int WindowEdges = 16;
   localparam int OnTimeSpan = 27;
@@ -849,10 +851,12 @@ module tb_l1c_link_rx;
     else $display("[%0d] %s = %08h", now_edge, name, data);
   endtask
 
-  // Counters may lag their events by a few edges
+  // Counters may lag their events by a few edges, and they saturate at 0xFFFF
   function automatic int counted(int lane, int kind, int last_edge);
-    if (lane < 0) return count_events(ev_alignment, last_edge);
-    return count_events(ev_lane[lane][kind], last_edge);
+    int total;
+    if (lane < 0) total = count_events(ev_alignment, last_edge);
+    else total = count_events(ev_lane[lane][kind], last_edge);
+    return (total > 16'hFFFF) ? 16'hFFFF : total;
   endfunction
 
   task automatic expect_counter(int lane, int kind, string name);
@@ -984,6 +988,7 @@ module tb_l1c_link_rx;
     int lock_at;
     int wait_end;
     int load_at;
+    int windows;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1450,12 +1455,49 @@ module tb_l1c_link_rx;
     expect_counter(-1, 0, "CNT_ALIGNMENT after a write");
     if (ev_alignment.size() != 0) fail("model: CNT_ALIGNMENT not cleared");
     src_wrong[lane_wrong] = 0;
-    run(20 * 10);
+
+    // Count lanes out of alignment until CNT_ALIGNMENT saturates. Four groups of lanes arrive 40
+    // edges apart on the 16-crossing orbit, and a realignment after every window cancels its
+    // switch, so each window aligns one group and counts the others.
+    $display("== CNT_ALIGNMENT saturated");
+    for (int lane = 0; lane < Lanes; lane++) skew[lane] = 40 * (lane % 4);
+    base = cur_r + 20;
+    lanes_start(base, skew);
+    run(8 * 10);
+    reg_write(RegCntAlignment, 32'h0);
+    windows = 0;
+    while (ev_alignment.size() < 16'hFFFF + 2 * Lanes && windows < 40000) begin
+      drive_realign = 1;
+      step();
+      wait_window_close(4 * 16 * 10);
+      step();
+      windows++;
+      if (windows % 1000 == 0) begin
+        $display("[%0d] %0d windows, %0d lanes out of alignment", now_edge, windows,
+                 ev_alignment.size());
+      end
+    end
+    $display("[%0d] %0d windows, %0d lanes out of alignment", now_edge, windows,
+             ev_alignment.size());
+    expect_reg(RegCntAlignment, 32'h0000_FFFF, "CNT_ALIGNMENT saturated");
+    drive_realign = 1;
+    step();
+    wait_window_close(4 * 16 * 10);
+    run(2 * 10);
+    expect_reg(RegCntAlignment, 32'h0000_FFFF, "CNT_ALIGNMENT held at saturation");
+    reg_write(RegCntAlignment, 32'h0);
+    expect_counter(-1, 0, "CNT_ALIGNMENT after a write");
+
+    // Align every lane again
+    for (int lane = 0; lane < Lanes; lane++) skew[lane] = 0;
+    lanes_start(base, skew);
+    run(8 * 10);
     drive_realign = 1;
     step();
     wait_aligned(6 * 16 * 10);
     run(16 * 10);
     expect_phase();
+    expect_reg(RegLaneAligned, 32'(AllLanes), "LANE_ALIGNED at the end");
 
     $display("tb_l1c_link_rx: %0d edges, %0d crossings read, %0d alignments, %0d errors", now_edge,
              crossings_read, align_count, errors);
