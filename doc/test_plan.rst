@@ -77,6 +77,17 @@ Features and targets
        window's last edge to the first aligned crossing, an orbit length written on the edge
        at which both timebases take it and one edge later)
      - ``alignment_done``
+   * - First crossing of a new schedule read on the last edge of the alignment window, with no
+       idle time after the old schedule's last crossing
+     - ``l1c_link_rx``, which realigns with the latest arrival 5 and 15 edges after the window
+       opens on all ten offsets of the old read grid and compares every tag and lane word with
+       its model
+     - none
+   * - ``LOCK_CONFIG.verify`` of zero. The specification gives the field as 1 to 15. The test
+       expects a lane to lock on its first header, as with one, because the header found in
+       hunt always counts
+     - ``l1c_link_rx``, whose lanes relock 20 times with a verify setting of zero
+     - none
    * - End of the lock wait and the quiet rule on a 16-crossing orbit
      - ``lock_wait_zero16`` (the first crossing zero 16 edges after the header that locks the last
        lane, the first edge at which it may open the window), ``lock_wait_zero15`` (15 edges
@@ -109,6 +120,12 @@ Features and targets
      - ``l1c_link_rx``, ``links``, ``rates_saturate``, ``rates_clear``
      - ``lane_crc_error_counted``, ``lane_counter_saturated``,
        ``lane_counter_cleared_at_saturation``
+   * - ``CNT_ALIGNMENT`` cleared by a write and saturated at 0xFFFF
+     - ``l1c_link_rx``, whose last section realigns after every window while four groups of
+       lanes arrive 40 edges apart on a 16-crossing orbit, so that each window counts the lanes
+       of the other three groups. The counter must read 0xFFFF after 3,644 windows (14,567 at the
+       reduced geometry), hold it over one more window, and read 0 after a write
+     - none
    * - Calibration and saturation flags
      - ``l1c_calo``, ``saturated`` and ``saturated_q0s1`` to ``saturated_q3s1``, ``cal_corners``
      - ``tower_saturated``, ``every_tower_of_beat_saturated``
@@ -1286,3 +1303,48 @@ Line and branch points are counted in the RTL only. ``dv/coverage.vlt`` switches
 testbenches and in ``rtl/check``, which leaves the cover points counted, and
 ``dv/coverage_exclusions.txt`` lists the files and constant functions left out of the figures,
 each with its reason. Both figures must stay at or above 90%.
+
+The points that no test counts are listed below. None of them can be counted from the block's
+ports. Two groups are run by the tests but not counted by Verilator. A ``case`` in a function
+that is called with the index of an unrolled loop is folded to one arm for each call, and the
+arm counters are dropped. An ``if`` arm that ends in a ``return`` from a function is never
+counted. Written with a single ``return`` in a copy of the RTL, the arms of ``output_et`` and
+``pick_newest`` were counted by the ``l1c_cluster`` and ``l1c_link_rx`` unit tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Points
+     - Line, branch
+     - Reason
+   * - ``l1c_tower_cal_table``, lines 108 to 111, the arms of ``table_word``
+     - 4, 4
+     - Called only with the index of an unrolled loop, so every evaluation of the read data
+       runs all four arms, and their counters are dropped
+   * - ``l1c_cluster``, line 142, the arm of ``output_et`` that returns 0xFFF
+     - 0, 1
+     - Ends in a ``return``. With a single ``return`` the ``l1c_cluster`` unit test takes it
+       28,097 times, on every saturated candidate
+   * - ``l1c_lane_rx``, lines 343 to 347, the three arms of ``pick_newest`` that return an entry
+     - 2, 3
+     - End in a ``return``. With a single ``return`` the ``l1c_link_rx`` unit test takes them
+       1,149,442, 290,138 and 77,678 times
+   * - ``l1c_jet_finder``, lines 48 to 77, ``make_bin_first_column``, ``make_bin_width``,
+       ``make_band_first_row`` and ``make_band_last_row``
+     - 8, 4
+     - Constant functions of localparams, evaluated during elaboration only
+   * - ``l1c_jet_sort``, lines 55 to 65, ``make_register_after``
+     - 3, 2
+     - Constant function of a localparam, evaluated during elaboration only
+   * - ``l1c_rate_counters``, line 126, the delay loop of the accepts
+     - 1, 0
+     - The accepts are delayed by one stage, so the loop over the further stages has no
+       iteration
+   * - ``l1c_deskew``, line 259, the arm that holds the lock wait counter at all ones
+     - 0, 1
+     - The wait ends once the counter passes ten times ``LOCK_CONFIG.timeout``, at most 655,351,
+       so the 20-bit counter never reaches all ones while the wait lasts
+   * - ``l1c_readout_copy``, line 137, the ``default`` arm of the copy state
+     - 1, 1
+     - The state has three values in two bits, and reset and every transition set one of them
