@@ -601,7 +601,7 @@ and they are tested in the same way: alone, in mid-traffic, followed by an acces
        clear flags, and a link quality word with only the bank bit, never an older crossing's
        words from the same store slot
      - ``l1c_out_framer``, which after its main run withholds one to five of the five inputs from
-       32 of 60 crossings, six of them read with aligned clear and four of them in a row, and
+       32 of 60 crossings, three of them read with aligned clear and four of them in a row, and
        counts the reads that miss. Every assertion is off over those 32 frames, because the
        serial-match assertion of each store fires on every miss and Verilator applies
        ``$assertoff`` to the whole design

@@ -101,8 +101,8 @@ Every figure below was measured on this repository with the command in its row. 
 figures and the `make test`, `make mutants`, `make formal` and `make coverage` figures come from
 commit 4cc203f, the last that changes RTL, model or top-level testbench, the latter four from one
 `.ci/run` on a clean clone with an empty HOME. Later commits change the README, the layout
-scripts and their table, and add the missing-input phase of the framer's unit test and the
-reset phase of the energy sums' unit test, which these figures do not include.
+scripts and their table, and add sections to the unit tests of the framer, the energy sums and
+the link receiver, which these figures do not include.
 
 | Target | Requirement | Result | Measured by |
 |---|---|---|---|
