@@ -589,7 +589,7 @@ and they are tested in the same way: alone, in mid-traffic, followed by an acces
        core rows 4 to 21, which arrive on beats 2 to 8, so a crossing whose beat 2 is sampled
        before reset ends has lost rows and must leave no sums word, while one whose core beats
        all follow reset must leave its full sums. The block cannot show this, because its one
-       reset also stops the calibration's tower bus
+       reset restarts every unit together
      - ``l1c_energy_sums``, whose last phase ends nine resets on beats 0 to 8 of a crossing and
        three more on beats 3 to 5, one starting before the crossing and two after its beat 2. It
        checks the three crossings that follow each reset as well
@@ -1325,7 +1325,7 @@ counted. Written with a single ``return`` in a copy of the RTL, the arms of ``ou
    * - ``l1c_cluster``, line 142, the arm of ``output_et`` that returns 0xFFF
      - 0, 1
      - Ends in a ``return``. With a single ``return`` the ``l1c_cluster`` unit test takes it
-       28,097 times, on every saturated candidate
+       28,097 times, on saturated and clamped candidates
    * - ``l1c_lane_rx``, lines 343 to 347, the three arms of ``pick_newest`` that return an entry
      - 2, 3
      - End in a ``return``. With a single ``return`` the ``l1c_link_rx`` unit test takes them
