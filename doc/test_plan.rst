@@ -1304,6 +1304,11 @@ testbenches and in ``rtl/check``, which leaves the cover points counted, and
 ``dv/coverage_exclusions.txt`` lists the files and constant functions left out of the figures,
 each with its reason. Both figures must stay at or above 90%.
 
+With the unit test sections of the framer, the energy sums and the link receiver listed above,
+which came after the run of the Results table, ``make coverage`` gives 97.4% of the line points
+(725 of 744) and 98.3% of the branch arms (921 of 937), with 161 of 161 cover points hit and 131
+unit and top-level runs passed. It took 38 minutes with one test at a time.
+
 The points that no test counts are listed below. None of them can be counted from the block's
 ports. Two groups are run by the tests but not counted by Verilator. A ``case`` in a function
 that is called with the index of an unrolled loop is folded to one arm for each call, and the
