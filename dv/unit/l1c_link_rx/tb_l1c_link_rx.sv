@@ -7,7 +7,9 @@ module tb_l1c_link_rx;
   localparam logic [Lanes-1:0] AllLanes = '1;
   localparam int Orbit = 64;
   localparam int History = 256;
-  localparam int WatchdogEdges = 400000;
+  // The saturation of CNT_ALIGNMENT takes about 600,000 edges with the six lanes of the reduced
+  // geometry
+  localparam int WatchdogEdges = 1000000;
   localparam int QuietEdges = 16;
   localparam int WindowEdges = 16;
   localparam int OnTimeSpan = 27;
@@ -849,10 +851,12 @@ module tb_l1c_link_rx;
     else $display("[%0d] %s = %08h", now_edge, name, data);
   endtask
 
-  // Counters may lag their events by a few edges
+  // Counters may lag their events by a few edges, and they saturate at 0xFFFF
   function automatic int counted(int lane, int kind, int last_edge);
-    if (lane < 0) return count_events(ev_alignment, last_edge);
-    return count_events(ev_lane[lane][kind], last_edge);
+    int total;
+    if (lane < 0) total = count_events(ev_alignment, last_edge);
+    else total = count_events(ev_lane[lane][kind], last_edge);
+    return (total > 16'hFFFF) ? 16'hFFFF : total;
   endfunction
 
   task automatic expect_counter(int lane, int kind, string name);
@@ -984,6 +988,7 @@ module tb_l1c_link_rx;
     int lock_at;
     int wait_end;
     int load_at;
+    int windows;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1406,6 +1411,93 @@ module tb_l1c_link_rx;
     run(16 * 10);
     if (orbit_eff != 16) fail("model: orbit length not restored");
     expect_phase();
+
+    // Realign with the latest arrival 5 and 15 edges after the window opens, on every offset of
+    // the old read grid, so that on one offset the new schedule starts on the last window edge.
+    // The lanes relock with a verify setting of zero. The specification gives the field as 1 to
+    // 15, and the header found in hunt always counts, so the test expects a lane to lock on its
+    // first header, as with a setting of one.
+    $display("== new schedule on the last window edge, verify 0");
+    reg_write(RegLockConfig, 32'h0028_0300);
+    for (int spread = 5; spread <= 15; spread += 10) begin
+      for (int lane = 0; lane < Lanes; lane++) skew[lane] = $urandom_range(0, spread);
+      skew[0] = 0;
+      skew[Lanes-1] = spread;
+      for (offset = 0; offset < 10; offset++) begin
+        base = cur_r + 20 + offset;
+        lanes_start(base, skew);
+        run(8 * 10);
+        drive_realign = 1;
+        step();
+        wait_aligned(4 * 16 * 10);
+        $display("[%0d] spread %0d offset %0d: window at %0d, P %0d", now_edge, spread, offset,
+                 al_w0, last_p);
+        run(2 * 10);
+        expect_phase();
+        if (last_p - al_w0 != spread) fail("model: spread not reached");
+        expect_reg(RegLaneAligned, 32'(m_lane_aligned), "LANE_ALIGNED");
+      end
+    end
+    reg_write(RegLockConfig, 32'h0028_0303);
+
+    // Clear the alignment counter by a write after a lane with wrong crossing numbers is counted
+    $display("== CNT_ALIGNMENT cleared by a write");
+    lane_wrong = $urandom_range(0, Lanes - 1);
+    src_wrong[lane_wrong] = 1;
+    run(20 * 10);
+    drive_realign = 1;
+    step();
+    wait_alignment(align_count + 1, 6 * 16 * 10);
+    run(2 * 10);
+    expect_counter(-1, 0, "CNT_ALIGNMENT");
+    if (ev_alignment.size() == 0) fail("model: no lane out of alignment");
+    reg_write(RegCntAlignment, 32'hFFFF_FFFF);
+    expect_counter(-1, 0, "CNT_ALIGNMENT after a write");
+    if (ev_alignment.size() != 0) fail("model: CNT_ALIGNMENT not cleared");
+    src_wrong[lane_wrong] = 0;
+
+    // Count lanes out of alignment until CNT_ALIGNMENT saturates. Four groups of lanes arrive 40
+    // edges apart on the 16-crossing orbit, and a realignment after every window cancels its
+    // switch, so each window aligns one group and counts the others.
+    $display("== CNT_ALIGNMENT saturated");
+    for (int lane = 0; lane < Lanes; lane++) skew[lane] = 40 * (lane % 4);
+    base = cur_r + 20;
+    lanes_start(base, skew);
+    run(8 * 10);
+    reg_write(RegCntAlignment, 32'h0);
+    windows = 0;
+    while (ev_alignment.size() < 16'hFFFF + 2 * Lanes && windows < 40000) begin
+      drive_realign = 1;
+      step();
+      wait_window_close(4 * 16 * 10);
+      step();
+      windows++;
+      if (windows % 1000 == 0) begin
+        $display("[%0d] %0d windows, %0d lanes out of alignment", now_edge, windows,
+                 ev_alignment.size());
+      end
+    end
+    $display("[%0d] %0d windows, %0d lanes out of alignment", now_edge, windows,
+             ev_alignment.size());
+    expect_reg(RegCntAlignment, 32'h0000_FFFF, "CNT_ALIGNMENT saturated");
+    drive_realign = 1;
+    step();
+    wait_window_close(4 * 16 * 10);
+    run(2 * 10);
+    expect_reg(RegCntAlignment, 32'h0000_FFFF, "CNT_ALIGNMENT held at saturation");
+    reg_write(RegCntAlignment, 32'h0);
+    expect_counter(-1, 0, "CNT_ALIGNMENT after a write");
+
+    // Align every lane again
+    for (int lane = 0; lane < Lanes; lane++) skew[lane] = 0;
+    lanes_start(base, skew);
+    run(8 * 10);
+    drive_realign = 1;
+    step();
+    wait_aligned(6 * 16 * 10);
+    run(16 * 10);
+    expect_phase();
+    expect_reg(RegLaneAligned, 32'(AllLanes), "LANE_ALIGNED at the end");
 
     $display("tb_l1c_link_rx: %0d edges, %0d crossings read, %0d alignments, %0d errors", now_edge,
              crossings_read, align_count, errors);
