@@ -418,11 +418,11 @@ Corner cases
        before to three edges after the edge ``W`` at which the write's ``pready_o`` is sampled,
        for a write that clears the bit and for one that sets it, 14 cases in all. An accept
        strobed at ``W − 1`` or later is judged by the new value, so a clear refuses it and a set
-       takes it, and one strobed at ``W − 2`` or earlier by the old value. ``EVENT_COUNT`` and
-       ``CNT_REFUSED`` are read after each accept and compared with the model, and the event
-       stream with the model's events. The testbench also checks its own verdict against that
-       rule, and ``busy_o`` at ``W + 1``, ``W + 2`` and ``W + 3``, which must be clear, set and set
-       after a clear, and set, set and clear after a set
+       takes it, and one strobed at ``W − 2`` or earlier by the old value. ``EVENT_COUNT``,
+       ``CNT_REFUSED`` and ``CNT_L1A`` are read after each accept and compared with the model,
+       and the event stream with the model's events. The testbench also checks its own verdict
+       against that rule, and ``busy_o`` at ``W + 1``, ``W + 2`` and ``W + 3``, which must be
+       clear, set and set after a clear, and set, set and clear after a set
      - ``readout_enable_edges``
      - ``accept_three_before_readout_disable``, ``accept_two_before_readout_disable``,
        ``accept_one_before_readout_disable``, ``accept_at_readout_disable``,
@@ -431,6 +431,22 @@ Corner cases
        ``accept_two_before_readout_enable``, ``accept_one_before_readout_enable``,
        ``accept_at_readout_enable``, ``accept_one_after_readout_enable``,
        ``accept_two_after_readout_enable``, ``accept_three_after_readout_enable``
+   * - Accepts next to a ``CONTROL.resync`` write: one accept on a strobe from three edges before
+       to three edges after the edge ``W`` at which the write's ``pready_o`` is sampled, which is
+       the start edge of the resync. The write keeps ``CONTROL.readout_enable`` set, and each
+       case starts in the middle of an orbit of 200 crossings, two orbits after the one before,
+       once the block has aligned again. An accept strobed at ``W − 1`` or earlier must be
+       taken, counted in ``CNT_L1A`` and given an event number, and one strobed at ``W`` or
+       later must be refused and counted in ``CNT_REFUSED``. ``EVENT_COUNT``, ``CNT_REFUSED``
+       and ``CNT_L1A`` are read after each accept and compared with the model, and the event
+       stream with the model's events. The testbench also checks the model's verdict against
+       that rule, and ``busy_o`` at ``W + 1``, ``W + 2`` and ``W + 3``, which must be clear, clear
+       and set
+     - ``resync_accept_edges``
+     - ``accept_three_before_control_resync``, ``accept_two_before_control_resync``,
+       ``accept_one_before_control_resync``, ``accept_at_control_resync``,
+       ``accept_one_after_control_resync``, ``accept_two_after_control_resync``,
+       ``accept_three_after_control_resync``
    * - Busy at programmed levels (high 6, low 3): raised at the high level, held inside the band,
        released at the low level
      - ``readout_busy_levels``. The model follows the pending events, and the testbench compares
@@ -1113,13 +1129,20 @@ then showed, so they confirm a case at the ports rather than a condition inside 
      - an accept strobed three, two or one edges before, at, or one, two or three edges after
        the ``pready_o`` edge of a write that clears ``CONTROL.readout_enable`` is taken or refused
        as the model gives, and no check of the testbench failed from four edges before the
-       write to the end of the ``EVENT_COUNT`` and ``CNT_REFUSED`` reads after the accept
+       write to the end of the ``EVENT_COUNT``, ``CNT_REFUSED`` and ``CNT_L1A`` reads after the
+       accept
    * - ``accept_three_before_readout_enable``, ``accept_two_before_readout_enable``,
        ``accept_one_before_readout_enable``, ``accept_at_readout_enable``,
        ``accept_one_after_readout_enable``, ``accept_two_after_readout_enable``,
        ``accept_three_after_readout_enable``
      - ``tb_l1c_top``
      - the same for a write that sets ``CONTROL.readout_enable``
+   * - ``accept_three_before_control_resync``, ``accept_two_before_control_resync``,
+       ``accept_one_before_control_resync``, ``accept_at_control_resync``,
+       ``accept_one_after_control_resync``, ``accept_two_after_control_resync``,
+       ``accept_three_after_control_resync``
+     - ``tb_l1c_top``
+     - the same for a ``CONTROL.resync`` write that keeps ``CONTROL.readout_enable`` set
    * - ``rate_interval_closed``
      - ``l1c_ctrl_checker``
      - a rate interval ends

@@ -1,13 +1,15 @@
-// Accepts next to CONTROL.readout_enable writes
+// Accepts next to CONTROL writes
 
 class l1c_enable_case;
   bit enable;
+  bit resync;
   int offset;
   longint g;
   longint strobe;
   l1c_apb_txn write;
   l1c_apb_txn count_read;
   l1c_apb_txn refused_read;
+  l1c_apb_txn accepted_read;
 
   // The testbench's verdict at the strobe, and what the block showed
   bit judged = 0;
@@ -16,8 +18,9 @@ class l1c_enable_case;
   int errors_before = 0;
   bit done = 0;
 
-  function new(bit enable, int offset, longint g, longint strobe);
+  function new(bit enable, bit resync, int offset, longint g, longint strobe);
     this.enable = enable;
+    this.resync = resync;
     this.offset = offset;
     this.g = g;
     this.strobe = strobe;
@@ -30,7 +33,7 @@ class l1c_enable_case;
 
   function string place();
     string side;
-    side = enable ? "enable" : "disable";
+    side = resync ? "resync" : enable ? "enable" : "disable";
     if (offset == 0) return $sformatf("%s at W, accept at W", side);
     return $sformatf(
         "%s at W, accept at W %s %0d", side, offset < 0 ? "-" : "+", offset < 0 ? -offset : offset
@@ -45,11 +48,13 @@ endclass
 class l1c_enable_test;
   localparam int Reach = 3;
   localparam int CaseSpacing = 12;
+  localparam int ResyncSpacing = 2;
 
   l1c_apb_driver apb;
   l1c_fc_source fc;
 
   bit active = 0;
+  bit resync = 0;
   bit finished = 0;
   int errors = 0;
   longint last_edge = 0;
@@ -65,9 +70,12 @@ class l1c_enable_test;
   int refused_cases = 0;
   int matched = 0;
 
-  // Cover events for the next edge: bits 0 to 6 for a disable, 7 to 13 for an enable, each from
-  // the accept at W - 3 to the one at W + 3
-  bit [13:0] cover_bits = '0;
+  // Input index after the last case
+  longint g_end = -1;
+
+  // Cover events for the next edge: bits 0 to 6 for a disable, 7 to 13 for an enable and 14 to 20
+  // for a resync, each from the accept at W - 3 to the one at W + 3
+  bit [20:0] cover_bits = '0;
 
   function new(l1c_apb_driver apb);
     this.apb = apb;
@@ -93,22 +101,25 @@ class l1c_enable_test;
 
   // One accept, with the write placed so that the accept's strobe is offset edges after its
   // pready_o. A transfer pushed at edge p is set up at p + 1 and ends at p + 4.
-  function void add_case(bit enable, int offset, longint g);
+  function void add_case(bit enable, bit resync, int offset, longint g);
     l1c_enable_case entry;
-    entry = new(enable, offset, g, strobe_edge(g));
+    entry = new(enable, resync, offset, g, strobe_edge(g));
     fc.extra[g] = fc.extra.exists(g) ? fc.extra[g] | 4'b0010 : 4'b0010;
-    entry.write = new(1, 'h0008, enable, entry.place());
+    entry.write = new(1, 'h0008, resync ? 3 : enable, entry.place());
     plan_push(entry.write_edge() - 4, entry.write);
     entry.count_read = new(0, 'h0044, 0, {entry.place(), ", event number"});
     plan_push(entry.strobe + 10, entry.count_read);
     entry.refused_read = new(0, 'h006C, 0, {entry.place(), ", refusals"});
     entry.refused_read.check_counter = 1;
     plan_push(entry.strobe + 14, entry.refused_read);
+    entry.accepted_read = new(0, 'h0060, 0, {entry.place(), ", accepts"});
+    entry.accepted_read.check_counter = 1;
+    plan_push(entry.strobe + 18, entry.accepted_read);
     cases.push_back(entry);
   endfunction
 
   // A disable, then an enable, at each offset from W - 3 to W + 3, so that each write changes
-  // the bit
+  // the bit. A resync write keeps readout enabled.
   function void plan(l1c_fc_source fc, longint g_start);
     longint g;
     this.fc = fc;
@@ -117,24 +128,37 @@ class l1c_enable_test;
     plan_push(strobe_edge(g_start) - 60, base_read);
     g = g_start;
     for (int offset = -Reach; offset <= Reach; offset++) begin
-      add_case(0, offset, g);
-      add_case(1, offset, g + CaseSpacing);
-      g += 2 * CaseSpacing;
+      if (resync) begin
+        // Start each resync mid-orbit, away from the crossing-zero window, and give it two orbits
+        // to align again and drain
+        while (fc.store.crossing_of(g) != fc.store.orbit / 2) g++;
+        add_case(1, 1, offset, g);
+        g += ResyncSpacing * fc.store.orbit;
+      end else begin
+        add_case(0, 0, offset, g);
+        add_case(1, 0, offset, g + CaseSpacing);
+        g += 2 * CaseSpacing;
+      end
     end
+    g_end = g;
     $display("[enable] %0d cases from crossing index %0d to %0d", cases.size(), g_start, g);
   endfunction
 
-  // An accept is judged by the bit as it stands after the edge after its strobe
-  static function bit rule_takes(bit enable, int offset);
-    return enable ? offset >= -1 : offset < -1;
+  // An accept is judged by the bit as it stands after the edge after its strobe, and refused from
+  // the start edge of a resync, which is the pready_o edge of a CONTROL.resync write
+  static function bit rule_takes(l1c_enable_case entry);
+    if (entry.resync) return entry.offset < 0;
+    return entry.enable ? entry.offset >= -1 : entry.offset < -1;
   endfunction
 
-  // busy_o at W + 1 to W + 3 from a disabled readout alone
-  static function bit [2:0] rule_busy(bit enable);
-    return enable ? 3'b011 : 3'b110;
+  // busy_o at W + 1 to W + 3 from a disabled readout or a resync alone
+  static function bit [2:0] rule_busy(l1c_enable_case entry);
+    if (entry.resync) return 3'b100;
+    return entry.enable ? 3'b011 : 3'b110;
   endfunction
 
   static function int cover_index(l1c_enable_case entry);
+    if (entry.resync) return 5 * Reach + 2 + entry.offset;
     if (entry.enable) return 3 * Reach + 1 + entry.offset;
     return Reach + entry.offset;
   endfunction
@@ -150,7 +174,7 @@ class l1c_enable_test;
     string verdict;
     entry.done = 1;
     seen = ((entry.count_read.rdata - previous) & 'hFF_FFFF) == 1;
-    expected_busy = rule_busy(entry.enable);
+    expected_busy = rule_busy(entry);
     if (entry.write.done_edge != entry.write_edge() || entry.write.slverr)
       fail(e, $sformatf(
            "%s: the write ended at edge %0d with pslverr %0d, planned for %0d",
@@ -160,9 +184,9 @@ class l1c_enable_test;
            entry.write_edge()
            ));
     if (!entry.judged) fail(e, $sformatf("%s: no strobe at edge %0d", entry.place(), entry.strobe));
-    if (entry.taken != rule_takes(entry.enable, entry.offset))
+    if (entry.taken != rule_takes(entry))
       fail(e, $sformatf(
-           "%s: the testbench's verdict, %s, breaks the Fast commands rule",
+           "%s: the testbench's verdict, %s, breaks the refusal rule",
            entry.place(),
            outcome(
                entry.taken
@@ -234,7 +258,7 @@ class l1c_enable_test;
         entry.taken  = got_l1a;
       end
       if (e > w && e <= w + 3) entry.busy_after[e-w-1] = busy;
-      if (!entry.done && entry.refused_read.done_edge > 0 && e > entry.refused_read.done_edge)
+      if (!entry.done && entry.accepted_read.done_edge > 0 && e > entry.accepted_read.done_edge)
         judge(e, entry, previous, errors_now);
       previous = entry.count_read.rdata;
     end

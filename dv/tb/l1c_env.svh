@@ -94,7 +94,8 @@ class l1c_env extends l1c_env_base;
     strobes.active = cfg.scene == "strobes";
     strobes.plan(fc, store, g_l1a_on + 100);
     enable_edges = new(apb);
-    enable_edges.active = cfg.scene == "enable_edge";
+    enable_edges.active = cfg.scene == "enable_edge" || cfg.scene == "resync_accept";
+    enable_edges.resync = cfg.scene == "resync_accept";
     enable_edges.plan(fc, g_l1a_on + 100);
     regs = new(apb);
     regs.active = cfg.scene == "registers";
@@ -311,6 +312,7 @@ class l1c_env extends l1c_env_base;
     if (cfg.scene == "resync_edge") begin
       g_resync_done = g_l1a_on + 50 + 3 * StartPhases * cfg.orbit + 2 * cfg.orbit;
     end
+    if (cfg.scene == "resync_accept") g_resync_done = enable_edges.g_end;
 
     // The window opens on the crossing-zero header of the lane without skew
     if (cfg.scene == "restart") begin

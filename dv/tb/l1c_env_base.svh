@@ -224,7 +224,8 @@ class l1c_env_base;
         cfg.scene == "counters" || cfg.scene == "strobes" || cfg.scene == "registers" ||
         cfg.scene == "cancel" || cfg.scene == "restart" || cfg.scene == "orbit_take" ||
         cfg.scene == "window_edge" || cfg.scene == "mask_edge" || cfg.scene == "switch_gap" ||
-        cfg.scene == "lock_wait" || cfg.scene == "resync_edge" || cfg.scene == "enable_edge")
+        cfg.scene == "lock_wait" || cfg.scene == "resync_edge" || cfg.scene == "enable_edge" ||
+        cfg.scene == "resync_accept")
       return "pileup";
     return cfg.scene;
   endfunction
@@ -372,7 +373,7 @@ class l1c_env_base;
             sb.quadrant = region_quadrant;
             sb.eta_side = region_side;
           end
-          if (txn.addr == 'h0008 && txn.data[1]) start_resync("CONTROL.resync");
+          if (txn.addr == 'h0008 && txn.strb[0] && txn.data[1]) start_resync("CONTROL.resync");
 
           // Clear the decoder's own counts
           if (txn.addr == 'h0070) fc_ref.single_errors = 0;

@@ -137,6 +137,22 @@ module tb_l1c_top;
   accept_three_after_readout_enable :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[13]);
 
+  // Cover points of the accepts next to a CONTROL.resync write
+  accept_three_before_control_resync :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[14]);
+  accept_two_before_control_resync :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[15]);
+  accept_one_before_control_resync :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[16]);
+  accept_at_control_resync :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[17]);
+  accept_one_after_control_resync :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[18]);
+  accept_two_after_control_resync :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[19]);
+  accept_three_after_control_resync :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[20]);
+
   // Cover points of the rate settings written next to a closing edge
   rate_setting_written_before_close :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_rates[0]);
