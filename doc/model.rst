@@ -335,7 +335,8 @@ is not pending. The model refuses an accept whose strobe is at the start edge or
 before the end, and takes one at the end edge, so the testbench reports the sink handshakes and
 the APB write that ends at an edge (``l1c_model_apb_ending``) before the strobe of that edge.
 The start edge of a ``CONTROL.resync`` write is the edge at which its ``pready_o`` is sampled,
-so an accept strobed at that edge is refused and one strobed at the edge before is taken.
+so an accept strobed at that edge is refused and one strobed at the edge before is taken,
+unless the same write clears ``CONTROL.readout_enable``.
 
 The model copies the kept events one at a time, in accept order, as the Copy timing section
 gives. It computes every edge of the copy from three kinds of edge that the testbench reports:

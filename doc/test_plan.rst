@@ -433,20 +433,28 @@ Corner cases
        ``accept_two_after_readout_enable``, ``accept_three_after_readout_enable``
    * - Accepts next to a ``CONTROL.resync`` write: one accept on a strobe from three edges before
        to three edges after the edge ``W`` at which the write's ``pready_o`` is sampled, which is
-       the start edge of the resync. The write keeps ``CONTROL.readout_enable`` set, and each
+       the start edge of the resync, for a write that keeps ``CONTROL.readout_enable`` set and
+       for one that clears it, 14 cases in all. Readout is enabled before each write, and each
        case starts in the middle of an orbit of 200 crossings, two orbits after the one before,
-       once the block has aligned again. An accept strobed at ``W − 1`` or earlier must be
-       taken, counted in ``CNT_L1A`` and given an event number, and one strobed at ``W`` or
-       later must be refused and counted in ``CNT_REFUSED``. ``EVENT_COUNT``, ``CNT_REFUSED``
-       and ``CNT_L1A`` are read after each accept and compared with the model, and the event
-       stream with the model's events. The testbench also checks the model's verdict against
-       that rule, and ``busy_o`` at ``W + 1``, ``W + 2`` and ``W + 3``, which must be clear, clear
-       and set
+       once the block has aligned again. With readout kept enabled, an accept strobed at
+       ``W − 1`` or earlier must be taken, counted in ``CNT_L1A`` and given an event number, and
+       one strobed at ``W`` or later must be refused and counted in ``CNT_REFUSED``. With
+       readout disabled by the same write, the accept at ``W − 1`` is refused as well.
+       ``EVENT_COUNT``, ``CNT_REFUSED`` and ``CNT_L1A`` are read after each accept and compared
+       with the model, and the event stream with the model's events. The testbench also checks
+       the model's verdict against these rules, and ``busy_o`` at ``W + 1``, ``W + 2`` and
+       ``W + 3``, which must be clear, clear and set, or clear, set and set when the write
+       disables readout
      - ``resync_accept_edges``
      - ``accept_three_before_control_resync``, ``accept_two_before_control_resync``,
        ``accept_one_before_control_resync``, ``accept_at_control_resync``,
        ``accept_one_after_control_resync``, ``accept_two_after_control_resync``,
-       ``accept_three_after_control_resync``
+       ``accept_three_after_control_resync``, ``accept_three_before_control_resync_disable``,
+       ``accept_two_before_control_resync_disable``,
+       ``accept_one_before_control_resync_disable``, ``accept_at_control_resync_disable``,
+       ``accept_one_after_control_resync_disable``,
+       ``accept_two_after_control_resync_disable``,
+       ``accept_three_after_control_resync_disable``
    * - Busy at programmed levels (high 6, low 3): raised at the high level, held inside the band,
        released at the low level
      - ``readout_busy_levels``. The model follows the pending events, and the testbench compares
@@ -1143,6 +1151,14 @@ then showed, so they confirm a case at the ports rather than a condition inside 
        ``accept_three_after_control_resync``
      - ``tb_l1c_top``
      - the same for a ``CONTROL.resync`` write that keeps ``CONTROL.readout_enable`` set
+   * - ``accept_three_before_control_resync_disable``,
+       ``accept_two_before_control_resync_disable``,
+       ``accept_one_before_control_resync_disable``, ``accept_at_control_resync_disable``,
+       ``accept_one_after_control_resync_disable``,
+       ``accept_two_after_control_resync_disable``,
+       ``accept_three_after_control_resync_disable``
+     - ``tb_l1c_top``
+     - the same for a ``CONTROL.resync`` write that clears ``CONTROL.readout_enable``
    * - ``rate_interval_closed``
      - ``l1c_ctrl_checker``
      - a rate interval ends

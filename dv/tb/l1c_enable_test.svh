@@ -33,7 +33,8 @@ class l1c_enable_case;
 
   function string place();
     string side;
-    side = resync ? "resync" : enable ? "enable" : "disable";
+    side = enable ? "enable" : "disable";
+    if (resync) side = enable ? "resync" : "resync and disable";
     if (offset == 0) return $sformatf("%s at W, accept at W", side);
     return $sformatf(
         "%s at W, accept at W %s %0d", side, offset < 0 ? "-" : "+", offset < 0 ? -offset : offset
@@ -73,9 +74,10 @@ class l1c_enable_test;
   // Input index after the last case
   longint g_end = -1;
 
-  // Cover events for the next edge: bits 0 to 6 for a disable, 7 to 13 for an enable and 14 to 20
-  // for a resync, each from the accept at W - 3 to the one at W + 3
-  bit [20:0] cover_bits = '0;
+  // Cover events for the next edge: bits 0 to 6 for a disable, 7 to 13 for an enable, 14 to 20
+  // for a resync and 21 to 27 for a resync that disables, each from the accept at W - 3 to the
+  // one at W + 3
+  bit [27:0] cover_bits = '0;
 
   function new(l1c_apb_driver apb);
     this.apb = apb;
@@ -105,7 +107,7 @@ class l1c_enable_test;
     l1c_enable_case entry;
     entry = new(enable, resync, offset, g, strobe_edge(g));
     fc.extra[g] = fc.extra.exists(g) ? fc.extra[g] | 4'b0010 : 4'b0010;
-    entry.write = new(1, 'h0008, resync ? 3 : enable, entry.place());
+    entry.write = new(1, 'h0008, {resync, enable}, entry.place());
     plan_push(entry.write_edge() - 4, entry.write);
     entry.count_read = new(0, 'h0044, 0, {entry.place(), ", event number"});
     plan_push(entry.strobe + 10, entry.count_read);
@@ -119,9 +121,11 @@ class l1c_enable_test;
   endfunction
 
   // A disable, then an enable, at each offset from W - 3 to W + 3, so that each write changes
-  // the bit. A resync write keeps readout enabled.
+  // the bit. Resync writes come at the same offsets, one that keeps readout enabled and one that
+  // disables it.
   function void plan(l1c_fc_source fc, longint g_start);
     longint g;
+    l1c_apb_txn restore;
     this.fc = fc;
     if (!active) return;
     base_read = new(0, 'h0044, 0, "event number before the cases");
@@ -134,6 +138,12 @@ class l1c_enable_test;
         while (fc.store.crossing_of(g) != fc.store.orbit / 2) g++;
         add_case(1, 1, offset, g);
         g += ResyncSpacing * fc.store.orbit;
+        add_case(0, 1, offset, g);
+
+        // Enable readout again once that resync has ended
+        restore = new(1, 'h0008, 1, "readout enabled after a resync");
+        plan_push(strobe_edge(g + fc.store.orbit) + 5, restore);
+        g += ResyncSpacing * fc.store.orbit;
       end else begin
         add_case(0, 0, offset, g);
         add_case(1, 0, offset, g + CaseSpacing);
@@ -145,19 +155,24 @@ class l1c_enable_test;
   endfunction
 
   // An accept is judged by the bit as it stands after the edge after its strobe, and refused from
-  // the start edge of a resync, which is the pready_o edge of a CONTROL.resync write
+  // the start edge of a resync, which is the pready_o edge of a CONTROL.resync write. Readout is
+  // enabled before every resync write.
   static function bit rule_takes(l1c_enable_case entry);
-    if (entry.resync) return entry.offset < 0;
-    return entry.enable ? entry.offset >= -1 : entry.offset < -1;
+    bit was_enabled;
+    bit enabled;
+    was_enabled = entry.resync || !entry.enable;
+    enabled = entry.offset >= -1 ? entry.enable : was_enabled;
+    return enabled && !(entry.resync && entry.offset >= 0);
   endfunction
 
-  // busy_o at W + 1 to W + 3 from a disabled readout or a resync alone
+  // busy_o at W + 1 to W + 3 from a disabled readout and a resync alone
   static function bit [2:0] rule_busy(l1c_enable_case entry);
-    if (entry.resync) return 3'b100;
+    if (entry.resync) return entry.enable ? 3'b100 : 3'b110;
     return entry.enable ? 3'b011 : 3'b110;
   endfunction
 
   static function int cover_index(l1c_enable_case entry);
+    if (entry.resync && !entry.enable) return 7 * Reach + 3 + entry.offset;
     if (entry.resync) return 5 * Reach + 2 + entry.offset;
     if (entry.enable) return 3 * Reach + 1 + entry.offset;
     return Reach + entry.offset;
@@ -226,7 +241,7 @@ class l1c_enable_test;
       cover_bits[cover_index(entry)] = 1;
     end
     $display(
-        "[enable] %-30s strobe %0d, write %0d: expected %s, seen %s, busy_o %s at W + 1 to W + 3, %s",
+        "[enable] %-40s strobe %0d, write %0d: expected %s, seen %s, busy_o %s at W + 1 to W + 3, %s",
         entry.place(), entry.strobe, entry.write_edge(), outcome(entry.taken), outcome(seen),
         entry.busy_text(entry.busy_after), verdict);
   endfunction

@@ -35,5 +35,5 @@ interface l1c_tb_if;
   logic [             9:0]                    tb_cover_pending;
   logic [            15:0]                    tb_cover_edges;
   logic [             3:0]                    tb_cover_busy;
-  logic [            20:0]                    tb_cover_enable;
+  logic [            27:0]                    tb_cover_enable;
 endinterface

@@ -153,6 +153,22 @@ module tb_l1c_top;
   accept_three_after_control_resync :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[20]);
 
+  // Cover points of the accepts next to a CONTROL.resync write that disables readout
+  accept_three_before_control_resync_disable :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[21]);
+  accept_two_before_control_resync_disable :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[22]);
+  accept_one_before_control_resync_disable :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[23]);
+  accept_at_control_resync_disable :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[24]);
+  accept_one_after_control_resync_disable :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[25]);
+  accept_two_after_control_resync_disable :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[26]);
+  accept_three_after_control_resync_disable :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_enable[27]);
+
   // Cover points of the rate settings written next to a closing edge
   rate_setting_written_before_close :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_rates[0]);
