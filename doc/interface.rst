@@ -759,7 +759,10 @@ Every frame carries the objects, the sums and the link status of its own crossin
 every unit together and drops the crossings in flight. A frame cut by reset is not finished, and
 the next frame is that of the first crossing read after reset. Every crossing that the read
 timebase reads after reset passes whole through every unit, so no frame lacks an input, before
-the first alignment and after it alike. A class without candidates in a crossing is sent as
+the first alignment and after it alike. The framer itself, driven at its own ports as in its
+unit testbench, sends an input that never arrived for a crossing as zero words, and a missing
+link status as a link quality word that carries only the bank. A class without candidates in a
+crossing is sent as
 twelve zero object words, and a crossing without a contributing tower or jet has sums of zero with
 clear flags.
 
