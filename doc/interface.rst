@@ -762,9 +762,8 @@ timebase reads after reset passes whole through every unit, so no frame lacks an
 the first alignment and after it alike. The framer itself, driven at its own ports as in its
 unit testbench, sends an input that never arrived for a crossing as zero words, and a missing
 link status as a link quality word that carries only the bank. A class without candidates in a
-crossing is sent as
-twelve zero object words, and a crossing without a contributing tower or jet has sums of zero with
-clear flags.
+crossing is sent as twelve zero object words, and a crossing without a contributing tower or jet
+has sums of zero with clear flags.
 
 A crossing read with ``aligned`` clear (see Alignment) still gets a full frame at its slot, with
 its crossing number and serial in the header and the CRC of the previous frame. Words 1 to 8 are
