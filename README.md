@@ -221,8 +221,10 @@ report or section, an unparsed line, any violation, or a layout whose constraint
 | l1c_window_max3, part of l1c_window | Reduced geometry (4 core columns), centre towers and 3 × 3 maxima with their line buffer rows, 13,273 cells after synthesis | 14,939 | 2,212 | +380 | +36 | +1212 | +21 | 0 | routed | 6e1cf7f | `make pnr DESIGN=l1c_window_max3 GEOMETRY=reduced` |
 | l1c_tower_cal_columns (FirstColumn 0), part of l1c_tower_cal | Reduced geometry (4 core columns), columns 0 and 1 with their tables, one of four column groups, 11,809 cells after synthesis | 11,687 | 1,835 | +867 | +69 | +1488 | +33 | 0 | routed | 6e1cf7f | `make pnr DESIGN=l1c_tower_cal_columns PARAMS="FirstColumn 0" GEOMETRY=reduced` |
 | l1c_tower_cal_columns (FirstColumn 2), part of l1c_tower_cal | Reduced geometry (4 core columns), columns 2 and 3 with their tables, one of four column groups, 11,664 cells after synthesis | 11,545 | 1,817 | +877 | +64 | +1456 | +31 | 0 | routed | 4c9d257 | `make pnr DESIGN=l1c_tower_cal_columns PARAMS="FirstColumn 2" GEOMETRY=reduced` |
+| l1c_tower_cal_columns (FirstColumn 4), part of l1c_tower_cal | Reduced geometry (4 core columns), columns 4 and 5 with their tables, one of four column groups, 11,664 cells after synthesis | 11,552 | 1,817 | +880 | +63 | +1461 | +31 | 0 | routed | 7fe241b | `make pnr DESIGN=l1c_tower_cal_columns PARAMS="FirstColumn 4" GEOMETRY=reduced` |
+| l1c_tower_cal_columns (FirstColumn 6), part of l1c_tower_cal | Reduced geometry (4 core columns), columns 6 and 7 with their tables, one of four column groups, 11,721 cells after synthesis | 11,605 | 1,820 | +923 | +68 | +1495 | +32 | 0 | routed | 7fe241b | `make pnr DESIGN=l1c_tower_cal_columns PARAMS="FirstColumn 6" GEOMETRY=reduced` |
 
-l1c_tower_cal is laid out in parts: l1c_tower_cal_columns (FirstColumn 0), l1c_tower_cal_columns (FirstColumn 2), l1c_tower_cal_columns (FirstColumn 4), l1c_tower_cal_columns (FirstColumn 6). The first two column groups have a layout.
+l1c_tower_cal is laid out in parts: l1c_tower_cal_columns (FirstColumn 0), l1c_tower_cal_columns (FirstColumn 2), l1c_tower_cal_columns (FirstColumn 4), l1c_tower_cal_columns (FirstColumn 6). Every part has a layout.
 
 l1c_window is laid out in parts: l1c_window_row, l1c_window_sum9, l1c_window_max9, l1c_window_sum3, l1c_window_max3. Every part has a layout.
 
@@ -247,7 +249,9 @@ builds. The merge sorter took 64 minutes and 7.9 GB and the 9 × 9 sums 23 minut
 beside the same, and the 3 × 3 maxima 37 minutes and 11.3 GB and the first column group of the
 calibration 33 minutes and 5.1 GB, beside a CI run and another layout. The 3 × 3 sums took
 34 minutes and 11.5 GB and the second column group 33 minutes and 5.0 GB, side by side beside a CI
-run. Detailed routing took most of the time. The row stage took 78 minutes and 4.5 GB.
+run. The third and fourth column groups took 68 and 63 minutes at 5.0 and 4.8 GB, side by side
+beside up to four syntheses, the framer's layout and test builds. Detailed routing took most of
+the time. The row stage took 78 minutes and 4.5 GB.
 
 Every data input except the reset is timed from the clock at the first register it feeds, because
 its driver (a register in a neighbouring unit or next to the block) sits on the same clock tree.
