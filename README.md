@@ -131,65 +131,52 @@ units kept as modules, links the unit netlists under it and times the whole in O
 path between units is timed against its real driver and load. A flat run of the whole top was
 not made.
 
-Every figure below comes from one `make synth` of the RTL of commit ab7c9c0. Several units have
-changed since (see Known issues), and the window's new figures are given below the table. Before linking, `make synth` checked each unit's netlist against the hash of that
-commit's inputs. The link receiver and the framer were taken, with `SYN_REUSE_FROM`, from a
-checkout of commit 9d3fb54 whose inputs for them hash the same, and the other units were
-synthesized for this run. Run times are wall clock on this 8-core machine, three syntheses side by
-side beside a layout and test builds. Some runs were stopped for minutes while memory was short
-(the window for about 33 minutes), and their times include those pauses, so they are only a guide.
+Every figure below comes from one `make synth` of commit 7fe241b, whose RTL, `syn/config.mk` and
+SDC are those of this release. Every unit was synthesized for this run. Run times are wall clock
+on this 8-core machine, with up to four syntheses side by side beside two or three layouts and
+test builds at a load average of about 17, so they are only a guide.
 
 | Unit | Worst setup slack | Cells | Registers | Macros | Run time | Peak memory |
 |---|---|---|---|---|---|---|
-| `l1c_link_rx` | +1189 ps | 88,880 | 14,438 | 48 | 7:13 | 0.6 GB |
-| `l1c_tower_cal` | +907 ps | 181,844 | 26,359 | 0 | 19:26 | 1.1 GB |
-| `l1c_pileup` | +653 ps | 118,614 | 4,475 | 0 | 15:55 | 0.7 GB |
-| `l1c_window` | +400 ps | 426,949 | 81,814 | 0 | 79:24 | 2.8 GB |
-| `l1c_jet_finder` | +540 ps | 86,894 | 6,333 | 0 | 12:08 | 0.6 GB |
-| `l1c_jet_sort` | +1197 ps | 41,009 | 4,348 | 0 | 16:23 | 0.4 GB |
-| `l1c_cluster` | +1043 ps | 116,005 | 7,188 | 0 | 10:52 | 0.9 GB |
-| `l1c_merge_sort` (each of two) | +906 ps | 97,496 | 7,297 | 0 | 35:38 | 0.9 GB |
-| `l1c_energy_sums` | +989 ps | 37,099 | 4,415 | 0 | 4:03 | 0.4 GB |
-| `l1c_out_framer` | +1436 ps | 36,902 | 7,787 | 0 | 2:15 | 0.4 GB |
-| `l1c_readout` | +976 ps | 63,154 | 14,233 | 24 | 2:06 | 0.5 GB |
-| `l1c_spy` | +545 ps | 19,325 | 1,714 | 18 | 2:03 | 0.4 GB |
-| `l1c_ctrl` | +945 ps | 6,809 | 1,444 | 0 | 0:54 | 0.3 GB |
+| `l1c_link_rx` | +1189 ps | 88,880 | 14,438 | 48 | 8:30 | 0.7 GB |
+| `l1c_tower_cal` | +907 ps | 183,268 | 26,839 | 0 | 10:58 | 1.1 GB |
+| `l1c_pileup` | +653 ps | 118,614 | 4,475 | 0 | 10:22 | 0.8 GB |
+| `l1c_window` | +439 ps | 410,757 | 81,811 | 0 | 58:35 | 2.5 GB |
+| `l1c_jet_finder` | +540 ps | 86,894 | 6,333 | 0 | 16:23 | 0.7 GB |
+| `l1c_jet_sort` | +1197 ps | 41,009 | 4,348 | 0 | 6:12 | 0.4 GB |
+| `l1c_cluster` | +1043 ps | 116,005 | 7,188 | 0 | 58:59 | 0.9 GB |
+| `l1c_merge_sort` (each of two) | +906 ps | 97,496 | 7,297 | 0 | 21:47 | 0.8 GB |
+| `l1c_energy_sums` | +989 ps | 37,099 | 4,415 | 0 | 5:40 | 0.5 GB |
+| `l1c_out_framer` | +1436 ps | 36,902 | 7,787 | 0 | 1:21 | 0.4 GB |
+| `l1c_readout` | +980 ps | 62,313 | 12,888 | 24 | 1:43 | 0.5 GB |
+| `l1c_spy` | +545 ps | 19,325 | 1,714 | 18 | 0:52 | 0.4 GB |
+| `l1c_ctrl` | +943 ps | 6,773 | 1,445 | 0 | 0:42 | 0.3 GB |
+
+The window's worst path runs from a row stage register into the stage 2 register of the 9 × 9
+maxima. The calibration's worst path runs from the bank bit of the tag into a stage 1 difference
+register of a column group, and its read data, which leaves through an OR of the 16 column groups'
+read data registers, has at least that slack to the port.
 
 The window forms each row partial once and shares it between the three centre rows that read it,
 takes the centre-row halves and the three-wide maxima and sums from the row stages, groups the
 9 × 9 row maxima into runs of rows that the quadrant seam never splits, and takes the 3 × 3 HCAL
-sum as the T sum less the ECAL sum. These changes took it from 783,348 cells (92,056 registers,
-+673 ps) to the 426,949 cells of the table.
+sum as the T sum less the ECAL sum. These changes, and the regrouping into register-bounded parts
+for its layout, took it from 783,348 cells (92,056 registers, +673 ps) to the 410,757 cells of the
+table.
 
-The window was synthesized again at full size after it was regrouped into register-bounded
-parts, from commit ff33a4a (`make synth DESIGN=l1c_window`): 410,757 cells, 81,811 registers and
-+439.3 ps at WC, on a path from a row stage register into the stage 2 register of the 9 × 9
-maxima. The run took 77 minutes at 2.6 GB beside two layouts, a gate-level build and test builds.
-The linked top has not been timed with it.
+Hold at the fast corner (BC) with an ideal clock is positive in every unit except the link
+receiver (−1.9 ps, on `cfg.orbit_length` into a lane's crossing check, a register-to-register path
+with no logic). Synthesis does not repair hold, and the layout flow repairs it to 20 ps.
 
-The linked top has 1,418,476 cells (189,142 registers, 202,698 µm²) and 90 macros (104,721 µm²).
-The worst setup slack at WC is +400 ps, from a row stage of the window into the partial registers
-of centre row 1, and no path has negative slack, so no stage had to be added and the fixed latency
-stays 32 cycles. The worst paths that cross a unit boundary are `paddr_i` into the control unit's
-APB slave (+945 ps) and the window's site tag into the jet finder's ρ stage (+954 ps). Hold at the
-fast corner (BC) with an ideal clock is −1.9 ps. The link receiver's own run shows the same
-−1.9 ps, on `cfg.orbit_length` into a lane's crossing check, a register-to-register path with no
-logic. Synthesis does not repair hold, and the layout flow repairs it to 20 ps. The elaboration of
-the glue took 54 s at 0.4 GB and the timing of the linked top 911 s at 6.7 GB. The ten worst
-paths, all inside the window:
-
-| Rank | Slack | Startpoint | Endpoint |
-|---|---|---|---|
-| 1 | +399.7 ps | `g_row[0].u_row.site_o[2958]` | `g_centre[1].u_centre.partial_q[2114]` |
-| 2 | +399.8 ps | `g_row[0].u_row.site_o[2958]` | `g_centre[1].u_centre.partial_q[2110]` |
-| 3 | +399.8 ps | `g_row[0].u_row.site_o[2958]` | `g_centre[1].u_centre.partial_q[2111]` |
-| 4 | +402.7 ps | `g_row[0].u_row.site_o[2958]` | `g_centre[1].u_centre.partial_q[2121]` |
-| 5 | +402.7 ps | `g_row[0].u_row.site_o[2958]` | `g_centre[1].u_centre.partial_q[2112]` |
-| 6 | +402.7 ps | `g_row[0].u_row.site_o[2958]` | `g_centre[1].u_centre.partial_q[2108]` |
-| 7 | +402.7 ps | `g_row[0].u_row.site_o[2958]` | `g_centre[1].u_centre.partial_q[2117]` |
-| 8 | +402.7 ps | `g_row[0].u_row.site_o[2958]` | `g_centre[1].u_centre.partial_q[2118]` |
-| 9 | +402.7 ps | `g_row[0].u_row.site_o[2958]` | `g_centre[1].u_centre.partial_q[2119]` |
-| 10 | +428.1 ps | `g_row[0].u_row.site_o[2958]` | `g_centre[1].u_centre.partial_q[2120]` |
+The linked top of these unit netlists has not been timed (see Known issues). Its glue was
+elaborated and checked against the ports of every unit netlist by the steps of `syn/top.sh` that
+come before the timing, run alone (21 s at 0.3 GB). The last
+linked top that was timed, from commit ab7c9c0, had 1,418,476 cells (189,142 registers,
+202,698 µm²) and 90 macros (104,721 µm²), and its worst setup slack at WC was +400 ps, inside
+the window. No path had negative slack, so no stage had to be added and the fixed latency stays
+32 cycles. Its worst paths that crossed a unit boundary were `paddr_i` into the control unit's
+APB slave (+945 ps) and the window's site tag into the jet finder's ρ stage (+954 ps). The
+timing of that linked top took 911 s at 6.7 GB.
 
 ## Layout
 
