@@ -201,6 +201,7 @@ report or section, an unparsed line, any violation, or a layout whose constraint
 | l1c_cluster | Reduced geometry (4 core columns, 4 cluster slots), 17,421 cells after synthesis against 116,005 at full size | 19,668 | 2,407 | +398 | +33 | +1228 | +33 | 0 | routed | d2d39e5 | `make pnr DESIGN=l1c_cluster GEOMETRY=reduced` |
 | l1c_merge_sort | Reduced geometry (4 cluster slots), 20,517 cells after synthesis against 97,496 at full size | 20,085 | 2,847 | +805 | +41 | +1577 | +33 | 0 | routed | d2d39e5 | `make pnr DESIGN=l1c_merge_sort GEOMETRY=reduced` |
 | l1c_pileup | Reduced geometry (4 core columns), 30,560 cells after synthesis against 118,614 at full size | 30,405 | 3,821 | +547 | +81 | +1335 | +50 | 0 | routed | 55749c4 | `make pnr DESIGN=l1c_pileup GEOMETRY=reduced` |
+| l1c_out_framer | Reduced geometry (4 core columns, 4 jet and 4 cluster slots), 36,187 cells after synthesis against 36,902 at full size | 38,345 | 5,768 | +439 | +62 | +1251 | +32 | 0 | routed | 62c1b81 | `make pnr DESIGN=l1c_out_framer GEOMETRY=reduced` |
 | l1c_window_row, part of l1c_window | Reduced geometry (4 core columns), row stage, one of three instances, 6,207 cells after synthesis | 7,085 | 1,067 | +471 | +45 | +1584 | +32 | 0 | routed | 43b0ac5 | `make pnr DESIGN=l1c_window_row GEOMETRY=reduced` |
 | l1c_window_sum9, part of l1c_window | Reduced geometry (4 core columns), 9 × 9 and 5 × 5 sums with their line buffer rows, 13,345 cells after synthesis | 14,258 | 2,278 | +432 | +41 | +1281 | +24 | 0 | routed | ff33a4a | `make pnr DESIGN=l1c_window_sum9 GEOMETRY=reduced` |
 | l1c_window_max9, part of l1c_window | Reduced geometry (4 core columns), 9 × 9 maxima and row classes with their line buffer rows, 13,983 cells after synthesis | 14,855 | 2,128 | +50 | +41 | +1103 | +24 | 0 | routed | ff33a4a | `make pnr DESIGN=l1c_window_max9 GEOMETRY=reduced` |
@@ -238,7 +239,16 @@ calibration 33 minutes and 5.1 GB, beside a CI run and another layout. The 3 × 
 34 minutes and 11.5 GB and the second column group 33 minutes and 5.0 GB, side by side beside a CI
 run. The third and fourth column groups took 68 and 63 minutes at 5.0 and 4.8 GB, side by side
 beside up to four syntheses, the framer's layout and test builds. Detailed routing took most of
-the time. The row stage took 78 minutes and 4.5 GB.
+the time. The framer took 88 minutes at 20.0 GB, the largest memory of any layout
+here, beside syntheses, two layouts, a CI run and test builds. Its detailed routing took 68 of
+those minutes.
+
+The framer's die is sized by its 3,193 port bits, as the window parts' dies are: 15% utilization
+at an aspect ratio of 0.35 gives every port bit 0.27 µm of die edge, and its pins may sit on
+adjacent tracks. Every cell is padded by two sites in global placement and one in detailed
+placement, at a placement density of 0.40. Its three earlier layouts, at 40% and 30% utilization
+without padding, left thousands of M2 end-of-line violations. With the padding, detailed routing
+went from 5,307 violations after its first iteration to 583, 158 and none after its fourth. The row stage took 78 minutes and 4.5 GB.
 
 Every data input except the reset is timed from the clock at the first register it feeds, because
 its driver (a register in a neighbouring unit or next to the block) sits on the same clock tree.
