@@ -420,7 +420,7 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 
 | Issue | Reason |
 |---|---|
-| Units without a layout | `make pnr-table` fails, because it reads only the layouts made on the machine where it runs and no machine has held all of them. The link receiver changed after its clean layout, and its layout of the current RTL was still in detailed routing, with 559 violations after its third iteration, when the machine that ran it was replaced. It was not made again. The readout failed three layouts as a whole unit (hold in clock tree synthesis, then global-routing overflow around the ring's read data, then a placement congestion of 1.08 in the top 0.5% of routing tiles at the macros' pin edges) and is now laid out in two parts (see Readout in parts). The ring part (6,164 cells and 12 macros, a core of 375 by 206 µm) has no layout after three attempts. The first two failed in detailed placement (see Readout in parts). The third passed placement, clock tree synthesis and global routing with no overflow, +778 ps of setup slack and no hold violation after global routing (the hold repair added 1,219 buffers in clock tree synthesis and 2,105 after global routing, most of them on the macros' write data pins), but its detailed router ran out of memory in its first iteration. Its memory grew from 1.4 GB at the start to 6.7 GB at 10% and 11.4 GB at 20% of that iteration, and the kernel ended it at 12.1 GB. Resumed from global routing under a 9.5 GB limit with two threads, and under a 7 GB limit with one, it reached 6.8 and 6.7 GB at 10% and stopped at its limit, so the growth does not depend on the thread count. Run by hand without the flow's maze log, it reached 6.4 GB at 10% as well. At that rate the first iteration needs about 55 GB, more than this machine has. The window's line buffer, whose router held 14.2 GB at 10% of its first iteration, shows the same growth, so finding what the router keeps for each routed region is the next step. The events part has no layout, and its floorplan has not been tried. The framer has no layout after three attempts. The best, at 30% utilization and a density of 0.50, finished global routing with no overflow and +565 ps at WC, but detailed routing left 6,747 violations after its first iteration (2,994 of them M2 end-of-line keep-out, 1,183 M2 rechecks) and about 5,000 during its second, at 12.2 GB. Utilization is not the cure. Cell padding and pins on adjacent tracks, the next steps, have not been tried. The calibration has no layout. Two attempts were made at the whole unit (45,931 cells). Placement, clock tree synthesis and global routing finished with no overflow and +631 ps at WC after global routing. Detailed routing left 17,255 violations after its first iteration, at a peak of 15.8 GB, and was stopped in its second iteration to free memory for the synthesis of this release (the first attempt was stopped in its first iteration at 5.1 GB). The calibration is now split into four register-bounded column groups of 11,664 to 11,809 cells (see Calibration in parts). The first two groups have clean layouts (see Layout). The groups starting at columns 4 and 6 have none yet. The window's shared stage has no layout after two attempts. In the second, detailed routing was down to 2 M5 metal-spacing violations (the clock net against `run_max_o`) by its sixth iteration and kept them for 40 more, at 9.2 GB, and was stopped. Its worst setup slack after global routing is −276 ps at WC, on paths that crossed the part without a register and so carried both the input and the output delay of the part's ports. The window's line buffer has no layout after one attempt. Its detailed routing held 14.2 GB after 25 minutes, at 10% of its first iteration with no violation reported so far, and was stopped so that the gate-level builds could run. Its die is sized by its 7,468 port bits at 3% utilization, and its router took three times the 4.5 GB of the row stage, whose die is at 15%. The centre rows carry about as many port bits at the same utilization, and none has a layout: the first attempt at centre row 2 was stopped in clock tree synthesis together with the line buffer. The shared stage, the line buffer and the centre rows have since been regrouped into four register-bounded parts with dies at 35% and 10% utilization (see Window in parts). Every part of the regrouped window now has a clean layout (see Layout). The first layout of the 3 × 3 sums was ended by the kernel in detailed routing at 9.6 GB, when three layouts and a CI run shared the machine, and the second finished clean. The 3 × 3 parts, at 10% utilization, took 11.3 and 11.5 GB in detailed routing against 5.9 GB for the 9 × 9 parts at 35%. |
+| Units without a layout | `make pnr-table` fails, because it reads only the layouts made on the machine where it runs and no machine has held all of them, and because three parts have no layout. The link receiver changed after its clean layout, and its layout of the current RTL was still in detailed routing, with 559 violations after its third iteration, when the machine that ran it was replaced. It has not been made again: it needs about 9 GB for several hours, and each session's memory went to the heavier layouts and syntheses first. The readout is laid out in two parts (see Readout in parts). The ring part (6,164 cells and 12 macros, a core of 375 by 206 µm) has no layout after three attempts. The first two failed in detailed placement on cells trapped between the macros. The third passed placement, clock tree synthesis and global routing with no overflow and +778 ps of setup slack, but its detailed router grew from 1.4 GB to 6.7 GB at 10% and 11.4 GB at 20% of its first iteration, and the kernel ended it at 12.1 GB. Resumed under memory limits of 9.5 GB with two threads and 7 GB with one, it grew the same way, so the growth does not depend on the thread count. At that rate the first iteration needs about 55 GB. The events part has no layout, and its floorplan has not been tried. The framer, the calibration's four column groups and the window's parts now have clean layouts. The framer's router held 19 to 20 GB through its four iterations (see Layout), and the window's 3 × 3 parts took 11.3 and 11.5 GB, so such layouts must run alone beside small jobs on a 24 GB machine. |
 | Gate-level runs cover part of the units | The linked top has 1,418,476 cells, more than one Verilator build takes on this machine, so `make gls` is run with the units outside each group named in `GLS_RTL_UNITS`, which takes them from the elaborated RTL. On the netlists of this release (the `make synth` run of Synthesis), `jet_single` passed in Verilator (613 crossings, latency 32, every frame and event compared with the C model) with `l1c_ctrl`, `l1c_spy`, `l1c_out_framer`, `l1c_readout`, `l1c_link_rx`, `l1c_jet_sort` and `l1c_energy_sums` at gate level, and again with `l1c_cluster` and both `l1c_merge_sort` instances at gate level. The Icarus reset from X passed with the first group at gate level, with every control output known in reset and for 200 cycles after it (build 687 s at 3.7 GB, run 75 s at 1.4 GB). The first group's Verilator build ran with line counters, as `make gls` then did: its front end took 47 minutes at about 6 GB and its compile ran one job at a time, so the compile was finished by hand with more jobs after the Verilator process had been stopped, and the test was run by hand on the binary it left (12 s, 0.2 GB). The second group's build took 32 minutes at 6.2 GB without line counters (`COVERAGE=`), and its test 18 s at 0.1 GB, run by hand on the binary because the script had been stopped. `make gls` now builds without line counters and with four compile jobs (`GLS_BUILD_JOBS`). `l1c_pileup` and `l1c_jet_finder` passed `jet_single` at gate level together (613 crossings, 8 events, latency 32, every frame and event compared with the C model), with `GLS_RTL_UNITS` naming the other eleven units and their netlists taken from a `make synth` of commit d2d39e5. Their logic has not changed since (the jet finder's result store lost a parameter that only its checker read, and shared constants moved into `rtl/l1c_pkg.sv`). The Verilator build took 32 minutes at 5.2 GB and the test 3 s at 0.1 GB, beside three layouts, syntheses and test builds. `l1c_tower_cal` and `l1c_window` have not passed a gate-level run of their current RTL. The calibration was split into column groups and the window regrouped into register-bounded parts after that synthesis. Their netlists and the glue of the release RTL now exist (see Synthesis), but their gate-level builds, about 5 GB and more, were not started while the framer's fourth layout held 19 to 20 GB of this machine's 24 GB. The earlier builds of the three units in one group and of the window alone ended when memory ran out (8.4 GB and 4.7 GB). |
 | The linked top of the release units has not been timed | Every unit was synthesized again from the release RTL (see Synthesis), and the glue that links them was elaborated and checked against their ports, but the timing of the linked top (911 s at 6.7 GB on the last run) was not run. The framer's fourth layout held 19 to 20 GB of this machine's 24 GB from the end of the unit syntheses on. The paths between units therefore carry the figures of the linked top of commit ab7c9c0 (+945 ps or more at every unit boundary). Since then no unit added a stage or moved a register across one, the window's and the calibration's parts meet at registers, and the calibration's read data OR, now inside the unit, is timed by the unit's own run. |
 | The reduced build differs in its registers | The lane and crossing fields of `SPY_ADDR` take the widths of the reduced build (3 and 4 bits), and the reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8), so that build does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
