@@ -168,15 +168,14 @@ Hold at the fast corner (BC) with an ideal clock is positive in every unit excep
 receiver (−1.9 ps, on `cfg.orbit_length` into a lane's crossing check, a register-to-register path
 with no logic). Synthesis does not repair hold, and the layout flow repairs it to 20 ps.
 
-The linked top of these unit netlists has not been timed (see Known issues). Its glue was
-elaborated and checked against the ports of every unit netlist by the steps of `syn/top.sh` that
-come before the timing, run alone (21 s at 0.3 GB). The last
-linked top that was timed, from commit ab7c9c0, had 1,418,476 cells (189,142 registers,
-202,698 µm²) and 90 macros (104,721 µm²), and its worst setup slack at WC was +400 ps, inside
-the window. No path had negative slack, so no stage had to be added and the fixed latency stays
-32 cycles. Its worst paths that crossed a unit boundary were `paddr_i` into the control unit's
-APB slave (+945 ps) and the window's site tag into the jet finder's ρ stage (+954 ps). The
-timing of that linked top took 911 s at 6.7 GB.
+The linked top has 1,402,831 cells (188,275 registers, 201,208 µm²) and 90 macros (104,721 µm²).
+The worst setup slack at WC is +439 ps, the window's own worst path, and no path has negative
+slack, so no stage had to be added and the fixed latency stays 32 cycles. The worst paths that
+cross a unit boundary are `paddr_i` into the control unit's APB slave (+943 ps) and the window's
+site tag into the jet finder's ρ stage (+954 ps), and every other path between units, the
+calibration's read data OR into the control unit among them, has more. Hold at BC with an ideal
+clock is −1.9 ps, the link receiver's path. The glue's elaboration took 18 s at 0.3 GB and the
+timing of the linked top 580 s at 6.6 GB.
 
 ## Layout
 
@@ -422,7 +421,6 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 |---|---|
 | Units without a layout | `make pnr-table` fails, because it reads only the layouts made on the machine where it runs and no machine has held all of them, and because three parts have no layout. The link receiver changed after its clean layout, and its layout of the current RTL was still in detailed routing, with 559 violations after its third iteration, when the machine that ran it was replaced. It has not been made again: it needs about 9 GB for several hours, and each session's memory went to the heavier layouts and syntheses first. The readout is laid out in two parts (see Readout in parts). The ring part (6,164 cells and 12 macros, a core of 375 by 206 µm) has no layout after three attempts. The first two failed in detailed placement on cells trapped between the macros. The third passed placement, clock tree synthesis and global routing with no overflow and +778 ps of setup slack, but its detailed router grew from 1.4 GB to 6.7 GB at 10% and 11.4 GB at 20% of its first iteration, and the kernel ended it at 12.1 GB. Resumed under memory limits of 9.5 GB with two threads and 7 GB with one, it grew the same way, so the growth does not depend on the thread count. At that rate the first iteration needs about 55 GB. The events part has no layout, and its floorplan has not been tried. The framer, the calibration's four column groups and the window's parts now have clean layouts. The framer's router held 19 to 20 GB through its four iterations (see Layout), and the window's 3 × 3 parts took 11.3 and 11.5 GB, so such layouts must run alone beside small jobs on a 24 GB machine. |
 | Gate-level runs cover part of the units | The linked top has 1,418,476 cells, more than one Verilator build takes on this machine, so `make gls` is run with the units outside each group named in `GLS_RTL_UNITS`, which takes them from the elaborated RTL. On the netlists of this release (the `make synth` run of Synthesis), `jet_single` passed in Verilator (613 crossings, latency 32, every frame and event compared with the C model) with `l1c_ctrl`, `l1c_spy`, `l1c_out_framer`, `l1c_readout`, `l1c_link_rx`, `l1c_jet_sort` and `l1c_energy_sums` at gate level, and again with `l1c_cluster` and both `l1c_merge_sort` instances at gate level. The Icarus reset from X passed with the first group at gate level, with every control output known in reset and for 200 cycles after it (build 687 s at 3.7 GB, run 75 s at 1.4 GB). The first group's Verilator build ran with line counters, as `make gls` then did: its front end took 47 minutes at about 6 GB and its compile ran one job at a time, so the compile was finished by hand with more jobs after the Verilator process had been stopped, and the test was run by hand on the binary it left (12 s, 0.2 GB). The second group's build took 32 minutes at 6.2 GB without line counters (`COVERAGE=`), and its test 18 s at 0.1 GB, run by hand on the binary because the script had been stopped. `make gls` now builds without line counters and with four compile jobs (`GLS_BUILD_JOBS`). `l1c_pileup` and `l1c_jet_finder` passed `jet_single` at gate level together (613 crossings, 8 events, latency 32, every frame and event compared with the C model), with `GLS_RTL_UNITS` naming the other eleven units and their netlists taken from a `make synth` of commit d2d39e5. Their logic has not changed since (the jet finder's result store lost a parameter that only its checker read, and shared constants moved into `rtl/l1c_pkg.sv`). The Verilator build took 32 minutes at 5.2 GB and the test 3 s at 0.1 GB, beside three layouts, syntheses and test builds. `l1c_tower_cal` and `l1c_window` have not passed a gate-level run of their current RTL. The calibration was split into column groups and the window regrouped into register-bounded parts after that synthesis. Their netlists and the glue of the release RTL now exist (see Synthesis), but their gate-level builds, about 5 GB and more, were not started while the framer's fourth layout held 19 to 20 GB of this machine's 24 GB. The earlier builds of the three units in one group and of the window alone ended when memory ran out (8.4 GB and 4.7 GB). |
-| The linked top of the release units has not been timed | Every unit was synthesized again from the release RTL (see Synthesis), and the glue that links them was elaborated and checked against their ports, but the timing of the linked top (911 s at 6.7 GB on the last run) was not run. The framer's fourth layout held 19 to 20 GB of this machine's 24 GB from the end of the unit syntheses on. The paths between units therefore carry the figures of the linked top of commit ab7c9c0 (+945 ps or more at every unit boundary). Since then no unit added a stage or moved a register across one, the window's and the calibration's parts meet at registers, and the calibration's read data OR, now inside the unit, is timed by the unit's own run. |
 | The reduced build differs in its registers | The lane and crossing fields of `SPY_ADDR` take the widths of the reduced build (3 and 4 bits), and the reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8), so that build does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
 | The sink service proof is bounded | `dv/formal/readout_serve.sby` is a bounded proof of 50 cycles. The other eight proofs are unbounded. |
 | The lane alignment proof's skew properties have no simulation form | They rest on the proof's lane model (offsets, lock and mask held, orbits at least 160 cycles apart). In simulation the checker tests the window membership, the 16 quiet cycles before the window and the start of the first aligned crossing instead. |
