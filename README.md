@@ -131,10 +131,11 @@ units kept as modules, links the unit netlists under it and times the whole in O
 path between units is timed against its real driver and load. A flat run of the whole top was
 not made.
 
-Every figure below comes from one `make synth` of commit 7fe241b, whose RTL, `syn/config.mk` and
-SDC are those of this release. Every unit was synthesized for this run. Run times are wall clock
-on this 8-core machine, with up to four syntheses side by side beside two or three layouts and
-test builds at a load average of about 17, so they are only a guide.
+Every figure below comes from a checkout of commit 7fe241b, whose RTL, `syn/config.mk` and SDC
+are those of this release. Each unit was synthesized by `make synth DESIGN=<unit>`, up to four
+side by side, and `make synth` then took those netlists as up to date, linked them and timed the
+top. Run times are wall clock on this 8-core machine, beside two or three layouts and test builds
+at a load average of about 17, so they are only a guide.
 
 | Unit | Worst setup slack | Cells | Registers | Macros | Run time | Peak memory |
 |---|---|---|---|---|---|---|
