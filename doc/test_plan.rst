@@ -1347,7 +1347,7 @@ harness in ``dv/formal`` that constrains the inputs as the specification allows.
    * - ``readout_serve``
      - ``l1c_readout_flow_checker``
      - a complete event is never held longer than ``StallBound`` cycles (its derandomizer rows
-       plus four) while the sink is ready (bounded, 50 cycles from reset)
+       plus four) while the sink is ready (k-induction at depth 20)
 
 The three output framer proofs run the receiver's read timebase with 4 lanes, 6-bit crossing
 numbers, an orbit of 50 and a fixed latency of 8 edges. The readout proofs use 2 descriptors,

@@ -88,15 +88,19 @@ module l1c_readout_formal
   );
 
 `ifdef ORDER_INDUCTION
+  `define READOUT_INDUCTION
+`endif
+`ifdef SERVE_INDUCTION
+  `define READOUT_INDUCTION
+`endif
 
-  // Strengthen the order proof's induction with invariants of the queue, the copy engine, the
-  // stream and the checker. Event indices count kept accepts, as the checker does.
-  localparam int unsigned AcceptStages = 9;
+`ifdef READOUT_INDUCTION
+
+  // Strengthen the induction of the order and service proofs with invariants of the copy engine
+  // and the stream pointers
   localparam logic [1:0] CopyIdle = 2'd0;
   localparam logic LoadRecords = 1'b1;
-  localparam int unsigned CountWidth = $clog2(DescriptorDepth + DerandEvents + 1) + 1;
 
-  typedef logic [CountWidth-1:0] count_t;
   typedef logic [SlotPointerWidth-1:0] pointer_t;
 
   logic copy_busy;
@@ -104,10 +108,6 @@ module l1c_readout_formal
   pointer_t allocated;
   pointer_t done;
   pointer_t loaded;
-  count_t stages_valid;
-  count_t sent_index;
-  count_t queue_index;
-  logic order_data_ok;
 
   assign last_response =
       (u_readout.u_events.u_copy.pending_valid_q && u_readout.u_events.u_copy.pending_last_q) ||
@@ -119,6 +119,60 @@ module l1c_readout_formal
       u_readout.u_events.u_copy.done_pointer_q - u_readout.u_events.u_stream.sent_pointer_q;
   assign loaded =
       u_readout.u_events.u_stream.load_pointer_q - u_readout.u_events.u_stream.sent_pointer_q;
+
+  copy_holds_one_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_readout.u_events.u_copy.alloc_pointer_q - u_readout.u_events.u_copy.done_pointer_q ==
+      pointer_t'(copy_busy) &&
+      (!last_response || u_readout.u_events.u_copy.state_q == CopyIdle) &&
+      (!copy_busy || u_readout.u_events.u_copy.slot_q ==
+       SlotWidth'(u_readout.u_events.u_copy.alloc_pointer_q - 1'b1)) &&
+      (!u_readout.u_events.u_copy.pending_valid_q ||
+       u_readout.u_events.u_copy.pending_row_q[DerandAddrWidth-1:RecordIndexWidth] ==
+       u_readout.u_events.u_copy.slot_q) &&
+      (!u_readout.u_events.u_copy.response_valid_q ||
+       u_readout.u_events.u_copy.response_row_q[DerandAddrWidth-1:RecordIndexWidth] ==
+       u_readout.u_events.u_copy.slot_q));
+
+  pointers_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      allocated <= pointer_t'(DerandEvents) && done <= allocated && loaded <= done);
+
+  logic at_header;
+  logic out_valid;
+  logic out_last;
+  logic loading_records;
+
+  assign at_header = u_readout.u_readout_flow_checker.at_header_q;
+  assign out_valid = u_readout.u_events.u_stream.tvalid_q;
+  assign out_last = u_readout.u_events.u_stream.tlast_q;
+  assign loading_records = u_readout.u_events.u_stream.phase_q == LoadRecords;
+
+  stream_in_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      loaded == pointer_t'(out_valid && out_last) &&
+      (!loading_records || (loaded == '0 && done != '0)) &&
+      (!(at_header && loading_records) || (out_valid && !out_last)) &&
+      (at_header || loading_records || (out_valid && out_last)) &&
+      (!(at_header && out_valid && !loading_records) || out_last));
+
+`endif
+
+`ifdef ORDER_INDUCTION
+
+  // Tie the checker's counts and the watched event number to the accept pipeline, the queue,
+  // the copy engine, the derandomizer headers and the stream. Event indices count kept accepts,
+  // as the checker does.
+  localparam int unsigned AcceptStages = 9;
+  localparam int unsigned CountWidth = $clog2(DescriptorDepth + DerandEvents + 1) + 1;
+
+  typedef logic [CountWidth-1:0] count_t;
+
+  count_t stages_valid;
+  count_t sent_index;
+  count_t queue_index;
+  logic   order_data_ok;
+
   assign sent_index = u_readout.u_readout_flow_checker.sent_count_q -
       count_t'(!u_readout.u_readout_flow_checker.at_header_q);
   assign queue_index = sent_index + count_t'(allocated);
@@ -204,42 +258,6 @@ module l1c_readout_formal
       count_t'(u_readout.u_events.u_queue.reserved_q) ==
       count_t'(u_readout.u_events.u_queue.count_q) + stages_valid);
 
-  copy_holds_one_event :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_readout.u_events.u_copy.alloc_pointer_q - u_readout.u_events.u_copy.done_pointer_q ==
-      pointer_t'(copy_busy) &&
-      (!last_response || u_readout.u_events.u_copy.state_q == CopyIdle) &&
-      (!copy_busy || u_readout.u_events.u_copy.slot_q ==
-       SlotWidth'(u_readout.u_events.u_copy.alloc_pointer_q - 1'b1)) &&
-      (!u_readout.u_events.u_copy.pending_valid_q ||
-       u_readout.u_events.u_copy.pending_row_q[DerandAddrWidth-1:RecordIndexWidth] ==
-       u_readout.u_events.u_copy.slot_q) &&
-      (!u_readout.u_events.u_copy.response_valid_q ||
-       u_readout.u_events.u_copy.response_row_q[DerandAddrWidth-1:RecordIndexWidth] ==
-       u_readout.u_events.u_copy.slot_q));
-
-  pointers_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      allocated <= pointer_t'(DerandEvents) && done <= allocated && loaded <= done);
-
-  logic at_header;
-  logic out_valid;
-  logic out_last;
-  logic loading_records;
-
-  assign at_header = u_readout.u_readout_flow_checker.at_header_q;
-  assign out_valid = u_readout.u_events.u_stream.tvalid_q;
-  assign out_last = u_readout.u_events.u_stream.tlast_q;
-  assign loading_records = u_readout.u_events.u_stream.phase_q == LoadRecords;
-
-  stream_in_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      loaded == pointer_t'(out_valid && out_last) &&
-      (!loading_records || (loaded == '0 && done != '0)) &&
-      (!(at_header && loading_records) || (out_valid && !out_last)) &&
-      (at_header || loading_records || (out_valid && out_last)) &&
-      (!(at_header && out_valid && !loading_records) || out_last));
-
   checker_counts_agree :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       u_readout.u_readout_flow_checker.kept_count_q -
@@ -249,6 +267,75 @@ module l1c_readout_formal
 
   event_numbers_in_place :
   assert property (@(posedge clk_i) disable iff (!rst_ni) order_data_ok);
+
+`endif
+
+`ifdef SERVE_INDUCTION
+
+  // Count the records fetched ahead of the load position, which the record buffer and the read
+  // in flight must hold. Every event between the two is complete, so its header is stable.
+  localparam int unsigned RecordCountWidth = RecordIndexWidth + 1;
+  localparam int unsigned AheadWidth = RecordCountWidth + SlotPointerWidth;
+
+  typedef logic [RecordCountWidth-1:0] record_count_t;
+  typedef logic [AheadWidth-1:0] ahead_t;
+
+  pointer_t fetched;
+  pointer_t fetch_lead;
+  ahead_t ahead;
+  ahead_t buffered;
+  slot_header_t fetch_header;
+  slot_header_t load_header;
+
+  // Give the records an event leaves in the derandomizer
+  function automatic record_count_t event_records(slot_header_t header);
+    record_count_t records;
+    records = record_count_t'(RecordIndexWidth'(header.info.length - 1'b1)) + 1'b1;
+    return header.no_data ? '0 : records;
+  endfunction
+
+  assign fetched =
+      u_readout.u_events.u_stream.fetch_pointer_q - u_readout.u_events.u_stream.sent_pointer_q;
+  assign fetch_lead =
+      u_readout.u_events.u_stream.fetch_pointer_q - u_readout.u_events.u_stream.load_pointer_q;
+  assign fetch_header = u_readout.u_events.u_derand.headers_q[
+      u_readout.u_events.u_stream.fetch_pointer_q[SlotWidth-1:0]];
+  assign load_header = u_readout.u_events.u_derand.headers_q[
+      u_readout.u_events.u_stream.load_pointer_q[SlotWidth-1:0]];
+  assign buffered = ahead_t'(u_readout.u_events.u_stream.buffer_count_q) +
+      ahead_t'(u_readout.u_events.u_stream.in_flight_q);
+
+  always_comb begin
+    ahead = ahead_t'(u_readout.u_events.u_stream.fetch_record_q);
+    if (loading_records) ahead = ahead - ahead_t'(u_readout.u_events.u_stream.load_record_q);
+    for (int offset = 0; offset < DerandEvents; offset++) begin
+      if (pointer_t'(offset) < fetch_lead) begin
+        ahead = ahead + ahead_t'(event_records(u_readout.u_events.u_derand.headers_q[SlotWidth'(
+            u_readout.u_events.u_stream.load_pointer_q + pointer_t'(offset))]));
+      end
+    end
+  end
+
+  fetch_between_load_and_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      loaded <= fetched && fetched <= done &&
+      (fetched != done || u_readout.u_events.u_stream.fetch_record_q == '0) &&
+      (fetched == done || (fetch_header.no_data ?
+       u_readout.u_events.u_stream.fetch_record_q == '0 :
+       u_readout.u_events.u_stream.fetch_record_q <=
+       RecordIndexWidth'(fetch_header.info.length - 1'b1))));
+
+  load_on_records :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!loading_records || (!load_header.no_data &&
+       u_readout.u_events.u_stream.load_record_q <=
+       RecordIndexWidth'(load_header.info.length - 1'b1))) &&
+      (u_readout.u_events.u_stream.buffer_count_q != '0 ||
+       u_readout.u_events.u_stream.load_beat_q == '0));
+
+  buffer_holds_fetched_records :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      buffered <= ahead_t'(2) && buffered == ahead);
 
 `endif
 
