@@ -6,6 +6,10 @@ and sends the twelve highest objects of each class on three output lanes at a fi
 32 cycles of its 400 MHz clock. Accepted crossings are read out on a 256-bit AXI4-Stream
 master. Configuration is through APB4. The specification is `doc/interface.rst`.
 
+This is release 1.0. It has every feature in the table below, each specified, modelled and tested
+at the top level. Its measured figures, synthesis, layouts and gate-level runs follow, and what
+it does not meet is listed under Known issues.
+
 ```
  24 lanes ──> link_rx ──> tower_cal ──┬──> window ──┬──> jet_finder ──> jet_sort ─────────┐
  (64 bit)     lock, CRC,   4-segment  │    9-row    │     24 slots,     bitonic 24 -> 12   │
