@@ -696,10 +696,38 @@ module tb_l1c_readout;
     end
   end
 
+  // Random streams
+  // The stimulus and the sink draw from streams of their own, both seeded from the seed plusarg.
+  // Under this simulator $urandom feeds every process from one generator, and the order of the
+  // draws within an edge can change with the build, which would change the stimulus.
+  longint unsigned stimulus_random;
+  longint unsigned sink_random;
+
+  // Step a stream with SplitMix64
+  function automatic int unsigned next_random(inout longint unsigned state);
+    longint unsigned mixed;
+    state += 64'h9e37_79b9_7f4a_7c15;
+    mixed = state;
+    mixed = (mixed ^ (mixed >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+    mixed = (mixed ^ (mixed >> 27)) * 64'h94d0_49bb_1331_11eb;
+    mixed = mixed ^ (mixed >> 31);
+    return mixed[63:32];
+  endfunction
+
+  // Draw between two bounds given in either order, as $urandom_range does
+  function automatic int unsigned random_range(
+      inout longint unsigned state, input int unsigned bound, input int unsigned other = 0);
+    int unsigned low;
+    int unsigned high;
+    low  = bound < other ? bound : other;
+    high = bound < other ? other : bound;
+    return low + next_random(state) % (high - low + 1);
+  endfunction
+
   // Sink: ready on a share of the cycles
   int ready_percent = 50;
   always @(posedge clk_i) begin
-    m_axis_tready <= ($urandom_range(99) < ready_percent);
+    m_axis_tready <= (random_range(sink_random, 99) < ready_percent);
   end
 
   // Stimulus tasks
@@ -752,7 +780,7 @@ module tb_l1c_readout;
     fc.l1a_crossing <= 12'(modulo(
         end_crossing - shadow_length + 1 + shadow_pre + shadow_latency, orbit
     ));
-    fc.orbit_count <= $urandom();
+    fc.orbit_count <= next_random(stimulus_random);
     fc.counter_reset <= with_counter_reset;
     fc.event_number <= EventNumberWidth'(control_number);
     control_number = with_counter_reset ? 0 : control_number + 1;
@@ -765,7 +793,7 @@ module tb_l1c_readout;
   task automatic accept_at(int crossing);
     fc.l1a <= 1'b1;
     fc.l1a_crossing <= 12'(crossing);
-    fc.orbit_count <= $urandom();
+    fc.orbit_count <= next_random(stimulus_random);
     fc.event_number <= EventNumberWidth'(control_number);
     control_number++;
     tick();
@@ -774,10 +802,10 @@ module tb_l1c_readout;
 
   task automatic random_accept();
     int pick;
-    pick = $urandom_range(99);
-    if (pick < 5) accept_age($urandom_range(1500, 600));
-    else if (pick < 15) accept_age(-$urandom_range(15, 1));
-    else accept_age($urandom_range(300, 0));
+    pick = random_range(stimulus_random, 99);
+    if (pick < 5) accept_age(random_range(stimulus_random, 1500, 600));
+    else if (pick < 15) accept_age(-random_range(stimulus_random, 15, 1));
+    else accept_age(random_range(stimulus_random, 300, 0));
   endtask
 
   task automatic wait_serial(int target, int limit = 200000);
@@ -879,7 +907,7 @@ module tb_l1c_readout;
     stop = latest_serial + crossings;
     while (latest_serial < stop) begin
       if (!fc.busy) random_accept();
-      tick($urandom_range(max_gap * BeatsPerCrossing, min_gap * BeatsPerCrossing));
+      tick(random_range(stimulus_random, max_gap * BeatsPerCrossing, min_gap * BeatsPerCrossing));
     end
   endtask
 
@@ -898,7 +926,7 @@ module tb_l1c_readout;
       // starts average eight accept spacings apart
       burst_gap = 8.0 * shadow_length;
       burst_gap += -8.0 * (mean_spacing - shadow_length) * $ln(
-          1.0 - $urandom_range(999_999) / 1_000_000.0
+          1.0 - random_range(stimulus_random, 999_999) / 1_000_000.0
       );
       tick(int'(burst_gap - 8.0 * shadow_length) * BeatsPerCrossing);
     end
@@ -908,7 +936,10 @@ module tb_l1c_readout;
     int seed;
     int first;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    // Seed both streams, and the simulator's own generator as well
     void'($urandom(seed));
+    stimulus_random = 64'(unsigned'(seed));
+    sink_random = {next_random(stimulus_random), next_random(stimulus_random)};
     $display("tb_l1c_readout: seed %0d", seed);
 
     cfg.valid = 1'b0;
@@ -993,7 +1024,7 @@ module tb_l1c_readout;
     realign(100, 3564, 13);
     wait_serial(latest_serial + 20);
     repeat (6) begin
-      accept_age($urandom_range(2000, 520));
+      accept_age(random_range(stimulus_random, 2000, 520));
       tick(40);
     end
     drain();
@@ -1010,7 +1041,7 @@ module tb_l1c_readout;
     repeat (3) begin
       ready_percent = 0;
       repeat (HoldEvents) begin
-        accept_age($urandom_range(40, 0));
+        accept_age(random_range(stimulus_random, 40, 0));
         tick(BeatsPerCrossing - 1);
       end
       tick(200);
@@ -1028,7 +1059,7 @@ module tb_l1c_readout;
     clear_counters();
     ready_percent = 0;
     repeat (StallAccepts) begin
-      accept_age($urandom_range(20, 0));
+      accept_age(random_range(stimulus_random, 20, 0));
       tick(BeatsPerCrossing - 1);
     end
     tick(100);
@@ -1171,7 +1202,7 @@ module tb_l1c_readout;
     check_drained = 1'b1;
     ready_percent = 50;
     repeat (4) begin
-      accept_age($urandom_range(3, 0));
+      accept_age(random_range(stimulus_random, 3, 0));
       tick(2 * BeatsPerCrossing - 1);
     end
     fc.resync <= 1'b1;
@@ -1313,9 +1344,9 @@ module tb_l1c_readout;
     ready_percent = 40;
     repeat (10) begin
       random_accept();
-      tick($urandom_range(30, 10));
+      tick(random_range(stimulus_random, 30, 10));
     end
-    reset_block($urandom_range(4, 1), (1000 + SerialSpan - 65000) % 3564, 0);
+    reset_block(random_range(stimulus_random, 4, 1), (1000 + SerialSpan - 65000) % 3564, 0);
     wait_serial(20);
     configure(64, 3, 1, LevelHigh, LevelLow);
     for (int back = 3; back <= 12; back += 3) begin
