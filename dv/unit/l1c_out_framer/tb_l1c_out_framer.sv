@@ -160,10 +160,38 @@ module tb_l1c_out_framer;
     return crc_of_bytes(data);
   endfunction
 
-  function automatic objects_t draw_objects();
+  // Random streams
+  // The plan and the filler on idle inputs draw from streams of their own, both seeded from the
+  // seed plusarg. Under this simulator $urandom feeds every process from one generator, and the
+  // order of the draws within an edge can change with the build, which would change the plan.
+  longint unsigned plan_random;
+  longint unsigned filler_random;
+
+  // Step a stream with SplitMix64
+  function automatic int unsigned next_random(inout longint unsigned state);
+    longint unsigned mixed;
+    state += 64'h9e37_79b9_7f4a_7c15;
+    mixed = state;
+    mixed = (mixed ^ (mixed >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+    mixed = (mixed ^ (mixed >> 27)) * 64'h94d0_49bb_1331_11eb;
+    mixed = mixed ^ (mixed >> 31);
+    return mixed[63:32];
+  endfunction
+
+  // Draw between two bounds given in either order, as $urandom_range does
+  function automatic int unsigned random_range(
+      inout longint unsigned state, input int unsigned bound, input int unsigned other = 0);
+    int unsigned low;
+    int unsigned high;
+    low  = bound < other ? bound : other;
+    high = bound < other ? other : bound;
+    return low + next_random(state) % (high - low + 1);
+  endfunction
+
+  function automatic objects_t draw_objects(inout longint unsigned state);
     objects_t objects;
     for (int index = 0; index < ObjectsPerClass; index++) begin
-      objects[index] = $urandom_range(0, 3) == 0 ? '0 : object_t'($urandom());
+      objects[index] = random_range(state, 0, 3) == 0 ? '0 : object_t'(next_random(state));
     end
     return objects;
   endfunction
@@ -202,21 +230,26 @@ module tb_l1c_out_framer;
         at += 9;
         crossing = 31;
       end
-      if (crossing == 0 && serial > 100 && $urandom_range(0, 1) == 1) begin
+      if (crossing == 0 && serial > 100 && random_range(plan_random, 0, 1) == 1) begin
         bank = !bank;
       end
       first_edge[serial] = at;
       crossing_of[serial] = crossing;
       bank_of[serial] = bank;
       aligned_of[serial] = aligned;
-      jets_of[serial] = draw_objects();
-      egamma_of[serial] = draw_objects();
-      tau_of[serial] = draw_objects();
-      sums_of[serial] = {$urandom(), $urandom(), $urandom(), $urandom()};
+      jets_of[serial] = draw_objects(plan_random);
+      egamma_of[serial] = draw_objects(plan_random);
+      tau_of[serial] = draw_objects(plan_random);
+      sums_of[serial] = {
+        next_random(plan_random),
+        next_random(plan_random),
+        next_random(plan_random),
+        next_random(plan_random)
+      };
       for (int lane = 0; lane < InputLanes; lane++) begin
-        lanes_of[serial][lane] = lane_status_t'($urandom_range(0, 2));
+        lanes_of[serial][lane] = lane_status_t'(random_range(plan_random, 0, 2));
       end
-      realign_of[serial]  = $urandom_range(0, 7) == 0;
+      realign_of[serial]  = random_range(plan_random, 0, 7) == 0;
 
       // Withhold inputs from every other crossing after the main run, from four in a row at its
       // end, and from crossings read while not aligned
@@ -251,9 +284,11 @@ module tb_l1c_out_framer;
       longint unsigned egamma_edge;
       longint unsigned tau_edge;
       longint unsigned sums_edge;
-      egamma_edge = first_edge[serial] + 64'($urandom_range(ClusterOffsetMin, ClusterOffsetMax));
-      tau_edge = first_edge[serial] + 64'($urandom_range(ClusterOffsetMin, ClusterOffsetMax));
-      sums_edge = first_edge[serial] + 64'($urandom_range(SumsOffsetMin, SumsOffsetMax));
+      egamma_edge = first_edge[serial] +
+          64'(random_range(plan_random, ClusterOffsetMin, ClusterOffsetMax));
+      tau_edge = first_edge[serial] +
+          64'(random_range(plan_random, ClusterOffsetMin, ClusterOffsetMax));
+      sums_edge = first_edge[serial] + 64'(random_range(plan_random, SumsOffsetMin, SumsOffsetMax));
       if (!withheld_of[serial][InputJets]) begin
         plan_once(jets_at, first_edge[serial] + JetOffset, serial, "jet");
       end
@@ -357,8 +392,8 @@ module tb_l1c_out_framer;
       $display("tb_l1c_out_framer: reference CRC check value %h matches", CheckValue);
     end
     for (int sample = 0; sample < CrcSamples; sample ++) begin
-      step_crc_in  = sample == 0 ? '1 : $urandom();
-      step_data_in = {$urandom(), $urandom()};
+      step_crc_in  = sample == 0 ? '1 : next_random(plan_random);
+      step_data_in = {next_random(plan_random), next_random(plan_random)};
       if (sample == 1) begin
         step_data_in = '0;
       end
@@ -385,22 +420,47 @@ module tb_l1c_out_framer;
     if (tag_at.exists(at)) begin
       raw_bus.tag <= tag_at[at];
     end else begin
-      raw_bus.tag <= tag_t'({$urandom(), $urandom()}) & ~(tag_t'(1) << ($bits(tag_t) - 1));
+      raw_bus.tag <= tag_t'({next_random(filler_random), next_random(filler_random)}) & ~(
+          tag_t'(1) << ($bits(tag_t) - 1));
     end
     jets_bus.valid <= jets_at.exists(at);
-    jets_bus.serial <= jets_at.exists(at) ? serial_t'(jets_at[at]) : serial_t'($urandom());
-    jets_bus.obj <= jets_at.exists(at) ? jets_of[jets_at[at]] : draw_objects();
+    jets_bus.serial <= jets_at.exists(
+        at
+    ) ? serial_t'(jets_at[at]) : serial_t'(next_random(
+        filler_random
+    ));
+    jets_bus.obj <= jets_at.exists(at) ? jets_of[jets_at[at]] : draw_objects(filler_random);
     egamma_bus.valid <= egamma_at.exists(at);
-    egamma_bus.serial <= egamma_at.exists(at) ? serial_t'(egamma_at[at]) : serial_t'($urandom());
-    egamma_bus.obj <= egamma_at.exists(at) ? egamma_of[egamma_at[at]] : draw_objects();
+    egamma_bus.serial <= egamma_at.exists(
+        at
+    ) ? serial_t'(egamma_at[at]) : serial_t'(next_random(
+        filler_random
+    ));
+    egamma_bus.obj <= egamma_at.exists(at) ? egamma_of[egamma_at[at]] : draw_objects(filler_random);
     tau_bus.valid <= tau_at.exists(at);
-    tau_bus.serial <= tau_at.exists(at) ? serial_t'(tau_at[at]) : serial_t'($urandom());
-    tau_bus.obj <= tau_at.exists(at) ? tau_of[tau_at[at]] : draw_objects();
+    tau_bus.serial <= tau_at.exists(
+        at
+    ) ? serial_t'(tau_at[at]) : serial_t'(next_random(
+        filler_random
+    ));
+    tau_bus.obj <= tau_at.exists(at) ? tau_of[tau_at[at]] : draw_objects(filler_random);
     sums_bus.valid <= sums_at.exists(at);
-    sums_bus.serial <= sums_at.exists(at) ? serial_t'(sums_at[at]) : serial_t'($urandom());
+    sums_bus.serial <= sums_at.exists(
+        at
+    ) ? serial_t'(sums_at[at]) : serial_t'(next_random(
+        filler_random
+    ));
     sums_bus.word <= sums_at.exists(
         at
-    ) ? sums_of[sums_at[at]] : {$urandom(), $urandom(), $urandom(), $urandom()};
+    ) ? sums_of[sums_at[at]] : {next_random(
+        filler_random
+    ), next_random(
+        filler_random
+    ), next_random(
+        filler_random
+    ), next_random(
+        filler_random
+    )};
     status_bus.valid <= status_at.exists(at);
     if (status_at.exists(at)) begin
       status_bus.serial <= serial_t'(status_at[at]);
@@ -410,8 +470,8 @@ module tb_l1c_out_framer;
       status_bus.realign_needed <= realign_of[status_at[at]];
       status_bus.bank <= !bank_of[status_at[at]];
     end else begin
-      status_bus.serial <= serial_t'($urandom());
-      status_bus.lane   <= {16'($urandom()), $urandom()};
+      status_bus.serial <= serial_t'(next_random(filler_random));
+      status_bus.lane   <= {16'(next_random(filler_random)), next_random(filler_random)};
     end
     status_bus.bank_flip <= 1'b0;
   end
@@ -512,6 +572,12 @@ module tb_l1c_out_framer;
   end
 
   initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    plan_random   = 64'(unsigned'(seed));
+    filler_random = {next_random(plan_random), next_random(plan_random)};
+    $display("tb_l1c_out_framer: seed %0d", seed);
+
     raw_bus.tag = '0;
     raw_bus.tower = '0;
     jets_bus.valid = 1'b0;
