@@ -622,6 +622,35 @@ module tb_l1c_ctrl;
     end
   end
 
+  // Random streams
+  // The commands and the stub framer and readout draw from streams of their own, both seeded from
+  // the seed plusarg. Under this simulator $urandom feeds every process from one generator, and
+  // the order of the draws within an edge can change with the build, which would change the
+  // commands.
+  longint unsigned command_random;
+  longint unsigned stub_random;
+
+  // Step a stream with SplitMix64
+  function automatic int unsigned next_random(inout longint unsigned state);
+    longint unsigned mixed;
+    state += 64'h9e37_79b9_7f4a_7c15;
+    mixed = state;
+    mixed = (mixed ^ (mixed >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+    mixed = (mixed ^ (mixed >> 27)) * 64'h94d0_49bb_1331_11eb;
+    mixed = mixed ^ (mixed >> 31);
+    return mixed[63:32];
+  endfunction
+
+  // Draw between two bounds given in either order, as $urandom_range does
+  function automatic int unsigned random_range(
+      inout longint unsigned state, input int unsigned bound, input int unsigned other = 0);
+    int unsigned low;
+    int unsigned high;
+    low  = bound < other ? bound : other;
+    high = bound < other ? other : bound;
+    return low + next_random(state) % (high - low + 1);
+  endfunction
+
   // Stub framer and readout: records every ten cycles, sent events, drops and busy
   bit rate_sources = 0;
   bit drop_next = 0;
@@ -645,7 +674,7 @@ module tb_l1c_ctrl;
           int t;
           t = rm_accepts.pop_front();
           if (cycle - 3 != t) fail($sformatf("accept of cycle %0d pulsed at %0d", t, cycle));
-          if (rate_sources && $urandom_range(2) == 0) begin
+          if (rate_sources && random_range(stub_random, 2) == 0) begin
             drop_next = 1;
             drop_labels.push_back(t);
           end
@@ -654,16 +683,19 @@ module tb_l1c_ctrl;
       if (rate_sources) begin
         if (cycle % StrobeSpacing == record_phase) begin
           int offsets[4] = '{-1, 0, 1, 4};
-          record_phase = (fc_phase + offsets[$urandom_range(3)] + StrobeSpacing) % StrobeSpacing;
+          record_phase = (fc_phase + offsets[random_range(stub_random, 3)] + StrobeSpacing) %
+              StrobeSpacing;
           record_valid = 1'b1;
-          for (int w = 0; w < RecordWords; w++) record_word[w] = {$urandom(), $urandom()};
-          record_word[RateJetWord][11:0] = 12'($urandom_range(120));
-          record_word[RateEgammaWord][11:0] = $urandom_range(3) == 0 ? 12'h0 :
-              12'($urandom_range(40));
-          record_word[RateTauWord][11:0] = 12'($urandom_range(300));
+          for (int w = 0; w < RecordWords; w++) begin
+            record_word[w] = {next_random(stub_random), next_random(stub_random)};
+          end
+          record_word[RateJetWord][11:0] = 12'(random_range(stub_random, 120));
+          record_word[RateEgammaWord][11:0] = random_range(stub_random, 3) == 0 ? 12'h0 :
+              12'(random_range(stub_random, 40));
+          record_word[RateTauWord][11:0] = 12'(random_range(stub_random, 300));
         end
-        readout_event_sent = $urandom_range(8) == 0;
-        if ($urandom_range(40) == 0) readout_busy = !readout_busy;
+        readout_event_sent = random_range(stub_random, 8) == 0;
+        if (random_range(stub_random, 40) == 0) readout_busy = !readout_busy;
       end
     end
   end
@@ -1254,9 +1286,9 @@ module tb_l1c_ctrl;
   task automatic rate_orbits(int orbits, int crossings);
     for (int orbit = 0; orbit < orbits; orbit++) begin
       for (int i = 0; i < crossings - 1; i++) begin
-        fc_send(fc_encode($urandom_range(2) == 0 ? CmdL1a : CmdIdle));
+        fc_send(fc_encode(random_range(command_random, 2) == 0 ? CmdL1a : CmdIdle));
       end
-      fc_send(fc_encode($urandom_range(4) == 0 ? (CmdBc0 | CmdL1a) : CmdBc0));
+      fc_send(fc_encode(random_range(command_random, 4) == 0 ? (CmdBc0 | CmdL1a) : CmdBc0));
     end
   endtask
 
@@ -1671,7 +1703,11 @@ module tb_l1c_ctrl;
 
   // Run the test
   initial begin
-    $display("[0] tb_l1c_ctrl start");
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    command_random = 64'(unsigned'(seed));
+    stub_random = {next_random(command_random), next_random(command_random)};
+    $display("[0] tb_l1c_ctrl start, seed %0d", seed);
     model_reset();
     do_reset();
     release_with_read();
