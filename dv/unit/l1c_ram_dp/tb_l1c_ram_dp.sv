@@ -34,7 +34,8 @@ module tb_l1c_ram_dp;
         .Depth      (CaseDepth[index]),
         .Width      (CaseWidth[index]),
         .ReadLatency(CaseLatency[index]),
-        .ForceMacros(CaseForceMacros[index])
+        .ForceMacros(CaseForceMacros[index]),
+        .Stream     (index)
     ) u_case (
         .clk_i       (clk),
         .run_i       (run),
@@ -50,9 +51,12 @@ module tb_l1c_ram_dp;
     int unsigned total_checks;
     string mapping;
     string size;
+    int seed;
 
     mapping = Synthesis ? "synthesis" : "simulation";
-    $display("tb_l1c_ram_dp: %0d cases, %0d cycles each, %s mapping", Cases, Cycles, mapping);
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    $display("tb_l1c_ram_dp: seed %0d, %0d cases, %0d cycles each, %s mapping", seed, Cases,
+             Cycles, mapping);
     repeat (4) @(posedge clk);
     run <= 1'b1;
 

@@ -4,7 +4,8 @@ module tb_ram_dp_case #(
     parameter int unsigned Depth       = 32,
     parameter int unsigned Width       = 64,
     parameter int unsigned ReadLatency = 0,
-    parameter bit          ForceMacros = 1'b0
+    parameter bit          ForceMacros = 1'b0,
+    parameter int unsigned Stream      = 0
 ) (
     input  logic        clk_i,
     input  logic        run_i,
@@ -59,16 +60,43 @@ module tb_ram_dp_case #(
       .read_data_o (read_data)
   );
 
+  // Random stream of this case
+  // Every case draws from a stream of its own, seeded from the seed plusarg and the case index.
+  // Under this simulator $urandom feeds every case from one generator, in an order within the
+  // edge that can change with the build.
+  longint unsigned random_state;
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    random_state = {32'(seed), 32'(Stream)};
+  end
+
+  // Step the stream with SplitMix64
+  function automatic int unsigned next_random();
+    longint unsigned mixed;
+    random_state += 64'h9e37_79b9_7f4a_7c15;
+    mixed = random_state;
+    mixed = (mixed ^ (mixed >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+    mixed = (mixed ^ (mixed >> 27)) * 64'h94d0_49bb_1331_11eb;
+    mixed = mixed ^ (mixed >> 31);
+    return mixed[63:32];
+  endfunction
+
+  function automatic int unsigned random_range(int unsigned high, int unsigned low = 0);
+    return low + next_random() % (high - low + 1);
+  endfunction
+
   function automatic word_t random_word();
     word_t word;
     for (int unsigned position = 0; position < Width; position++) begin
-      word[position] = 1'($urandom());
+      word[position] = 1'(next_random());
     end
     return word;
   endfunction
 
   function automatic addr_t random_addr();
-    return addr_t'($urandom_range(Depth - 1, 0));
+    return addr_t'(random_range(Depth - 1, 0));
   endfunction
 
   task automatic compare(addr_t addr, word_t expected);
@@ -108,11 +136,11 @@ module tb_ram_dp_case #(
 
       // Drive the next cycle, with one read in eight aimed at the write address
       next_write_addr = random_addr();
-      write      <= $urandom_range(1, 0) == 1;
+      write      <= random_range(1, 0) == 1;
       write_addr <= next_write_addr;
       write_data <= random_word();
-      read       <= $urandom_range(3, 0) != 0;
-      read_addr  <= ($urandom_range(7, 0) == 0) ? next_write_addr : random_addr();
+      read       <= random_range(3, 0) != 0;
+      read_addr  <= (random_range(7, 0) == 0) ? next_write_addr : random_addr();
     end
   end
 
