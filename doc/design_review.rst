@@ -146,9 +146,9 @@ names in ``make test``.
        oldest uncopied window nears the end of its ring lifetime. Drops happen only on a full
        queue.
      - The readout unit test (three bursts starting at crossings 0, 13 and 26 must pile up at
-       least 12 pending events with busy never raised, and reached 14 in the measured run, and
-       the accept model over 20,000 crossings with busy never raised, both checked at the full
-       geometry) and ``readout``.
+       least 12 pending events with busy never raised, and reach 14 with seed 1 with or without
+       coverage counters, and the accept model over 20,000 crossings with busy never raised, both
+       checked at the full geometry) and ``readout``.
    * - 14
      - A lane that drops valid after payload word 4 leaves buffer slots holding towers of an
        older crossing, which enter the pipeline six rows from their position.

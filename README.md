@@ -102,7 +102,11 @@ figures and the `make test`, `make mutants`, `make formal` and `make coverage` f
 commit 4cc203f, the last that changes RTL, model or top-level testbench, the latter four from one
 `.ci/run` on a clean clone with an empty HOME. Later commits change the README, the layout
 scripts and their table, and add sections to the unit tests of the framer, the energy sums and
-the link receiver, which these figures do not include.
+the link receiver, which these figures do not include. The readout's three-burst figure was
+measured later, after the unit tests of the readout, the framer, the control unit and the RAM
+wrapper were changed so that every process draws from a stream of its own, seeded from the
+`seed` plusarg. Their stimulus then depends on that seed alone, and not on `+verilator+seed` or
+on the order in which the simulator runs the processes of an edge.
 
 | Target | Requirement | Result | Measured by |
 |---|---|---|---|
@@ -111,7 +115,7 @@ the link receiver, which these figures do not include.
 | Jet ET residual | 99.5% within max(1 LSB, 1%) above 20 GeV | 29,553 of 29,553 jets (100%), no exclusion or order violation among 35,436 jets | `make run SCENE=pileup N=20000 SEED=11` |
 | e/γ ET residual | same, with exact positions | 7,631 of 7,631 candidates (100%), 11,913 e/γ and 226,952 τ objects with no field mismatch | `make run SCENE=pileup N=20000 SEED=11` |
 | Readout | nothing lost, busy never raised at one accept per 40 crossings | 400 events, nothing lost, busy never rose in traffic | `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50` |
-| Readout, three bursts within 39 crossings | busy never raised | 14 events pending, busy low | `make unit` (`l1c_readout`) |
+| Readout, three bursts within 39 crossings | busy never raised | 14 events pending with seed 1, busy low, the same with and without coverage counters | `make unit` (`l1c_readout`), also with `COVERAGE=` |
 | Tests | every test passes | 132 of 132 (model self-test, 14 unit testbenches, 117 top-level tests) | `make test` |
 | Mutants | every one killed or proved equivalent, at most two waived | 47 rows: 46 killed, row 19 proved equivalent, none waived, none surviving | `make mutants` |
 | Line and branch coverage | 90% each | 97.2% of 744 line points and 97.9% of 937 branch arms in the RTL | `make coverage` |
