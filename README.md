@@ -421,6 +421,35 @@ default floorplan of `syn/floorplan.mk` (40% utilization, default pin spacing). 
 `l1c_tower_cal/l1c_tower_cal_columns:FirstColumn=<column>` and is laid out with, for example,
 `make pnr DESIGN=l1c_tower_cal_columns GEOMETRY=reduced PARAMS="FirstColumn 0"`.
 
+## Gate-level runs
+
+`make gls` runs the top-level test `jet_single` (613 crossings, 8 events, latency 32, every
+frame and event compared with the C model) in Verilator on the unit netlists that `make synth`
+left, linked by its glue, and starts the netlist from X in Icarus through reset, requiring every
+control output to be known in reset and for 200 cycles after it. The linked top has 1,402,831
+cells, more than one Verilator build takes on this 24 GB machine, so each run takes a group of
+units from their netlists and the others, named in `GLS_RTL_UNITS`, from the elaborated RTL.
+Every unit's netlist except the window's has passed `jet_single` in one of the groups below.
+
+| Units at gate level | Netlists from | Verilator build | `jet_single` | Icarus reset from X |
+|---|---|---|---|---|
+| `l1c_ctrl`, `l1c_readout`, `l1c_out_framer` | 7fe241b | 542 s, 2.6 GB | PASS, 1.5 s, 0.1 GB | PASS, build 98 s at 1.8 GB, run 25 s at 0.6 GB |
+| `l1c_tower_cal` | 7fe241b | 1,158 s, 4.6 GB | PASS, 3.8 s, 0.1 GB | not run |
+| `l1c_window` | 7fe241b | not finished | not run | not run |
+| `l1c_pileup`, `l1c_jet_finder` | d2d39e5 | 32 min, 5.2 GB | PASS, 3 s, 0.1 GB | not run |
+| `l1c_cluster`, both `l1c_merge_sort` | ab7c9c0 | 32 min, 6.2 GB | PASS, 18 s, 0.1 GB | not run |
+| `l1c_ctrl`, `l1c_spy`, `l1c_out_framer`, `l1c_readout`, `l1c_link_rx`, `l1c_jet_sort`, `l1c_energy_sums` | ab7c9c0 | 47 minutes front end at about 6 GB, with line counters | PASS, 12 s, 0.2 GB | PASS, build 687 s at 3.7 GB, run 75 s at 1.4 GB |
+
+The runs from commit 7fe241b are of the release RTL, built with
+`make gls GLS_MODE=verilator COVERAGE= GLS_RTL_UNITS="<the other units>"` (the Icarus run with
+`GLS_MODE=icarus`), beside each other, a CI run and test builds. The logic of the pileup unit,
+the jet finder, the cluster finder, the merge sorter, the spy, the link receiver, the jet sorter
+and the energy sums has not changed since their netlists' commits (shared constants moved into
+`rtl/l1c_pkg.sv`, and the jet finder's result store lost a parameter that only its checker read).
+The oldest group's build ran with line counters, as `make gls` then did, and its compile was
+finished by hand with more jobs. The cluster group's test was run by hand on the binary its
+build left. `make gls` now builds with four compile jobs (`GLS_BUILD_JOBS`).
+
 ## Known issues
 
 Each line is a missing feature, a missed target or a weakness, with its reason. Failing tests
@@ -429,7 +458,7 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | Issue | Reason |
 |---|---|
 | Units without a layout | `make pnr-table` fails, because it reads only the layouts made on the machine where it runs and no machine has held all of them, and because three parts have no layout. The link receiver changed after its clean layout, and its layout of the current RTL was still in detailed routing, with 559 violations after its third iteration, when the machine that ran it was replaced. It has not been made again: it needs about 9 GB for several hours, and each session's memory went to the heavier layouts and syntheses first. The readout is laid out in two parts (see Readout in parts). The ring part (6,164 cells and 12 macros, a core of 375 by 206 µm) has no layout after three attempts. The first two failed in detailed placement on cells trapped between the macros. The third passed placement, clock tree synthesis and global routing with no overflow and +778 ps of setup slack, but its detailed router grew from 1.4 GB to 6.7 GB at 10% and 11.4 GB at 20% of its first iteration, and the kernel ended it at 12.1 GB. Resumed under memory limits of 9.5 GB with two threads and 7 GB with one, it grew the same way, so the growth does not depend on the thread count. At that rate the first iteration needs about 55 GB. The events part has no layout, and its floorplan has not been tried. The framer, the calibration's four column groups and the window's parts now have clean layouts. The framer's router held 19 to 20 GB through its four iterations (see Layout), and the window's 3 × 3 parts took 11.3 and 11.5 GB, so such layouts must run alone beside small jobs on a 24 GB machine. |
-| Gate-level runs cover part of the units | The linked top has 1,418,476 cells, more than one Verilator build takes on this machine, so `make gls` is run with the units outside each group named in `GLS_RTL_UNITS`, which takes them from the elaborated RTL. On the netlists of this release (the `make synth` run of Synthesis), `jet_single` passed in Verilator (613 crossings, latency 32, every frame and event compared with the C model) with `l1c_ctrl`, `l1c_spy`, `l1c_out_framer`, `l1c_readout`, `l1c_link_rx`, `l1c_jet_sort` and `l1c_energy_sums` at gate level, and again with `l1c_cluster` and both `l1c_merge_sort` instances at gate level. The Icarus reset from X passed with the first group at gate level, with every control output known in reset and for 200 cycles after it (build 687 s at 3.7 GB, run 75 s at 1.4 GB). The first group's Verilator build ran with line counters, as `make gls` then did: its front end took 47 minutes at about 6 GB and its compile ran one job at a time, so the compile was finished by hand with more jobs after the Verilator process had been stopped, and the test was run by hand on the binary it left (12 s, 0.2 GB). The second group's build took 32 minutes at 6.2 GB without line counters (`COVERAGE=`), and its test 18 s at 0.1 GB, run by hand on the binary because the script had been stopped. `make gls` now builds without line counters and with four compile jobs (`GLS_BUILD_JOBS`). `l1c_pileup` and `l1c_jet_finder` passed `jet_single` at gate level together (613 crossings, 8 events, latency 32, every frame and event compared with the C model), with `GLS_RTL_UNITS` naming the other eleven units and their netlists taken from a `make synth` of commit d2d39e5. Their logic has not changed since (the jet finder's result store lost a parameter that only its checker read, and shared constants moved into `rtl/l1c_pkg.sv`). The Verilator build took 32 minutes at 5.2 GB and the test 3 s at 0.1 GB, beside three layouts, syntheses and test builds. `l1c_tower_cal` and `l1c_window` have not passed a gate-level run of their current RTL. The calibration was split into column groups and the window regrouped into register-bounded parts after that synthesis. Their netlists and the glue of the release RTL now exist (see Synthesis), but their gate-level builds, about 5 GB and more, were not started while the framer's fourth layout held 19 to 20 GB of this machine's 24 GB. The earlier builds of the three units in one group and of the window alone ended when memory ran out (8.4 GB and 4.7 GB). |
+| Gate-level runs are made in groups | The linked top has 1,402,831 cells, more than one Verilator build takes on this 24 GB machine, so no run has the whole top at gate level. Each unit's netlist except the window's has been through `jet_single` in a group, with the other units from the elaborated RTL (see Gate-level runs), and the Icarus reset from X has been run with seven of the thirteen units at gate level, in two groups, but not with the calibration, the window, the pileup unit, the jet finder, the cluster finder or the merge sorters. Eight units' gate-level runs are of netlists from before the release commit, whose logic has not changed since. |
 | The reduced build differs in its registers | The lane and crossing fields of `SPY_ADDR` take the widths of the reduced build (3 and 4 bits), and the reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8), so that build does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
 | The readout unit test's accept model does not check the rate it reaches | Burst starts come from a Poisson process over 20,000 crossings, and the test checks that busy never rises and nothing is lost. With seed 1 it places 320 accepts (one per 62 crossings, below one per 40), while seeds 2, 3 and 4 place 480, 432 and 512. The rate of one accept per 40 crossings is measured at the top level by `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50`. |
 | The sink service bound is loose | The flow checker allows a complete event to wait 12 cycles in a row at a ready sink (`StallBound`, a derandomizer event's rows plus four). At the proof size it never waits more than four: `make formal FORMAL_SBY=dv/formal/readout_serve.sby`, with the bound edited in the proof's copy of the checker, passes at 4 and fails at 3. The failing trace, 38 cycles from reset, stalls while the copy engine's derandomizer writes hold off the record fetch and the record buffer drains. A fault that adds up to eight cycles of stall therefore passes the proof. |
