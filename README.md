@@ -464,7 +464,7 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | The sink service bound is loose | The flow checker allows a complete event to wait 12 cycles in a row at a ready sink (`StallBound`, a derandomizer event's rows plus four). At the proof size it never waits more than four: `make formal FORMAL_SBY=dv/formal/readout_serve.sby`, with the bound edited in the proof's copy of the checker, passes at 4 and fails at 3. The failing trace, 38 cycles from reset, stalls while the copy engine's derandomizer writes hold off the record fetch and the record buffer drains. A fault that adds up to eight cycles of stall therefore passes the proof. |
 | The lane alignment proof's skew properties have no simulation form | They rest on the proof's lane model (offsets, lock and mask held, orbits at least 160 cycles apart). In simulation the checker tests the window membership, the 16 quiet cycles before the window and the start of the first aligned crossing instead. |
 | Some cover points are weak | The two plateau-edge cover points of the calibration checker count equal towers of at least 5 GeV across the core and halo boundary, which pileup scenes also hit. The testbench's cover points `jet_tie_won_across_phi_edge` to `jet_tie_inside_core` confirm plateaus with equal 9 × 9 sums at the ports in the `ties` tests. |
-| CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. CI was not measured on a 2-core machine. Its 62 CPU-minutes put a 2-core run at about 35 to 45 minutes, from the four-core run's 35 minutes beside other work. |
+| CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. A run held to two cores (`taskset -c 6,7`, so that `nproc` gave 2), beside a layout and three gate-level builds, passed in 55 minutes and 76 CPU-minutes (see Measured results), well inside the 2-hour limit of CI. |
 | Rate results never saturate in a test | A 32-bit result cannot fill within one interval of at most 65,535 orbits, so only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
 | The testbench's own HT evaluation uses the frame's twelve jets | The C model computes HT over all 24 candidates and every sums word is compared with it. The testbench's cross-check of the model is exact only when a crossing has fewer than twelve jets, so it is skipped on the others. |
 | Some line and branch points cannot be counted | 19 line points and 16 branch arms of the RTL count nothing in `make coverage`, and no input at the block's ports can change that. Seventeen of these points belong to constant functions of localparams in the jet finder and the jet sort, which `dv/coverage_exclusions.txt` does not list, unlike their neighbours. Fourteen belong to arms that the tests run but Verilator does not count: the four arms of a `case` in a function called with an unrolled loop index (the calibration table's read) and four `if` arms that end in a `return` (the cluster's ET clamp and the lane's header entry selection). The other four are a loop with no iteration in the rate counters, the all-ones hold of the lock wait counter, which the longest wait cannot reach, and the `default` arm of the readout copy state. The test plan lists each under Line and branch coverage. |
