@@ -179,7 +179,7 @@ $(BUILD)/unit/%/result: $(VFLAGS_STAMP) FORCE
 	@mkdir -p $(BUILD)/unit/$*
 	@rm -f $(BUILD)/unit/$*/coverage.dat
 	@bin=$(BUILD)/unit/$*/tb_$*; \
-	if [ -x $$bin ] && [ -z "$$(find rtl dv/unit/$* Makefile $(VFLAGS_STAMP) -newer $$bin -print -quit)" ]; then \
+	if [ -x $$bin ] && [ -z "$$(find rtl dv/unit Makefile $(VFLAGS_STAMP) -newer $$bin -print -quit)" ]; then \
 		echo "[unit] $* build is up to date"; \
 	else \
 		echo "[unit] $* build"; \

@@ -4,11 +4,11 @@ Cassis-L1CT is a regional Level-1 calorimeter trigger processor. One chip takes 
 towers per bunch crossing on 24 input lanes, finds jets, e/γ and τ candidates and energy sums,
 and sends the twelve highest objects of each class on three output lanes at a fixed latency of
 32 cycles of its 400 MHz clock. Accepted crossings are read out on a 256-bit AXI4-Stream
-master. Configuration is through APB4. The specification is `doc/interface.rst`.
+master. Configuration is through APB4. The design is specified in the Cassis-L1CT interface
+specification, in the doc folder.
 
-This is release 1.0. It has every feature in the table below, each specified, modelled and tested
-at the top level. Its measured figures, synthesis, layouts and gate-level runs follow, and what
-it does not meet is listed under Known issues.
+This is release 1.0. Every feature in the table below is specified, modelled and tested at the
+top level.
 
 ```
  24 lanes ──> link_rx ──> tower_cal ──┬──> window ──┬──> jet_finder ──> jet_sort ─────────┐
@@ -41,7 +41,7 @@ it does not meet is listed under Known issues.
 | `l1c_out_framer` | three output lanes at the fixed slot, CRC-32, link quality word, crossing record |
 | `l1c_readout` | 512-crossing ring in SRAM macros, windows of 1 to 5, 32 descriptors, 16-event derandomizer, AXI4-Stream master, busy |
 | `l1c_spy` | 64 crossings of all 24 input lanes in SRAM macros, armed at once or at a crossing, read back over APB |
-| `l1c_ctrl` | APB4 slave, configuration bus, bank switch, fast-command decoder, local timebase, the fast-command counters with `CNT_L1A` and the event number of `EVENT_COUNT`, which reaches the readout with each accept, rate counters over a programmable number of orbits |
+| `l1c_ctrl` | APB4 slave and configuration bus, bank switch, fast-command decoder and local timebase. Fast-command counters (`CNT_L1A`), the `EVENT_COUNT` event number sent to the readout with each accept, and rate counters over a programmable number of orbits |
 
 Memories sit behind two wrappers in `rtl/mem`: `l1c_ram_sp` (one port, ASAP7 fakeram macros)
 and `l1c_ram_dp` (one write and one read port, flops up to 4,096 bits and fakeregfile macros
@@ -83,7 +83,9 @@ the ASAP7 platform and Icarus Verilog.
 | `make synth DESIGN=<unit>` | one unit |
 | `make pnr DESIGN=<unit> [GEOMETRY=reduced]` | layout of one unit, outside CI |
 | `make pnr-table` | the layout table below from the flow's reports, failing on a missing report or any violation |
-| `make gls` | the top's netlist in Verilator with the top testbench (`jet_single`), and in Icarus from X through reset |
+| `make gls GLS_MODE=verilator\|icarus GLS_RTL_UNITS="<units>"` | the top's netlist in Verilator with the top testbench (`jet_single`), or in Icarus from X through reset, with the named units taken from the elaborated RTL |
+| `make unit [GEOMETRY=reduced]` | the unit testbenches alone |
+| `make pnr DESIGN=<part> GEOMETRY=reduced PARAMS="<name> <value>"` | layout of one part with its top parameters |
 
 `COVERAGE=` gives a build without counters. `GEOMETRY=reduced` builds the reduced layout
 geometry of the package (`L1C_GEOMETRY_REDUCED`): 8 η columns (4 core columns), 6 input lanes,
@@ -93,8 +95,8 @@ derandomizer, with the rows, beats, pipelines and number formats unchanged. `mak
 GEOMETRY=reduced` runs every unit testbench except those of the control unit and the RAM wrappers, each against its own
 reference. The C model and the top-level testbench cover the full geometry only.
 
-The test plan, with every feature, corner case, error case and review finding mapped to its
-tests and cover points, is `doc/test_plan.rst`.
+The test plan, in the doc folder, maps the features, corner cases, error cases and review
+findings to their tests and cover points.
 
 CI runs `.ci/run`, which calls `make formal`, `make lint`, `make elab`, `make test`,
 `make mutants` and `make coverage`.
@@ -163,15 +165,15 @@ at a load average of about 17, so they are only a guide.
 
 The window's worst path runs from a row stage register into the stage 2 register of the 9 × 9
 maxima. The calibration's worst path runs from the bank bit of the tag into a stage 1 difference
-register of a column group, and its read data, which leaves through an OR of the 16 column groups'
-read data registers, has at least that slack to the port.
+register of a column group, and its read data, which leaves through an OR of the read data registers of
+its 16 column groups (4 at the reduced geometry), has at least that slack to the port.
 
 The window forms each row partial once and shares it between the three centre rows that read it,
 takes the centre-row halves and the three-wide maxima and sums from the row stages, groups the
 9 × 9 row maxima into runs of rows that the quadrant seam never splits, and takes the 3 × 3 HCAL
 sum as the T sum less the ECAL sum. These changes, and the regrouping into register-bounded parts
-for its layout, took it from 783,348 cells (92,056 registers, +673 ps) to the 410,757 cells of the
-table.
+for its layout, took it from 783,348 cells (92,056 registers, +673 ps, `make synth DESIGN=l1c_window` before
+these changes) to the 410,757 cells of the table.
 
 Hold at the fast corner (BC) with an ideal clock is positive in every unit except the link
 receiver (−1.9 ps, on `cfg.orbit_length` into a lane's crossing check, a register-to-register path
@@ -190,9 +192,10 @@ timing of the linked top 580 s at 6.6 GB.
 
 Units are laid out one at a time with `make pnr DESIGN=<unit>` from the one `syn/config.mk` and
 `syn/constraints.sdc`, at the WC and BC corners with hold repaired to 20 ps, because detailed
-routing lost about 11 ps of hold at the spy's macro data pins after the last repair. A unit past
-40,000 cells is laid out at the reduced geometry, where it passes its own unit testbench, and the
-window and the calibration, which stay past it there, are laid out in parts (see Window in parts
+routing lost about 11 ps of hold at the spy's macro data pins after the last repair. Every unit
+except the control unit is laid out at the reduced geometry, where it passes its own unit
+testbench, and the window and the calibration, which stay past 40,000 cells there, are laid out
+in parts (see Window in parts
 and Calibration in parts below). The readout, whose ring macros could not be placed and routed in
 one layout, is laid out in parts too (see Readout in parts below).
 `make pnr-table` reads the finished layouts named in `syn/pnr_units.txt` and fails on a missing
@@ -246,8 +249,8 @@ beside the same, and the 3 × 3 maxima 37 minutes and 11.3 GB and the first colu
 calibration 33 minutes and 5.1 GB, beside a CI run and another layout. The 3 × 3 sums took
 34 minutes and 11.5 GB and the second column group 33 minutes and 5.0 GB, side by side beside a CI
 run. The third and fourth column groups took 68 and 63 minutes at 5.0 and 4.8 GB, side by side
-beside up to four syntheses, the framer's layout and test builds. Detailed routing took most of
-the time. The framer took 88 minutes at 20.0 GB, the largest memory of any layout
+beside up to four syntheses, the framer's layout and test builds. The row stage took 78 minutes and 4.5 GB.
+Detailed routing took most of the time. The framer took 88 minutes at 20.0 GB, the largest memory of any layout
 here, beside syntheses, two layouts, a CI run and test builds. Its detailed routing took 68 of
 those minutes.
 
@@ -256,7 +259,7 @@ at an aspect ratio of 0.35 gives every port bit 0.27 µm of die edge, and its pi
 adjacent tracks. Every cell is padded by two sites in global placement and one in detailed
 placement, at a placement density of 0.40. Its three earlier layouts, at 40% and 30% utilization
 without padding, left thousands of M2 end-of-line violations. With the padding, detailed routing
-went from 5,307 violations after its first iteration to 583, 158 and none after its fourth. The row stage took 78 minutes and 4.5 GB.
+went from 5,307 violations after its first iteration to 583, 158 and none after its fourth.
 
 Every data input except the reset is timed from the clock at the first register it feeds, because
 its driver (a register in a neighbouring unit or next to the block) sits on the same clock tree.
@@ -411,7 +414,8 @@ bank bit of the tag, which selects the breakpoints, into the stage 1 difference 
 read paths, from the address into the read data register, have +1478 to +1495 ps. The column
 groups differ only in the columns their decode accepts. Synthesized on their own, the four groups
 add up to 46,858 cells, against 46,320 for the calibration synthesized whole (+976 ps, from the
-tag's bank bit into a stage 1 register), which had 45,931 cells (+977 ps) before the split. Each
+tag's bank bit into a stage 1 register), which had 45,931 cells (+977 ps, `make synth DESIGN=l1c_tower_cal GEOMETRY=reduced`) before the
+split. Each
 group's `make synth` took 47 to 69 s at 0.35 GB, and the whole calibration's 140 s at 0.51 GB, one
 at a time on this machine while other jobs held its load average at about 16.
 
@@ -457,15 +461,15 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 
 | Issue | Reason |
 |---|---|
-| Units without a layout | `make pnr-table` fails, because it reads only the layouts made on the machine where it runs and no machine has held all of them, and because three parts have no layout. The link receiver changed after its clean layout, and its layout of the current RTL was still in detailed routing, with 559 violations after its third iteration, when the machine that ran it was replaced. It has not been made again: it needs about 9 GB for several hours, and each session's memory went to the heavier layouts and syntheses first. The readout is laid out in two parts (see Readout in parts). The ring part (6,164 cells and 12 macros, a core of 375 by 206 µm) has no layout after three attempts. The first two failed in detailed placement on cells trapped between the macros. The third passed placement, clock tree synthesis and global routing with no overflow and +778 ps of setup slack, but its detailed router grew from 1.4 GB to 6.7 GB at 10% and 11.4 GB at 20% of its first iteration, and the kernel ended it at 12.1 GB. Resumed under memory limits of 9.5 GB with two threads and 7 GB with one, it grew the same way, so the growth does not depend on the thread count. At that rate the first iteration needs about 55 GB. The events part has no layout, and its floorplan has not been tried. The framer, the calibration's four column groups and the window's parts now have clean layouts. The framer's router held 19 to 20 GB through its four iterations (see Layout), and the window's 3 × 3 parts took 11.3 and 11.5 GB, so such layouts must run alone beside small jobs on a 24 GB machine. |
-| Gate-level runs are made in groups | The linked top has 1,402,831 cells, more than one Verilator build takes on this 24 GB machine, so no run has the whole top at gate level. Each unit's netlist except the window's has been through `jet_single` in a group, with the other units from the elaborated RTL (see Gate-level runs), and the Icarus reset from X has been run with seven of the thirteen units at gate level, in two groups, but not with the calibration, the window, the pileup unit, the jet finder, the cluster finder or the merge sorters. Eight units' gate-level runs are of netlists from before the release commit, whose logic has not changed since. |
+| Units without a layout | `make pnr-table` fails, because it reads only the layouts made on the machine where it runs and no machine has held all of them, and because the link receiver and both parts of the readout have no layout. The link receiver changed after its clean layout, and its layout of the current RTL was still in detailed routing, with 559 violations after its third iteration, when the machine that ran it was replaced. It has not been made again: it needs about 9 GB for several hours, and the machine's memory went to the heavier layouts and syntheses first. The readout is laid out in two parts (see Readout in parts). The ring part (6,164 cells and 12 macros, a core of 375 by 206 µm) has no layout after three attempts. The first two failed in detailed placement on cells trapped between the macros. The third passed placement, clock tree synthesis and global routing with no overflow and +778 ps of setup slack, but its detailed router grew from 1.4 GB to 6.7 GB at 10% and 11.4 GB at 20% of its first iteration, and the kernel ended it at 12.1 GB. Resumed under memory limits of 9.5 GB with two threads and 7 GB with one, it grew the same way, so the growth does not depend on the thread count. At that rate the first iteration needs about 55 GB. The events part has no layout, and its floorplan has not been tried. Layouts whose router needs 11 to 20 GB (the framer, the window's 3 × 3 parts) must run alone beside small jobs on a 24 GB machine. |
+| No gate-level run has the whole top | The linked top (1,402,831 cells) does not fit one Verilator build on this 24 GB machine, so each gate-level run takes a group of units from their netlists and the rest from the elaborated RTL (see Gate-level runs). The Icarus reset from X has not been run with the calibration, the window, the pileup unit, the jet finder, the cluster finder or the merge sorters at gate level. |
 | The reduced build differs in its registers | The lane and crossing fields of `SPY_ADDR` take the widths of the reduced build (3 and 4 bits), and the reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8), so that build does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
-| The readout unit test's accept model does not check the rate it reaches | Burst starts come from a Poisson process over 20,000 crossings, and the test checks that busy never rises and nothing is lost. With seed 1 it places 320 accepts (one per 62 crossings, below one per 40), while seeds 2, 3 and 4 place 480, 432 and 512. The rate of one accept per 40 crossings is measured at the top level by `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50`. |
+| The readout unit test's accept model does not check the rate it reaches | Burst starts come from a Poisson process over 20,000 crossings, and the test checks that busy never rises and nothing is lost. With seed 1 it places 320 accepts (one per 62 crossings, below one per 40), while seeds 2, 3 and 4 place 480, 432 and 512 (the unit binary that `make unit` builds, run by hand with `+seed=<n>`). The rate of one accept per 40 crossings is measured at the top level by `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50`. |
 | The sink service bound is loose | The flow checker allows a complete event to wait 12 cycles in a row at a ready sink (`StallBound`, a derandomizer event's rows plus four). At the proof size it never waits more than four: `make formal FORMAL_SBY=dv/formal/readout_serve.sby`, with the bound edited in the proof's copy of the checker, passes at 4 and fails at 3. The failing trace, 38 cycles from reset, stalls while the copy engine's derandomizer writes hold off the record fetch and the record buffer drains. A fault that adds up to eight cycles of stall therefore passes the proof. |
 | The lane alignment proof's skew properties have no simulation form | They rest on the proof's lane model (offsets, lock and mask held, orbits at least 160 cycles apart). In simulation the checker tests the window membership, the 16 quiet cycles before the window and the start of the first aligned crossing instead. |
 | Some cover points are weak | The two plateau-edge cover points of the calibration checker count equal towers of at least 5 GeV across the core and halo boundary, which pileup scenes also hit. The testbench's cover points `jet_tie_won_across_phi_edge` to `jet_tie_inside_core` confirm plateaus with equal 9 × 9 sums at the ports in the `ties` tests. |
-| CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. A run held to two cores (`taskset -c 6,7`, so that `nproc` gave 2), beside a layout and three gate-level builds, passed in 55 minutes and 76 CPU-minutes (see Measured results), well inside the 2-hour limit of CI. |
+| CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. A `.ci/run` of commit e4ad6d3 held to two cores (`taskset -c 6,7`, so that `nproc` gave 2), beside a layout and three gate-level builds, passed in 55 minutes and 76 CPU-minutes. |
 | Rate results never saturate in a test | A 32-bit result cannot fill within one interval of at most 65,535 orbits, so only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
 | The testbench's own HT evaluation uses the frame's twelve jets | The C model computes HT over all 24 candidates and every sums word is compared with it. The testbench's cross-check of the model is exact only when a crossing has fewer than twelve jets, so it is skipped on the others. |
 | Some line and branch points cannot be counted | 19 line points and 16 branch arms of the RTL count nothing in `make coverage`, and no input at the block's ports can change that. Seventeen of these points belong to constant functions of localparams in the jet finder and the jet sort, which `dv/coverage_exclusions.txt` does not list, unlike their neighbours. Fourteen belong to arms that the tests run but Verilator does not count: the four arms of a `case` in a function called with an unrolled loop index (the calibration table's read) and four `if` arms that end in a `return` (the cluster's ET clamp and the lane's header entry selection). The other four are a loop with no iteration in the rate counters, the all-ones hold of the lock wait counter, which the longest wait cannot reach, and the `default` arm of the readout copy state. The test plan lists each under Line and branch coverage. |
-| Two guards are exercised by unit tests only | The framer reads a store miss as zero words and the energy sums skip a crossing whose first core beat came before reset ended. Neither happens in the block, whose one reset restarts every unit together, so no top-level test reaches them. The `l1c_out_framer` unit test withholds inputs from 32 crossings and checks that each missing input's words are zero, and the `l1c_energy_sums` unit test ends resets on every beat of a crossing and checks that a crossing whose first core beat is sampled before reset ends leaves no sums. The Output lanes section gives the framer's own rule for a frame that lacks an input (zero object and sums words, and a link quality word with only the bank bit, where a crossing read while not aligned has every lane missing). The framer test turns every assertion off over those 32 frames, because each store's serial-match assertion fires on the miss and Verilator applies `$assertoff` to the whole design, not to the named scope. The branch counters of the framer's three miss selections are hit on cycles without a read, so they do not show the guard. |
+| Two guards are exercised by unit tests only | The framer reads a store miss as zero words and the energy sums skip a crossing whose first core beat came before reset ended. Neither happens in the block, whose one reset restarts every unit together, so no top-level test reaches them. The `l1c_out_framer` unit test withholds inputs from 32 crossings and checks that each missing input's words are zero, and the `l1c_energy_sums` unit test ends resets on every beat of a crossing and checks that a crossing whose first core beat is sampled before reset ends leaves no sums. The Output lanes section of the interface specification gives the framer's own rule for a frame that lacks an input (zero object and sums words, and a link quality word with only the bank bit, where a crossing read while not aligned has every lane missing). The framer test turns every assertion off over those 32 frames, because each store's serial-match assertion fires on the miss and Verilator applies `$assertoff` to the whole design, not to the named scope. The branch counters of the framer's three miss selections are hit on cycles without a read, so they do not show the guard. |
