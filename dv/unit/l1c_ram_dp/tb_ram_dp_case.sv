@@ -72,15 +72,14 @@ module tb_ram_dp_case #(
     random_state = {32'(seed), 32'(Stream)};
   end
 
-  // Step the stream with SplitMix64
+  // Step the stream
   function automatic int unsigned next_random();
-    longint unsigned mixed;
-    random_state += 64'h9e37_79b9_7f4a_7c15;
-    mixed = random_state;
-    mixed = (mixed ^ (mixed >> 30)) * 64'hbf58_476d_1ce4_e5b9;
-    mixed = (mixed ^ (mixed >> 27)) * 64'h94d0_49bb_1331_11eb;
-    mixed = mixed ^ (mixed >> 31);
-    return mixed[63:32];
+    longint unsigned state;
+    int unsigned value;
+    state = random_state;
+    value = l1c_tb_random_pkg::next_random(state);
+    random_state = state;
+    return value;
   endfunction
 
   function automatic int unsigned random_range(int unsigned high, int unsigned low = 0);
