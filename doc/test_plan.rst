@@ -1375,7 +1375,7 @@ with its key, so an object word never receives a padding bit. No row is waived.
 Results
 -------
 
-The figures below come from one ``.ci/run`` of commit 4cc203f on a clean clone, the run that
+The figures below come from one ``.ci/run`` of commit 6bfdf3f on a clean clone, the run that
 also gives the project's measured results.
 
 .. list-table::
@@ -1386,19 +1386,19 @@ also gives the project's measured results.
      - Figure
      - Measured by
    * - Line coverage of the RTL
-     - 97.2% (723 of 744 points)
+     - 97.4% (725 of 744 points)
      - ``make coverage``
    * - Branch coverage of the RTL
-     - 97.9% (917 of 937 arms)
+     - 98.3% (921 of 937 arms)
      - ``make coverage``
    * - Cover points
-     - 161 of 161 hit, none waived
+     - 189 of 189 hit, none waived
      - ``make coverage``
    * - Runs
-     - 131 unit and top-level runs passed
+     - 133 unit and top-level runs passed
      - ``make coverage``
    * - Formal proofs
-     - nine of nine pass, eight of them unbounded
+     - nine of nine pass, all unbounded
      - ``make formal``
    * - Mutants
      - 47 rows, 46 killed, row 19 proved equivalent, none waived
@@ -1412,11 +1412,6 @@ Line and branch points are counted in the RTL only. ``dv/coverage.vlt`` switches
 testbenches and in ``rtl/check``, which leaves the cover points counted, and
 ``dv/coverage_exclusions.txt`` lists the files and constant functions left out of the figures,
 each with its reason. Both figures must stay at or above 90%.
-
-With the unit test sections of the framer, the energy sums and the link receiver listed above,
-which came after the run of the Results table, ``make coverage`` gives 97.4% of the line points
-(725 of 744) and 98.3% of the branch arms (921 of 937), with 161 of 161 cover points hit and 131
-unit and top-level runs passed. It took 38 minutes with one test at a time.
 
 The points that no test counts are listed below. None of them can be counted from the block's
 ports. Two groups are run by the tests but not counted by Verilator. A ``case`` in a function

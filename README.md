@@ -103,15 +103,12 @@ CI runs `.ci/run`, which calls `make formal`, `make lint`, `make elab`, `make te
 
 ## Measured results
 
-Every figure below was measured on this repository with the command in its row. The `make run`
-figures and the `make test`, `make mutants`, `make formal` and `make coverage` figures come from
-commit 4cc203f, the last that changes RTL, model or top-level testbench, the latter four from one
-`.ci/run` on a clean clone with an empty HOME. Later commits change the README, the layout
-scripts and their table, and add sections to the unit tests of the framer, the energy sums and
-the link receiver, which these figures do not include. The readout's three-burst figure was
-measured later, after the unit tests of the readout, the framer, the control unit and the RAM
-wrapper were changed so that every process draws from a stream of its own, seeded from the
-`seed` plusarg. Their stimulus then depends on that seed alone, and not on `+verilator+seed` or
+Every figure below was measured on this repository with the command in its row. The `make test`,
+`make mutants`, `make formal` and `make coverage` figures come from one `.ci/run` of commit
+6bfdf3f on a clean clone with an empty HOME, and the `make run` figures from a checkout of the
+same commit. Later commits change the README only. The unit tests of the readout, the framer, the
+control unit and the RAM wrapper draw every random number from streams of their own, seeded from
+the `seed` plusarg, so their stimulus depends on that seed alone, and not on `+verilator+seed` or
 on the order in which the simulator runs the processes of an edge.
 
 | Target | Requirement | Result | Measured by |
@@ -121,13 +118,13 @@ on the order in which the simulator runs the processes of an edge.
 | Jet ET residual | 99.5% within max(1 LSB, 1%) above 20 GeV | 29,553 of 29,553 jets (100%), no exclusion or order violation among 35,436 jets | `make run SCENE=pileup N=20000 SEED=11` |
 | e/γ ET residual | same, with exact positions | 7,631 of 7,631 candidates (100%), 11,913 e/γ and 226,952 τ objects with no field mismatch | `make run SCENE=pileup N=20000 SEED=11` |
 | Readout | nothing lost, busy never raised at one accept per 40 crossings | 400 events, nothing lost, busy never rose in traffic | `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50` |
-| Readout, three bursts within 39 crossings | busy never raised | 14 events pending with seed 1, busy low, the same with and without coverage counters | `make unit` (`l1c_readout`), also with `COVERAGE=` |
-| Tests | every test passes | 132 of 132 (model self-test, 14 unit testbenches, 117 top-level tests) | `make test` |
+| Readout, three bursts within 39 crossings | busy never raised | 14 events pending with seed 1, busy low, the same with and without coverage counters | `make test` (`l1c_readout`), also `make unit COVERAGE=` |
+| Tests | every test passes | 134 of 134 (model self-test, 14 unit testbenches, 119 top-level tests) | `make test` |
 | Mutants | every one killed or proved equivalent, at most two waived | 47 rows: 46 killed, row 19 proved equivalent, none waived, none surviving | `make mutants` |
-| Line and branch coverage | 90% each | 97.2% of 744 line points and 97.9% of 937 branch arms in the RTL | `make coverage` |
-| Cover points | every one hit or waived with a reason | 161 of 161 hit, none waived | `make coverage` |
+| Line and branch coverage | 90% each | 97.4% of 744 line points and 98.3% of 937 branch arms in the RTL | `make coverage` |
+| Cover points | every one hit or waived with a reason | 189 of 189 hit, none waived | `make coverage` |
 | Formal | ordering, nothing lost, progress, at small sizes | nine proofs pass, all unbounded: readout event order, drops only under busy and sink service, output frame order, the frame at its fixed slot and header spacing, lane alignment against skew, bank switch at crossing zero, merge sorter rank placement | `make formal` |
-| CI time | half an hour on 8 cores, under 180 CPU-minutes | 11 minutes 27 seconds on this 8-core machine beside two layouts, 62 CPU-minutes (3,491 s user, 235 s system), peak 1.3 GB. The longest top-level tests took 148 s (`readout_overwrite_wrap`), 139 s (`rates_saturate`) and 137 s (`counters_saturate`). A run of commit 35e280c held to four cores (`taskset -c 0-3`), beside three layouts and a gate-level build, took 35 minutes 28 seconds and 57 CPU-minutes | `.ci/run` on a clean clone with an empty HOME |
+| CI time | half an hour on 8 cores, under 180 CPU-minutes | 11 minutes 49 seconds on this 8-core machine beside a layout and a gate-level build, 59 CPU-minutes (3,307 s user, 216 s system), peak 1.8 GB. The longest top-level tests took 208 s (`readout_overwrite_wrap`), 192 s (`counters_saturate`) and 188 s (`rates_saturate`) | `.ci/run` on a clean clone with an empty HOME |
 
 Every proof except `bank_switch`, which runs at full size, runs at a reduced size, which its `dv/formal/*.sby` file states.
 
