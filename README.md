@@ -430,13 +430,13 @@ left, linked by its glue, and starts the netlist from X in Icarus through reset,
 control output to be known in reset and for 200 cycles after it. The linked top has 1,402,831
 cells, more than one Verilator build takes on this 24 GB machine, so each run takes a group of
 units from their netlists and the others, named in `GLS_RTL_UNITS`, from the elaborated RTL.
-Every unit's netlist except the window's has passed `jet_single` in one of the groups below.
+Every unit's netlist has passed `jet_single` in one of the groups below.
 
 | Units at gate level | Netlists from | Verilator build | `jet_single` | Icarus reset from X |
 |---|---|---|---|---|
 | `l1c_ctrl`, `l1c_readout`, `l1c_out_framer` | 7fe241b | 542 s, 2.6 GB | PASS, 1.5 s, 0.1 GB | PASS, build 98 s at 1.8 GB, run 25 s at 0.6 GB |
 | `l1c_tower_cal` | 7fe241b | 1,158 s, 4.6 GB | PASS, 3.8 s, 0.1 GB | not run |
-| `l1c_window` | 7fe241b | not finished | not run | not run |
+| `l1c_window` | 7fe241b | 4,028 s, 9.1 GB | PASS, 3.6 s, 0.1 GB | not run |
 | `l1c_pileup`, `l1c_jet_finder` | d2d39e5 | 32 min, 5.2 GB | PASS, 3 s, 0.1 GB | not run |
 | `l1c_cluster`, both `l1c_merge_sort` | ab7c9c0 | 32 min, 6.2 GB | PASS, 18 s, 0.1 GB | not run |
 | `l1c_ctrl`, `l1c_spy`, `l1c_out_framer`, `l1c_readout`, `l1c_link_rx`, `l1c_jet_sort`, `l1c_energy_sums` | ab7c9c0 | 47 minutes front end at about 6 GB, with line counters | PASS, 12 s, 0.2 GB | PASS, build 687 s at 3.7 GB, run 75 s at 1.4 GB |
