@@ -449,7 +449,9 @@ and the energy sums has not changed since their netlists' commits (shared consta
 `rtl/l1c_pkg.sv`, and the jet finder's result store lost a parameter that only its checker read).
 The oldest group's build ran with line counters, as `make gls` then did, and its compile was
 finished by hand with more jobs. The cluster group's test was run by hand on the binary its
-build left. `make gls` now builds with four compile jobs (`GLS_BUILD_JOBS`).
+build left. `make gls` now builds with four compile jobs (`GLS_BUILD_JOBS`). The window's build spent 60 of its
+67 minutes in Verilator's conversion of the netlist, at up to 9.1 GB, so it must run beside small
+jobs only.
 
 ## Known issues
 
