@@ -106,7 +106,7 @@ CI runs `.ci/run`, which calls `make formal`, `make lint`, `make elab`, `make te
 Every figure below was measured on this repository with the command in its row. The `make test`,
 `make mutants`, `make formal` and `make coverage` figures come from one `.ci/run` of commit
 6bfdf3f on a clean clone with an empty HOME, and the `make run` figures from a checkout of the
-same commit. Later commits change the README only. The unit tests of the readout, the framer, the
+same commit. Later commits change the README and the test plan's figures only. The unit tests of the readout, the framer, the
 control unit and the RAM wrapper draw every random number from streams of their own, seeded from
 the `seed` plusarg, so their stimulus depends on that seed alone, and not on `+verilator+seed` or
 on the order in which the simulator runs the processes of an edge.
