@@ -460,7 +460,7 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 
 | Issue | Reason |
 |---|---|
-| Units without a layout | `make pnr-table` fails, because it reads only the layouts made on the machine where it runs and no machine has held all of them, and because the link receiver and both parts of the readout have no layout. The link receiver changed after its clean layout, and its layout of the current RTL was still in detailed routing, with 559 violations after its third iteration, when the machine that ran it was replaced. It needs about 9 GB for several hours, and the machine's memory went to the heavier layouts, syntheses and gate-level builds first. A layout of commit 72c7646 was still running when this README was written. The readout is laid out in two parts (see Readout in parts). The ring part (6,164 cells and 12 macros, a core of 375 by 206 µm) has no layout after three attempts. The first two failed in detailed placement on cells trapped between the macros. The third passed placement, clock tree synthesis and global routing with no overflow and +778 ps of setup slack, but its detailed router grew from 1.4 GB to 6.7 GB at 10% and 11.4 GB at 20% of its first iteration, and the kernel ended it at 12.1 GB. Resumed under memory limits of 9.5 GB with two threads and 7 GB with one, it grew the same way, so the growth does not depend on the thread count. At that rate the first iteration needs about 55 GB. The events part (29,054 cells and 6 macros, 30% utilization, an aspect ratio of 0.35) has no layout after one attempt, at commit f19dd0e. It passed placement, clock tree synthesis and global routing with no overflow, +726 ps of setup slack and no hold violation, but its detailed router grew from 3.9 GB at 10% to 9.4 GB at 20% of its first iteration, as the ring's did, and the kernel ended it at 10.1 GB, when a gate-level build of 9 GB and four compile jobs ran beside it. At that rate its first iteration needs about 50 GB. Layouts whose router needs 11 to 20 GB (the framer, the window's 3 × 3 parts) must run alone beside small jobs on a 24 GB machine. |
+| Units without a layout | `make pnr-table` fails, because it reads only the layouts made on the machine where it runs and no machine has held all of them, and because the link receiver and both parts of the readout have no layout. The link receiver changed after its clean layout, and its layout of the current RTL was still in detailed routing, with 559 violations after its third iteration, when the machine that ran it was replaced. It needs about 9 GB for several hours, and the machine's memory went to the heavier layouts, syntheses and gate-level builds first. A layout of commit 72c7646 was started and was lost with its machine before it finished, so it is no attempt. The readout is laid out in two parts (see Readout in parts). The ring part (6,164 cells and 12 macros, a core of 375 by 206 µm) has no layout after three attempts. The first two failed in detailed placement on cells trapped between the macros. The third passed placement, clock tree synthesis and global routing with no overflow and +778 ps of setup slack, but its detailed router grew from 1.4 GB to 6.7 GB at 10% and 11.4 GB at 20% of its first iteration, and the kernel ended it at 12.1 GB. Resumed under memory limits of 9.5 GB with two threads and 7 GB with one, it grew the same way, so the growth does not depend on the thread count. At that rate the first iteration needs about 55 GB. The events part (29,054 cells and 6 macros, 30% utilization, an aspect ratio of 0.35) has no layout after one attempt, at commit f19dd0e. It passed placement, clock tree synthesis and global routing with no overflow, +726 ps of setup slack and no hold violation, but its detailed router grew from 3.9 GB at 10% to 9.4 GB at 20% of its first iteration, as the ring's did, and the kernel ended it at 10.1 GB, when a gate-level build of 9 GB and four compile jobs ran beside it. At that rate its first iteration needs about 50 GB. Layouts whose router needs 11 to 20 GB (the framer, the window's 3 × 3 parts) must run alone beside small jobs on a 24 GB machine. |
 | No gate-level run has the whole top | The linked top (1,402,831 cells) does not fit one Verilator build on this 24 GB machine, so each gate-level run takes a group of units from their netlists and the rest from the elaborated RTL (see Gate-level runs). The Icarus reset from X has not been run with the calibration, the window, the pileup unit, the jet finder, the cluster finder or the merge sorters at gate level. |
 | The reduced build differs in its registers | The lane and crossing fields of `SPY_ADDR` take the widths of the reduced build (3 and 4 bits), and the reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8), so that build does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
 | The readout unit test's accept model does not check the rate it reaches | Burst starts come from a Poisson process over 20,000 crossings, and the test checks that busy never rises and nothing is lost. With seed 1 it places 320 accepts (one per 62 crossings, below one per 40), while seeds 2, 3 and 4 place 480, 432 and 512 (the unit binary that `make unit` builds, run by hand with `+seed=<n>`). The rate of one accept per 40 crossings is measured at the top level by `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50`. |
