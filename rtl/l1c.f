@@ -12,6 +12,7 @@ if/l1c_cfg_if.sv
 if/l1c_fc_if.sv
 if/l1c_cluster_if.sv
 if/l1c_spy_if.sv
+if/l1c_timing_count_if.sv
 -F mem/mem.f
 -F link/link.f
 -F calo/calo.f

@@ -49,11 +49,16 @@ package l1c_pkg;
   // Lanes
   localparam int unsigned TowersPerWord = 4;
   localparam int unsigned LanesPerRow = Columns / TowersPerWord;
-  localparam int unsigned InputLanes = RowsPerGroup * LanesPerRow;
+  localparam int unsigned TowerLanes = RowsPerGroup * LanesPerRow;
+  localparam int unsigned TimingLanes = RowsPerGroup;
+  localparam int unsigned InputLanes = TowerLanes + TimingLanes;
   localparam int unsigned OutputLanes = 3;
   localparam int unsigned LaneWordWidth = 64;
   localparam logic [7:0] FrameMarker = 8'hBC;
   localparam logic [31:0] CrcPolynomial = 32'h04C1_1DB7;
+
+  // Timing lanes stay masked until software brings their links up
+  localparam logic [InputLanes-1:0] LaneMaskReset = {{TimingLanes{1'b1}}, {TowerLanes{1'b0}}};
 
   // Header word fields
   localparam int unsigned HdrMarkerLsb = 0;
@@ -113,6 +118,18 @@ package l1c_pkg;
   localparam int unsigned AxisWidth = 256;
   localparam int unsigned BeatsPerRecord = RecordWidth / AxisWidth;
   localparam int unsigned EventNumberWidth = 24;
+
+  // Link quality word: two bits per tower lane, then these, then two per timing lane
+  localparam int unsigned QualityAlignedBit = 2 * TowerLanes;
+  localparam int unsigned QualityRealignBit = 2 * TowerLanes + 1;
+  localparam int unsigned QualityBankBit = 2 * TowerLanes + 2;
+  localparam int unsigned QualityTimingLsb = 2 * TowerLanes + 3;
+
+  // Timing counts in the record's spare words, ECAL low and HCAL high
+  localparam int unsigned RecordFlaggedWord = 22;
+  localparam int unsigned RecordRejectedWord = 23;
+  localparam int unsigned RecordHcalLsb = 32;
+  localparam int unsigned TimingCountWidth = 9;
 
   // Readout window register fields
   localparam int unsigned WindowFieldWidth = 3;
@@ -209,6 +226,30 @@ package l1c_pkg;
     logic [IsoRawWidth-1:0]       iso_raw;
   } cluster_cand_t;
 
+  // Out-of-time bits of one tower
+  typedef struct packed {
+    logic hcal;
+    logic ecal;
+  } tower_timing_t;
+
+  // Out-of-time rejection settings of the active bank
+  typedef struct packed {
+    logic [Columns-1:0]  ecal_mask;
+    logic [Columns-1:0]  hcal_mask;
+    logic [RawWidth-1:0] ecal_ceiling;
+    logic [RawWidth-1:0] hcal_ceiling;
+  } reject_cfg_t;
+
+  typedef logic [TimingCountWidth-1:0] timing_count_t;
+
+  // Core deposits of one crossing that carried a timing bit or were rejected
+  typedef struct packed {
+    timing_count_t rejected_hcal;
+    timing_count_t rejected_ecal;
+    timing_count_t flagged_hcal;
+    timing_count_t flagged_ecal;
+  } timing_counts_t;
+
   // Link status of one lane for one crossing
   typedef struct packed {
     logic crc_error;
@@ -289,6 +330,8 @@ package l1c_pkg;
   localparam logic [15:0] RegRateEvents   = 16'h0930;
   localparam logic [15:0] RegRateDropped  = 16'h0934;
   localparam logic [15:0] RegRateBusy     = 16'h0938;
+  localparam logic [15:0] RegRateRejectEcal = 16'h093C;
+  localparam logic [15:0] RegRateRejectHcal = 16'h0940;
   localparam logic [15:0] RegBankedBase   = 16'h1000;
   localparam logic [15:0] RegJetSeedThr   = 16'h1000;
   localparam logic [15:0] RegPileupThr    = 16'h1004;
@@ -302,6 +345,9 @@ package l1c_pkg;
   localparam logic [15:0] RegHtThr        = 16'h1024;
   localparam logic [15:0] RegEtMask       = 16'h1028;
   localparam logic [15:0] RegHtMask       = 16'h102C;
+  localparam logic [15:0] RegRejectEcal   = 16'h1030;
+  localparam logic [15:0] RegRejectHcal   = 16'h1034;
+  localparam logic [15:0] RegRejectCeiling = 16'h1038;
   localparam logic [15:0] RegJetScale     = 16'h1100;
   localparam logic [15:0] RegCalEcal      = 16'h1200;
   localparam logic [15:0] RegCalHcal      = 16'h1400;
@@ -309,6 +355,6 @@ package l1c_pkg;
   localparam logic [15:0] RegMirrorOffset = 16'h2000;
 
   localparam logic [31:0] IdValue = 32'h4C31_4354;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] VersionValue = 32'h0001_0100;
 
 endpackage
