@@ -43,6 +43,7 @@ module l1c_top
   l1c_fc_if fc ();
   l1c_raw_if raw ();
   l1c_tower_if towers ();
+  l1c_timing_count_if timing_count ();
   l1c_site_if site ();
   l1c_rho_if rho_bus ();
   l1c_jet_cand_if jet_cand ();
@@ -106,6 +107,11 @@ module l1c_top
       .raw        (raw.sink),
       .tower      (towers.source)
   );
+
+  // Send zero counts on the last raw beat until the calibration drives them
+  assign timing_count.valid  = raw.tag.valid && raw.tag.beat == beat_t'(BeatsPerCrossing - 1);
+  assign timing_count.serial = raw.tag.serial;
+  assign timing_count.counts = '0;
 
   // Pileup density
   l1c_pileup u_pileup (
@@ -184,18 +190,19 @@ module l1c_top
 
   // Output lanes
   l1c_out_framer u_out_framer (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .timing    (raw.timing),
-      .jets      (jets.sink),
-      .egamma    (egamma.sink),
-      .tau       (tau.sink),
-      .sums      (sums.sink),
-      .status    (link_status.framer),
-      .tx_valid_o(tx_valid_o),
-      .tx_ctrl_o (tx_ctrl_o),
-      .tx_data_o (tx_data_o),
-      .record    (record.source)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .timing      (raw.timing),
+      .jets        (jets.sink),
+      .egamma      (egamma.sink),
+      .tau         (tau.sink),
+      .sums        (sums.sink),
+      .status      (link_status.framer),
+      .timing_count(timing_count.framer),
+      .tx_valid_o  (tx_valid_o),
+      .tx_ctrl_o   (tx_ctrl_o),
+      .tx_data_o   (tx_data_o),
+      .record      (record.source)
   );
 
   // Latency ring and readout

@@ -10,11 +10,19 @@ module l1c_out_framer_checker
     input logic    [OutputLanes-1:0]                    tx_ctrl_i,
     input logic    [OutputLanes-1:0][LaneWordWidth-1:0] tx_data_i,
     input logic                                         record_valid_i,
-    input serial_t                                      record_serial_i
+    input serial_t                                      record_serial_i,
+    input logic    [RecordWords-1:0][LaneWordWidth-1:0] record_word_i
 );
 
   localparam int unsigned CrcWidth = 32;
   localparam int unsigned LastWord = BeatsPerCrossing - 1;
+  localparam int unsigned QualityUsedBits = QualityTimingLsb + 2 * TimingLanes;
+  localparam logic [LaneWordWidth-1:0] CountFields = {
+    {(LaneWordWidth - RecordHcalLsb - TimingCountWidth) {1'b0}},
+    {TimingCountWidth{1'b1}},
+    {(RecordHcalLsb - TimingCountWidth) {1'b0}},
+    {TimingCountWidth{1'b1}}
+  };
 
   logic tx_aligned_q;
   logic in_frame_q;
@@ -136,6 +144,17 @@ module l1c_out_framer_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       record_valid_i && record_seen_q |-> record_serial_i == record_serial_q + 1'b1);
 
+  // Nothing above the last timing lane's bits, and nothing beside the counts
+  quality_top_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tx_valid_i[0] && in_frame_q && word_q == LastWord |->
+      tx_data_i[0][LaneWordWidth-1:QualityUsedBits] == '0);
+
+  record_counts_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid_i |-> (record_word_i[RecordFlaggedWord] & ~CountFields) == '0 &&
+      (record_word_i[RecordRejectedWord] & ~CountFields) == '0);
+
   first_header_without_crc :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tx_valid_i[0] && tx_ctrl_i[0] && first_header_q |->
@@ -166,5 +185,6 @@ bind l1c_out_framer l1c_out_framer_checker u_out_framer_checker (
     .tx_ctrl_i(tx_ctrl_o),
     .tx_data_i(tx_data_o),
     .record_valid_i(record.valid),
-    .record_serial_i(record.serial)
+    .record_serial_i(record.serial),
+    .record_word_i(record.word)
 );

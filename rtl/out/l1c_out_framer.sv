@@ -3,18 +3,19 @@
 module l1c_out_framer
   import l1c_pkg::*;
 (
-    input  logic                                                          clk_i,
-    input  logic                                                          rst_ni,
-           l1c_raw_if.timing                                              timing,
-           l1c_obj_if.sink                                                jets,
-           l1c_obj_if.sink                                                egamma,
-           l1c_obj_if.sink                                                tau,
-           l1c_sums_if.sink                                               sums,
-           l1c_link_status_if.framer                                      status,
-    output logic                     [OutputLanes-1:0]                    tx_valid_o,
-    output logic                     [OutputLanes-1:0]                    tx_ctrl_o,
-    output logic                     [OutputLanes-1:0][LaneWordWidth-1:0] tx_data_o,
-           l1c_record_if.source                                           record
+    input  logic                                                           clk_i,
+    input  logic                                                           rst_ni,
+           l1c_raw_if.timing                                               timing,
+           l1c_obj_if.sink                                                 jets,
+           l1c_obj_if.sink                                                 egamma,
+           l1c_obj_if.sink                                                 tau,
+           l1c_sums_if.sink                                                sums,
+           l1c_link_status_if.framer                                       status,
+           l1c_timing_count_if.framer                                      timing_count,
+    output logic                      [OutputLanes-1:0]                    tx_valid_o,
+    output logic                      [OutputLanes-1:0]                    tx_ctrl_o,
+    output logic                      [OutputLanes-1:0][LaneWordWidth-1:0] tx_data_o,
+           l1c_record_if.source                                            record
 );
 
   localparam int unsigned TagDelay = FramerSlot - 1;
@@ -22,10 +23,8 @@ module l1c_out_framer
   localparam int unsigned ObjectWords = ObjectsPerClass / 2;
   localparam int unsigned ObjectBits = ObjectsPerClass * ObjectWidth;
   localparam int unsigned SumsBits = SumWords * SumWidth;
-  localparam int unsigned StatusBits = 2 * InputLanes + 2;
-  localparam int unsigned QualityBankBit = 2 * InputLanes + 2;
+  localparam int unsigned CountsBits = $bits(timing_counts_t);
   localparam int unsigned LaneIdWidth = 8;
-  localparam int unsigned RecordPayloadWords = RecordWords - 2;
   localparam int unsigned RecordSumsWord = OutputLanes * ObjectWords;
   localparam int unsigned RecordQualityWord = RecordSumsWord + 2;
   localparam int unsigned RecordTagWord = RecordQualityWord + 1;
@@ -36,6 +35,7 @@ module l1c_out_framer
   localparam int unsigned ClusterStoreBits = 2;
   localparam int unsigned SumsStoreBits = 2;
   localparam int unsigned StatusStoreBits = 2;
+  localparam int unsigned CountsStoreBits = 2;
 
   localparam beat_t HeaderBeat = 4'd0;
   localparam beat_t FirstPayloadBeat = 4'd1;
@@ -49,9 +49,18 @@ module l1c_out_framer
   localparam int unsigned InputTau = 2;
   localparam int unsigned InputSums = 3;
   localparam int unsigned InputStatus = 4;
-  localparam int unsigned Inputs = 5;
+  localparam int unsigned InputCounts = 5;
+  localparam int unsigned Inputs = 6;
 
   typedef logic [ObjectWords-1:0][LaneWordWidth-1:0] object_words_t;
+
+  // Link status as kept by serial, in the order of the quality word
+  typedef struct packed {
+    lane_status_t [TimingLanes-1:0] timing_lane;
+    logic realign_needed;
+    logic aligned;
+    lane_status_t [TowerLanes-1:0] tower_lane;
+  } status_entry_t;
 
   tag_t [TagDelay-1:0] tag_q;
   // The first-of-orbit flag is not needed to form a frame
@@ -66,10 +75,14 @@ module l1c_out_framer
   object_words_t [OutputLanes-1:0] lane_objects;
   logic [SumWords/2-1:0][LaneWordWidth-1:0] stored_sums;
   logic [SumWords/2-1:0][LaneWordWidth-1:0] sum_words;
-  logic [StatusBits-1:0] status_entry;
-  logic [StatusBits-1:0] stored_status;
-  logic [StatusBits-1:0] status_bits;
+  status_entry_t status_entry;
+  status_entry_t stored_status;
+  status_entry_t status_bits;
   logic [LaneWordWidth-1:0] quality_word;
+  timing_counts_t stored_counts;
+  timing_counts_t counts;
+  logic [LaneWordWidth-1:0] flagged_word;
+  logic [LaneWordWidth-1:0] rejected_word;
 
   logic [OutputLanes-1:0][LaneWordWidth-1:0] word_next;
   logic [OutputLanes-1:0][CrcWidth-1:0] crc_q;
@@ -81,7 +94,7 @@ module l1c_out_framer
   logic frame_done;
   logic sent_frame_q;
 
-  logic [RecordPayloadWords-1:0][LaneWordWidth-1:0] record_word_q;
+  logic [RecordWords-1:0][LaneWordWidth-1:0] record_word_q;
   logic record_valid_q;
   serial_t record_serial_q;
   crossing_t record_crossing_q;
@@ -108,6 +121,7 @@ module l1c_out_framer
       end
       read_strobe[InputSums]   = word_tag.beat == SumsLowBeat || word_tag.beat == SumsHighBeat;
       read_strobe[InputStatus] = word_tag.beat == QualityBeat;
+      read_strobe[InputCounts] = word_tag.beat == QualityBeat;
     end
   end
 
@@ -175,11 +189,14 @@ module l1c_out_framer
       .read_hit_o    (read_hit[InputSums])
   );
 
-  assign status_entry = {status.realign_needed, status.aligned, status.lane};
+  assign status_entry.timing_lane = status.lane[InputLanes-1:TowerLanes];
+  assign status_entry.realign_needed = status.realign_needed;
+  assign status_entry.aligned = status.aligned;
+  assign status_entry.tower_lane = status.lane[TowerLanes-1:0];
 
   l1c_serial_store #(
       .IndexBits(StatusStoreBits),
-      .Width    (StatusBits)
+      .Width    ($bits(status_entry_t))
   ) u_status_store (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -192,19 +209,50 @@ module l1c_out_framer
       .read_hit_o    (read_hit[InputStatus])
   );
 
+  l1c_serial_store #(
+      .IndexBits(CountsStoreBits),
+      .Width    (CountsBits)
+  ) u_counts_store (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .write_i       (timing_count.valid),
+      .write_serial_i(timing_count.serial),
+      .write_data_i  (timing_count.counts),
+      .read_i        (read_strobe[InputCounts]),
+      .read_serial_i (word_tag.serial),
+      .read_data_o   (stored_counts),
+      .read_hit_o    (read_hit[InputCounts])
+  );
+
   // Read a missing crossing as zeros
   for (genvar lane = 0; lane < OutputLanes; lane++) begin : g_objects
     assign lane_objects[lane] = read_hit[lane] ? stored_objects[lane] : '0;
   end
 
-  assign sum_words   = read_hit[InputSums] ? stored_sums : '0;
+  assign sum_words = read_hit[InputSums] ? stored_sums : '0;
   assign status_bits = read_hit[InputStatus] ? stored_status : '0;
 
-  // Bank of the crossing from its own tag
+  // Like the objects and sums, no counts from a crossing read while not aligned
+  assign counts = read_hit[InputCounts] && word_tag.aligned ? stored_counts : '0;
+
+  // Take the bank of the crossing from its own tag
   always_comb begin
     quality_word = '0;
-    quality_word[StatusBits-1:0] = status_bits;
+    quality_word[2*TowerLanes-1:0] = status_bits.tower_lane;
+    quality_word[QualityAlignedBit] = status_bits.aligned;
+    quality_word[QualityRealignBit] = status_bits.realign_needed;
     quality_word[QualityBankBit] = word_tag.bank;
+    quality_word[QualityTimingLsb+:2*TimingLanes] = status_bits.timing_lane;
+  end
+
+  // Place the counts, ECAL low and HCAL high
+  always_comb begin
+    flagged_word = '0;
+    flagged_word[TimingCountWidth-1:0] = counts.flagged_ecal;
+    flagged_word[RecordHcalLsb+:TimingCountWidth] = counts.flagged_hcal;
+    rejected_word = '0;
+    rejected_word[TimingCountWidth-1:0] = counts.rejected_ecal;
+    rejected_word[RecordHcalLsb+:TimingCountWidth] = counts.rejected_hcal;
   end
 
   // Form the next word of each lane
@@ -295,6 +343,8 @@ module l1c_out_framer
         record_word_q[RecordTagWord] <= '0;
         record_word_q[RecordTagWord][CrossingWidth-1:0] <= word_tag.crossing;
         record_word_q[RecordTagWord][RecordSerialLsb+:SerialWidth] <= word_tag.serial;
+        record_word_q[RecordFlaggedWord] <= flagged_word;
+        record_word_q[RecordRejectedWord] <= rejected_word;
         record_serial_q <= word_tag.serial;
         record_crossing_q <= word_tag.crossing;
       end
@@ -312,6 +362,6 @@ module l1c_out_framer
   assign record.valid = record_valid_q;
   assign record.serial = record_serial_q;
   assign record.crossing = record_crossing_q;
-  assign record.word = {{(RecordWords - RecordPayloadWords) * LaneWordWidth{1'b0}}, record_word_q};
+  assign record.word = record_word_q;
 
 endmodule

@@ -15,6 +15,8 @@ module tb_l1c_out_framer;
   localparam int unsigned ClusterOffsetMax = 33;
   localparam int unsigned SumsOffsetMin = 34;
   localparam int unsigned SumsOffsetMax = 43;
+  localparam int unsigned CountsOffsetMin = 12;
+  localparam int unsigned CountsOffsetMax = 21;
   localparam longint unsigned FrameOffset = 64'(FramerSlot);
   localparam longint unsigned RecordOffset = 64'(FramerSlot + BeatsPerCrossing - 1);
   localparam longint unsigned FrameEdges = 64'(BeatsPerCrossing);
@@ -30,18 +32,22 @@ module tb_l1c_out_framer;
   localparam int unsigned InputTau = 2;
   localparam int unsigned InputSums = 3;
   localparam int unsigned InputStatus = 4;
-  localparam int unsigned Inputs = 5;
-  localparam logic [Inputs-1:0] MissPatterns[10] = '{
-      5'b00001,
-      5'b00010,
-      5'b00100,
-      5'b01000,
-      5'b10000,
-      5'b11111,
-      5'b01001,
-      5'b00110,
-      5'b10010,
-      5'b11000
+  localparam int unsigned InputCounts = 5;
+  localparam int unsigned Inputs = 6;
+  localparam int unsigned Patterns = 12;
+  localparam logic [Inputs-1:0] MissPatterns[Patterns] = '{
+      6'b000001,
+      6'b000010,
+      6'b000100,
+      6'b001000,
+      6'b010000,
+      6'b100000,
+      6'b111111,
+      6'b001001,
+      6'b100110,
+      6'b010010,
+      6'b011000,
+      6'b110000
   };
 
   typedef object_t [ObjectsPerClass-1:0] objects_t;
@@ -69,7 +75,10 @@ module tb_l1c_out_framer;
   logic [3:0][31:0] sums_of[AllCrossings];
   lane_status_t [InputLanes-1:0] lanes_of[AllCrossings];
   logic realign_of[AllCrossings];
+  timing_counts_t counts_of[AllCrossings];
   frame_t frame_of[AllCrossings];
+  word_t flagged_of[AllCrossings];
+  word_t rejected_of[AllCrossings];
   logic [Inputs-1:0] withheld_of[AllCrossings];
 
   // Plan of the run, by edge
@@ -79,6 +88,7 @@ module tb_l1c_out_framer;
   int tau_at[longint unsigned];
   int sums_at[longint unsigned];
   int status_at[longint unsigned];
+  int counts_at[longint unsigned];
   int frame_at[longint unsigned];
   int word_at[longint unsigned];
   int record_at[longint unsigned];
@@ -91,6 +101,7 @@ module tb_l1c_out_framer;
   l1c_obj_if tau_bus ();
   l1c_sums_if sums_bus ();
   l1c_link_status_if status_bus ();
+  l1c_timing_count_if counts_bus ();
   l1c_record_if record_bus ();
   logic [OutputLanes-1:0] tx_valid;
   logic [OutputLanes-1:0] tx_ctrl;
@@ -105,6 +116,7 @@ module tb_l1c_out_framer;
       .tau(tau_bus),
       .sums(sums_bus),
       .status(status_bus),
+      .timing_count(counts_bus),
       .tx_valid_o(tx_valid),
       .tx_ctrl_o(tx_ctrl),
       .tx_data_o(tx_data),
@@ -177,6 +189,15 @@ module tb_l1c_out_framer;
     return objects;
   endfunction
 
+  // Counts reach the top of their range now and then
+  function automatic timing_counts_t draw_counts(inout longint unsigned state);
+    timing_counts_t counts;
+    counts = timing_counts_t'({next_random(state), next_random(state)});
+    if (random_range(state, 0, 7) == 0) counts.flagged_hcal = '1;
+    if (random_range(state, 0, 7) == 0) counts.rejected_ecal = '1;
+    return counts;
+  endfunction
+
   function automatic void plan_once(ref int schedule[longint unsigned], input longint unsigned at,
                                     input int serial, input string name);
     if (schedule.exists(at)) begin
@@ -231,6 +252,7 @@ module tb_l1c_out_framer;
         lanes_of[serial][lane] = lane_status_t'(random_range(plan_random, 0, 2));
       end
       realign_of[serial]  = random_range(plan_random, 0, 7) == 0;
+      counts_of[serial]   = draw_counts(plan_random);
 
       // Withhold inputs from every other crossing after the main run, from four in a row at its
       // end, and from crossings read while not aligned
@@ -238,7 +260,7 @@ module tb_l1c_out_framer;
       if (serial >= Crossings) begin
         int miss;
         miss = serial - Crossings;
-        if (miss % 2 == 0) withheld_of[serial] = MissPatterns[(miss/2)%10];
+        if (miss % 2 == 0) withheld_of[serial] = MissPatterns[(miss/2)%Patterns];
         if (miss >= MissCrossings - 4) withheld_of[serial] = '1;
         aligned = !(miss >= 40 && miss < 46);
         aligned_of[serial] = aligned;
@@ -265,17 +287,21 @@ module tb_l1c_out_framer;
       longint unsigned egamma_edge;
       longint unsigned tau_edge;
       longint unsigned sums_edge;
+      longint unsigned counts_edge;
       egamma_edge = first_edge[serial] +
           64'(random_range(plan_random, ClusterOffsetMin, ClusterOffsetMax));
       tau_edge = first_edge[serial] +
           64'(random_range(plan_random, ClusterOffsetMin, ClusterOffsetMax));
       sums_edge = first_edge[serial] + 64'(random_range(plan_random, SumsOffsetMin, SumsOffsetMax));
+      counts_edge = first_edge[serial] +
+          64'(random_range(plan_random, CountsOffsetMin, CountsOffsetMax));
       if (!withheld_of[serial][InputJets]) begin
         plan_once(jets_at, first_edge[serial] + JetOffset, serial, "jet");
       end
       if (!withheld_of[serial][InputEgamma]) plan_once(egamma_at, egamma_edge, serial, "e/gamma");
       if (!withheld_of[serial][InputTau]) plan_once(tau_at, tau_edge, serial, "tau");
       if (!withheld_of[serial][InputSums]) plan_once(sums_at, sums_edge, serial, "sums");
+      if (!withheld_of[serial][InputCounts]) plan_once(counts_at, counts_edge, serial, "counts");
       // Link status comes with the next header beat
       if (!withheld_of[serial][InputStatus]) begin
         plan_once(
@@ -300,12 +326,15 @@ module tb_l1c_out_framer;
   // full at its slot with its header and CRC chain, and in place of each missing input the empty
   // form of its fields, never the words of an older crossing: zero object words (no object), zero
   // sums with clear flags, and a quality word whose lane, aligned and realign needed bits are
-  // clear. The bank bit comes with the crossing itself and stays.
+  // clear. The bank bit comes with the crossing itself and stays. The record's count words take
+  // the same empty form, zero, when the counts are missing or the crossing is read while not
+  // aligned.
   task automatic expect_frames();
     word_t previous[OutputLanes][PayloadWords];
     bit have_previous;
     objects_t lane_objects[OutputLanes];
     word_t quality;
+    timing_counts_t counts;
     have_previous = 1'b0;
     for (int serial = 0; serial < AllCrossings; serial++) begin
       logic [Inputs-1:0] present;
@@ -320,13 +349,18 @@ module tb_l1c_out_framer;
       quality = '0;
       if (present[InputStatus]) begin
         for (int lane = 0; lane < InputLanes; lane++) begin
-          quality[2*lane]   = lanes_of[serial][lane].missing;
-          quality[2*lane+1] = lanes_of[serial][lane].crc_error;
+          int position;
+          position = lane < TowerLanes ? 2 * lane : 2 * lane + 3;
+          quality[position] = lanes_of[serial][lane].missing;
+          quality[position+1] = lanes_of[serial][lane].crc_error;
         end
-        quality[2*InputLanes]   = aligned_of[serial];
-        quality[2*InputLanes+1] = realign_of[serial];
+        quality[2*TowerLanes]   = aligned_of[serial];
+        quality[2*TowerLanes+1] = realign_of[serial];
       end
-      quality[2*InputLanes+2] = bank_of[serial];
+      quality[2*TowerLanes+2] = bank_of[serial];
+      counts = aligned_of[serial] && present[InputCounts] ? counts_of[serial] : '0;
+      flagged_of[serial] = {23'h0, counts.flagged_hcal, 23'h0, counts.flagged_ecal};
+      rejected_of[serial] = {23'h0, counts.rejected_hcal, 23'h0, counts.rejected_ecal};
       for (int lane = 0; lane < OutputLanes; lane++) begin
         word_t header;
         header = '0;
@@ -452,9 +486,20 @@ module tb_l1c_out_framer;
       status_bus.bank <= !bank_of[status_at[at]];
     end else begin
       status_bus.serial <= serial_t'(next_random(filler_random));
-      status_bus.lane   <= {16'(next_random(filler_random)), next_random(filler_random)};
+      status_bus.lane   <= {next_random(filler_random), next_random(filler_random)};
     end
     status_bus.bank_flip <= 1'b0;
+    counts_bus.valid <= counts_at.exists(at);
+    counts_bus.serial <= counts_at.exists(
+        at
+    ) ? serial_t'(counts_at[at]) : serial_t'(next_random(
+        filler_random
+    ));
+    counts_bus.counts <= counts_at.exists(
+        at
+    ) ? counts_of[counts_at[at]] : draw_counts(
+        filler_random
+    );
   end
 
   // Turn every assertion off over the reads that miss, because the stores' checkers flag each miss
@@ -533,8 +578,10 @@ module tb_l1c_out_framer;
             expected = frame_of[serial][0][word-11];
           end else if (word == 21) begin
             expected = {32'h0, 16'(serial), 4'h0, crossing_of[serial]};
+          end else if (word == 22) begin
+            expected = flagged_of[serial];
           end else begin
-            expected = '0;
+            expected = rejected_of[serial];
           end
           if (record_bus.word[word] != expected) begin
             if (errors < 30) begin
@@ -566,6 +613,7 @@ module tb_l1c_out_framer;
     tau_bus.valid = 1'b0;
     sums_bus.valid = 1'b0;
     status_bus.valid = 1'b0;
+    counts_bus.valid = 1'b0;
     status_bus.crossing = '0;
     status_bus.aligned = 1'b0;
     status_bus.realign_needed = 1'b0;
@@ -587,9 +635,10 @@ module tb_l1c_out_framer;
       errors++;
     end
     $display(
-        "tb_l1c_out_framer: missed reads of jets %0d, e/gamma %0d, tau %0d, sums %0d, status %0d, %0d frames with assertions off",
+        "tb_l1c_out_framer: missed reads of jets %0d, e/gamma %0d, tau %0d, sums %0d, status %0d, counts %0d, %0d frames with assertions off",
         misses_seen[InputJets], misses_seen[InputEgamma], misses_seen[InputTau],
-        misses_seen[InputSums], misses_seen[InputStatus], assertion_windows);
+        misses_seen[InputSums], misses_seen[InputStatus], misses_seen[InputCounts],
+        assertion_windows);
     for (int input_index = 0; input_index < Inputs; input_index++) begin
       if (misses_seen[input_index] == 0) begin
         $display("tb_l1c_out_framer: no read of input %0d missed", input_index);
