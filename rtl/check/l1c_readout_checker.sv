@@ -64,6 +64,13 @@ module l1c_readout_checker
 
   localparam int unsigned OrderDepth = 64;
   localparam int unsigned OrderIndexWidth = $clog2(OrderDepth);
+  localparam int unsigned WordsPerBeat = AxisWidth / LaneWordWidth;
+  localparam logic [LaneWordWidth-1:0] CountFields = {
+    {(LaneWordWidth - RecordHcalLsb - TimingCountWidth) {1'b0}},
+    {TimingCountWidth{1'b1}},
+    {(RecordHcalLsb - TimingCountWidth) {1'b0}},
+    {TimingCountWidth{1'b1}}
+  };
 
   logic [SlotPointerWidth-1:0] allocated;
   logic [SlotPointerWidth-1:0] done;
@@ -188,6 +195,18 @@ module l1c_readout_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       handshake |-> tlast_i == (at_header_q ? (header_beats == '0) : (beats_left_q == 1)))
   else $error("event length differs from its header");
+
+  // Send only the count fields in words 22 and 23, in the last beat of each record
+  logic [LaneWordWidth-1:0] flagged_word;
+  logic [LaneWordWidth-1:0] rejected_word;
+
+  assign flagged_word  = tdata_i[(RecordFlaggedWord%WordsPerBeat)*LaneWordWidth+:LaneWordWidth];
+  assign rejected_word = tdata_i[(RecordRejectedWord%WordsPerBeat)*LaneWordWidth+:LaneWordWidth];
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      handshake && !at_header_q && 32'(beats_left_q) % BeatsPerRecord == 1 |->
+      ((flagged_word | rejected_word) & ~CountFields) == '0)
+  else $error("record count words carry bits beside the counts");
 
   // Expect consecutive serials from the framer
   logic record_seen_q;

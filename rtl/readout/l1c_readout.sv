@@ -26,10 +26,18 @@ module l1c_readout
   logic ring_read;
   logic [RingAddrWidth-1:0] ring_addr;
   logic [StoredWidth-1:0] ring_data;
+  timing_counts_t record_counts;
 
-  // Words past the integrity word are not stored
+  // Store only the count fields of the words past the quality word
   logic unused_words;
   assign unused_words = ^record.word[RecordWords-1:IntegrityWord];
+
+  assign record_counts.flagged_ecal = record.word[RecordFlaggedWord][TimingCountWidth-1:0];
+  assign record_counts.flagged_hcal =
+      record.word[RecordFlaggedWord][RecordHcalLsb+:TimingCountWidth];
+  assign record_counts.rejected_ecal = record.word[RecordRejectedWord][TimingCountWidth-1:0];
+  assign record_counts.rejected_hcal =
+      record.word[RecordRejectedWord][RecordHcalLsb+:TimingCountWidth];
 
   l1c_readout_ring u_ring (
       .clk_i               (clk_i),
@@ -38,6 +46,7 @@ module l1c_readout
       .record_serial_i     (record.serial),
       .record_crossing_i   (record.crossing),
       .record_word_i       (record.word[IntegrityWord-1:0]),
+      .record_counts_i     (record_counts),
       .write_o             (ring_write),
       .read_i              (ring_read),
       .read_addr_i         (ring_addr),

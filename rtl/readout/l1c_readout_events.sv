@@ -88,10 +88,18 @@ module l1c_readout_events
   // Grant a ring read on a cycle without a record write, which has the port
   assign ring_grant = ring_read_o && !ring_write_i;
 
-  // Widen the stored record to the derandomizer row
+  // Widen the stored record to the derandomizer row, counts back in their words
   always_comb begin
+    timing_counts_t counts;
+    counts = ring_data_i[StoredCountsLsb+:$bits(timing_counts_t)];
     ring_data = '0;
-    ring_data[StoredWidth-1:0] = ring_data_i;
+    ring_data[StoredCountsLsb-1:0] = ring_data_i[StoredCountsLsb-1:0];
+    ring_data[RecordFlaggedWord*LaneWordWidth+:TimingCountWidth] = counts.flagged_ecal;
+    ring_data[RecordFlaggedWord*LaneWordWidth+RecordHcalLsb+:TimingCountWidth] =
+        counts.flagged_hcal;
+    ring_data[RecordRejectedWord*LaneWordWidth+:TimingCountWidth] = counts.rejected_ecal;
+    ring_data[RecordRejectedWord*LaneWordWidth+RecordHcalLsb+:TimingCountWidth] =
+        counts.rejected_hcal;
   end
 
   l1c_readout_regs u_regs (

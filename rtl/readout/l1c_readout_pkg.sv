@@ -43,8 +43,21 @@ package l1c_readout_pkg;
   localparam int unsigned QualityWord = 20;
   localparam int unsigned IntegrityWord = 21;
   localparam int unsigned IntegritySerialLsb = 16;
-  localparam logic [LaneWordWidth-1:0] CrcErrorMask = 64'h0000_AAAA_AAAA_AAAA;
-  localparam int unsigned StoredWidth = (IntegrityWord + 1) * LaneWordWidth;
+
+  // The ring keeps the words up to the integrity word, then the bare counts
+  localparam int unsigned StoredCountsLsb = (IntegrityWord + 1) * LaneWordWidth;
+  localparam int unsigned StoredWidth = StoredCountsLsb + $bits(timing_counts_t);
+
+  // Mark the CRC error bit of every lane, tower and timing lanes alike
+  function automatic logic [LaneWordWidth-1:0] crc_error_mask();
+    logic [LaneWordWidth-1:0] mask;
+    mask = '0;
+    for (int lane = 0; lane < TowerLanes; lane++) mask[2*lane+1] = 1'b1;
+    for (int lane = 0; lane < TimingLanes; lane++) mask[QualityTimingLsb+2*lane+1] = 1'b1;
+    return mask;
+  endfunction
+
+  localparam logic [LaneWordWidth-1:0] CrcErrorMask = crc_error_mask();
 
   // Event header beat
   localparam int unsigned HeaderCrossingLsb = 32;

@@ -8,10 +8,11 @@ module l1c_readout_ring
     input logic rst_ni,
 
     // Crossing records
-    input logic                                             record_valid_i,
-    input serial_t                                          record_serial_i,
-    input crossing_t                                        record_crossing_i,
-    input logic      [IntegrityWord-1:0][LaneWordWidth-1:0] record_word_i,
+    input logic                                                  record_valid_i,
+    input serial_t                                               record_serial_i,
+    input crossing_t                                             record_crossing_i,
+    input logic           [IntegrityWord-1:0][LaneWordWidth-1:0] record_word_i,
+    input timing_counts_t                                        record_counts_i,
 
     // Copy reads, served on cycles without a record write
     output logic                     write_o,
@@ -37,6 +38,7 @@ module l1c_readout_ring
   serial_t record_serial_q;
   crossing_t record_crossing_q;
   logic [IntegrityWord-1:0][LaneWordWidth-1:0] record_word_q;
+  timing_counts_t record_counts_q;
   stored_t bank_data[RingBanks];
   stored_t read_data_q;
   logic [RingBankWidth-1:0] read_bank_q;
@@ -60,9 +62,10 @@ module l1c_readout_ring
     record_serial_q   <= record_serial_i;
     record_crossing_q <= record_crossing_i;
     record_word_q     <= record_word_i;
+    record_counts_q   <= record_counts_i;
   end
 
-  // Build the stored record with its integrity word
+  // Build the stored record with its integrity word and counts
   always_comb begin
     write_data = '0;
     for (int w = 0; w < IntegrityWord; w++) begin
@@ -70,6 +73,7 @@ module l1c_readout_ring
     end
     write_data[IntegrityWord*LaneWordWidth+:CrossingWidth] = record_crossing_q;
     write_data[IntegrityWord*LaneWordWidth+IntegritySerialLsb+:SerialWidth] = record_serial_q;
+    write_data[StoredCountsLsb+:$bits(timing_counts_t)] = record_counts_q;
   end
 
   // Give the port to the record, else to the copy engine, which sees its grant from write_o

@@ -15,6 +15,15 @@ module tb_l1c_readout;
   localparam int unsigned HistorySpan = 4 * SerialSpan;
   localparam int QualityWordIndex = 20;
   localparam int IntegrityWordIndex = 21;
+  localparam int FlaggedWordIndex = 22;
+  localparam int RejectedWordIndex = 23;
+
+  // Link quality word: two bits per tower lane, aligned, realign needed and bank, then two bits
+  // per timing lane
+  localparam int QualityUsedBits = 2 * InputLanes + 3;
+
+  // Counts in words 22 and 23, nine bits at bit 0 and nine at bit 32
+  localparam logic [63:0] CountFields = 64'h0000_01FF_0000_01FF;
 
   // Busy levels after reset are the queue depth and three quarters of it
   localparam int LevelHigh = DescriptorDepth;
@@ -121,10 +130,23 @@ module tb_l1c_readout;
     return mix64({unsigned'(record_epoch), unsigned'(serial)} ^ 64'h0bad_f00d_0000_00c3) % 16 == 0;
   endfunction
 
+  // Quality word bit of a lane's CRC error
+  function automatic int crc_bit(int lane);
+    return lane < TowerLanes ? 2 * lane + 1 : 2 * lane + 4;
+  endfunction
+
+  // Lane whose CRC error a flagged record carries, timing lanes included
+  function automatic int crc_lane(int serial);
+    return serial % InputLanes;
+  endfunction
+
+  // Random status bits, with one CRC error on a flagged record
   function automatic logic [63:0] quality_word(int serial, int crossing, int record_epoch);
     logic [63:0] w;
-    w = word_value(serial, crossing, record_epoch, QualityWordIndex) & 64'h0000_5555_5555_5555;
-    if (crc_flag(serial, record_epoch)) w[2*(serial%24)+1] = 1'b1;
+    w = word_value(serial, crossing, record_epoch, QualityWordIndex);
+    w[63:QualityUsedBits] = '0;
+    for (int lane = 0; lane < InputLanes; lane++) w[crc_bit(lane)] = 1'b0;
+    if (crc_flag(serial, record_epoch)) w[crc_bit(crc_lane(serial))] = 1'b1;
     return w;
   endfunction
 
@@ -138,6 +160,10 @@ module tb_l1c_readout;
     r[QualityWordIndex*64+:64] = quality_word(serial, crossing, record_epoch);
     r[IntegrityWordIndex*64+:12] = 12'(crossing);
     r[IntegrityWordIndex*64+16+:16] = 16'(serial);
+    r[FlaggedWordIndex*64+:64] = word_value(serial, crossing, record_epoch, FlaggedWordIndex) &
+        CountFields;
+    r[RejectedWordIndex*64+:64] = word_value(serial, crossing, record_epoch, RejectedWordIndex) &
+        CountFields;
     return r;
   endfunction
 
@@ -282,6 +308,7 @@ module tb_l1c_readout;
   int cover_orbit_wrap[6];
   int cover_ahead = 0;
   int cover_crc = 0;
+  int cover_timing_crc = 0;
   int cover_no_data = 0;
   int cover_drops = 0;
   int cover_lost_in_queue = 0;
@@ -302,6 +329,12 @@ module tb_l1c_readout;
       cover_orbit_wrap[ev.length]++;
     if (last_serial > ev.accept_serial) cover_ahead++;
     if (crc) cover_crc++;
+    for (int i = 0; i < ev.length; i++) begin
+      if (crc_flag(ev.first_serial + i, epoch) && crc_lane(ev.first_serial + i) >= TowerLanes) begin
+        cover_timing_crc++;
+        break;
+      end
+    end
   endfunction
 
   // Busy checks
@@ -1352,12 +1385,12 @@ module tb_l1c_readout;
 
     tick(10);
     $display(
-        "coverage: ring wrap %0d/%0d, orbit wrap %0d/%0d (windows of 1/5), ahead %0d, CRC %0d, no data %0d, drops %0d, lost in queue %0d",
+        "coverage: ring wrap %0d/%0d, orbit wrap %0d/%0d (windows of 1/5), ahead %0d, CRC %0d (timing lane %0d), no data %0d, drops %0d, lost in queue %0d",
         cover_ring_wrap[1], cover_ring_wrap[5], cover_orbit_wrap[1], cover_orbit_wrap[5],
-        cover_ahead, cover_crc, cover_no_data, cover_drops, cover_lost_in_queue);
+        cover_ahead, cover_crc, cover_timing_crc, cover_no_data, cover_drops, cover_lost_in_queue);
     if (cover_ring_wrap[1] == 0 || cover_ring_wrap[5] == 0 || cover_orbit_wrap[1] == 0 ||
-        cover_orbit_wrap[5] == 0 || cover_ahead == 0 || cover_crc == 0 || cover_no_data == 0 ||
-        cover_drops == 0 || cover_lost_in_queue < 4)
+        cover_orbit_wrap[5] == 0 || cover_ahead == 0 || cover_crc == 0 || cover_timing_crc == 0 ||
+        cover_no_data == 0 || cover_drops == 0 || cover_lost_in_queue < 4)
       fail("a required case was not reached");
     $display("[%0d] %0d events sent in all, %0d with no data, %0d drops", cycle, events_sent,
              cover_no_data, cover_drops);
