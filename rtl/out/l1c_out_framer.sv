@@ -232,7 +232,7 @@ module l1c_out_framer
   assign sum_words = read_hit[InputSums] ? stored_sums : '0;
   assign status_bits = read_hit[InputStatus] ? stored_status : '0;
 
-  // Like the objects and sums, no counts from a crossing read while not aligned
+  // Write no counts from a crossing read while not aligned, like its objects and sums
   assign counts = read_hit[InputCounts] && word_tag.aligned ? stored_counts : '0;
 
   // Take the bank of the crossing from its own tag
