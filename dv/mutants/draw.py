@@ -2,7 +2,8 @@
 """Draw mutant lines from the RTL and pick each fault from a fixed list of operators.
 
 Lines are drawn with shuf, half from control logic and half from datapath logic, and
-appended to the mutant table. Earlier rows are never changed.
+appended to the mutant table. Earlier rows are never changed. A later draw for a change takes
+only the lines that the change added or edited.
 """
 import argparse
 import re
@@ -61,7 +62,20 @@ def unit_of(path):
     return None, None
 
 
-def candidates(pool, only):
+def changed_lines(since, name):
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", name],
+                          capture_output=True, text=True, check=True).stdout
+    if not diff and subprocess.run(["git", "cat-file", "-e", f"{since}:{name}"],
+                                   capture_output=True).returncode != 0:
+        diff = subprocess.run(["git", "diff", "-U0", "--no-index", "/dev/null", name],
+                              capture_output=True, text=True).stdout
+    lines = set()
+    for first, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        lines.update(range(int(first), int(first) + int(count or 1)))
+    return lines
+
+
+def candidates(pool, only, since):
     rows = []
     for path in sorted(Path("rtl").rglob("*.sv")):
         name = str(path)
@@ -70,7 +84,10 @@ def candidates(pool, only):
         unit, file_pool = unit_of(name)
         if unit is None or file_pool != pool or "pkg" in path.name or "table" in path.name:
             continue
+        keep = changed_lines(since, name) if since else None
         for number, text in enumerate(path.read_text().splitlines(), 1):
+            if keep is not None and number not in keep:
+                continue
             code = text.split("//")[0]
             if not code.strip() or SKIP.match(code):
                 continue
@@ -93,6 +110,8 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--only", nargs="*", default=[],
                         help="draw only from files whose path starts with one of these")
+    parser.add_argument("--since", default="",
+                        help="draw only from lines added or changed since this revision")
     args = parser.parse_args()
 
     table = Path(args.table)
@@ -108,7 +127,7 @@ def main():
 
     added = []
     for pool in ("control", "datapath"):
-        lines = [entry for entry in candidates(pool, args.only) if entry not in taken]
+        lines = [entry for entry in candidates(pool, args.only, args.since) if entry not in taken]
         drawn = subprocess.run(
             f"shuf -n {args.count // 2} --random-source=<(yes {args.seed}-{pool})",
             input="\n".join(lines), capture_output=True, text=True, check=True,
