@@ -62,15 +62,35 @@ extern "C" {
  * quadrant and side override REGION of the file when at least 0. After
  * this call the model is in reset and the APB list holds the writes that
  * program the file (see l1c_model_apb_get). Scenes: pileup, jet, egamma,
- * tau, plateau, saturated, links, readout, reconfig, dense, sums, ties. */
+ * tau, plateau, saturated, links, readout, reconfig, dense, sums, ties, oot. */
 int l1c_model_init(const char *cfg_path, const char *scene, long long seed,
                    int eta, int phi, int et, int quadrant, int side);
 
-/* Fills word 9 of lanes 16 to 23, which would carry row 26, with a non-zero
- * pattern in every crossing made after this call, when on is 1. The header
- * CRC covers the pattern, and the towers of row 26 still read as zero. Call
- * it after l1c_model_init. */
+/* Fills word 9 of lanes 16 to 23 and 26, which would carry row 26, with a
+ * non-zero pattern in every crossing made after this call, when on is 1. The
+ * header CRC covers the pattern, and the towers and timing bits of row 26
+ * still read as zero. Call it after l1c_model_init. */
 void l1c_model_fill_row26(int on);
+
+/* Knobs of the oot scene (+OOT_MEAN, +REJECT): the mean of the out-of-time
+ * deposits in percent of the in-time pileup (default 100), and reject 1 to
+ * keep the rejection masks of the file or 0 to replace REJECT_ECAL and
+ * REJECT_HCAL by zero in the APB list and the model. Call it after
+ * l1c_model_init and before taking the APB list. Returns -1 for a mean
+ * outside 0 to 1000 or a reject other than 0 and 1. */
+int l1c_model_oot_knobs(int oot_mean, int reject);
+
+/* Out-of-time study of the oot scene over every crossing made so far, for
+ * cls 0 jets or 1 e/gamma and reject 0 (rejection off) or 1 (the rejection
+ * settings of the file): in-time objects above 20 GeV, those matched by an
+ * object within one tower, objects above 20 GeV that match none, and the mean
+ * ET of the matched objects above their in-time ET in GeV. Returns the count
+ * of crossings studied, 0 for other scenes. */
+int l1c_model_study(int cls, int reject, int *truth, int *matched, int *extra,
+                    double *mean_excess);
+
+/* Prints the study table of l1c_model_study on stdout. */
+void l1c_model_study_print(void);
 
 /* Replaces the APB list with the banked writes of another file followed by
  * the BANK_SWITCH request. Use it for the second set of the reconfig
@@ -149,9 +169,9 @@ void l1c_model_advance(long long edge);
  * asking for its lane words. */
 void l1c_model_make_crossing(long long seq, int crossing_number);
 
-/* Word 0 to 9 of the healthy frame of lane 0 to 23 for crossing seq. The
- * header carries the CRC of the same lane's payload of crossing seq - 1,
- * or 0 for the first crossing made. */
+/* Word 0 to 9 of the healthy frame of lane 0 to 26 for crossing seq. Lanes
+ * 24 to 26 carry the timing bits. The header carries the CRC of the same
+ * lane's payload of crossing seq - 1, or 0 for the first crossing made. */
 long long l1c_model_lane_word(long long seq, int lane, int word);
 
 /* Reports what the PHY did to one frame of a lane. header_edge is the edge
@@ -188,6 +208,11 @@ long long l1c_model_frame_word(int lane, int word);
 /* Number of expected frames whose header edge is at or before edge and
  * that have not been fetched, for the end-of-run and watchdog checks. */
 int l1c_model_frames_due(long long edge);
+
+/* Timing counts of the frame just fetched, as record words 22 and 23 carry
+ * them. Returns 0 when no frame was fetched. */
+int l1c_model_frame_timing(int *flagged_ecal, int *flagged_hcal, int *rejected_ecal,
+                           int *rejected_hcal);
 
 /* ET residuals for the frame just fetched. cls 0 jets, 1 e/gamma, index 0
  * to 11 as in the frame. Returns 1 when the slot holds an object, with its
@@ -317,7 +342,8 @@ void l1c_model_rate_write(long long edge, int addr, int data, int strb);
 
 /* Predicts a read of a rate register whose setup phase is sampled at edge. Returns 1 with *data
  * for RATE_INTERVAL, the thresholds, RATE_STATUS, RATE_JET, RATE_EGAMMA, RATE_TAU, RATE_L1A and
- * RATE_EVENTS, and 0 for RATE_DROPPED and RATE_BUSY, which the testbench follows. Every decoded
+ * RATE_EVENTS, RATE_REJECT_ECAL and RATE_REJECT_HCAL, and 0 for RATE_DROPPED and RATE_BUSY,
+ * which the testbench follows. Rejected deposits count with their frame. Every decoded
  * BC0 ends an orbit, frames count at the edge at which their word 9 is sent, accepts at their
  * strobe and events at the edge at which their last beat is taken, and the results change at
  * the fourth edge after the closing edge. */
@@ -326,7 +352,7 @@ int l1c_model_rate_read(long long edge, int addr, int *data);
 /* Counters and fast-command code */
 
 /* Model value of a counter register (0x0060 to 0x0080 and the lane
- * counters at 0x0100 to 0x027C) as of the inputs reported so far, or -1
+ * counters of lanes 0 to 26 at 0x0100 to 0x02AC) as of the inputs reported so far, or -1
  * when the model does not predict it. Every counter is 16 bits and holds
  * at 0xFFFF. Ask for it right after l1c_model_apb_read at the setup edge
  * of the read. */

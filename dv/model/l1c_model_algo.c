@@ -97,6 +97,10 @@ void l1c_params_from_bank(const uint32_t *bank, l1c_params *params) {
       params->cal[0][c][w] = bank[0x80 + 4 * c + w];
       params->cal[1][c][w] = bank[0x100 + 4 * c + w];
     }
+  params->reject_mask[0] = bank[12];
+  params->reject_mask[1] = bank[13];
+  params->ceiling[0] = bank[14] & 0xFF;
+  params->ceiling[1] = (bank[14] >> 8) & 0xFF;
 }
 
 /* Calibration */
@@ -250,6 +254,16 @@ uint32_t l1c_object_word(const l1c_object *object) {
 
 void l1c_evaluate(const l1c_params *params, int quadrant, int side,
                   const uint16_t raw[L1C_ROWS][L1C_COLS], l1c_result *result) {
+  l1c_evaluate_timing(params, quadrant, side, raw, NULL, result);
+}
+
+static int is_core(int r, int c) {
+  return r >= L1C_CORE_ROW0 && r < L1C_CORE_ROW0 + L1C_CORE_ROWS && c >= L1C_CORE_COL0;
+}
+
+void l1c_evaluate_timing(const l1c_params *params, int quadrant, int side,
+                         const uint16_t raw[L1C_ROWS][L1C_COLS],
+                         const uint8_t timing[L1C_ROWS][L1C_COLS], l1c_result *result) {
   static work_state w;
   memset(&w, 0, sizeof(w));
   memset(result, 0, sizeof(*result));
@@ -259,13 +273,31 @@ void l1c_evaluate(const l1c_params *params, int quadrant, int side,
   /* Calibrate towers */
   for (int r = 0; r < L1C_ROWS; r++)
     for (int c = 0; c < L1C_COLS; c++) {
-      int sat_e, sat_h;
-      w.e[r][c] = calibrate(params->cal[0][c], raw[r][c] & 0xFF, &sat_e);
-      w.h[r][c] = calibrate(params->cal[1][c], raw[r][c] >> 8, &sat_h);
+      int sat[2], value[2];
+      double e_double = calibrate_double(params->cal[0][c], raw[r][c] & 0xFF);
+      for (int kind = 0; kind < 2; kind++) {
+        int x = kind ? raw[r][c] >> 8 : raw[r][c] & 0xFF;
+        value[kind] = calibrate(params->cal[kind][c], x, &sat[kind]);
+
+        /* Reject an out-of-time deposit, never a saturated one */
+        int flagged = timing && ((timing[r][c] >> kind) & 1);
+        int rejected = flagged && ((params->reject_mask[kind] >> c) & 1) &&
+                       x <= params->ceiling[kind] && !sat[kind];
+        if (rejected) {
+          value[kind] = 0;
+          if (!kind) e_double = 0;
+        }
+        if (is_core(r, c)) {
+          result->flagged[kind] += flagged;
+          result->rejected[kind] += rejected;
+        }
+      }
+      w.e[r][c] = value[0];
+      w.h[r][c] = value[1];
       w.t[r][c] = w.e[r][c] + w.h[r][c];
-      w.sat_e[r][c] = (uint8_t)sat_e;
-      w.sat_t[r][c] = (uint8_t)(sat_e | sat_h);
-      w.e_double[r][c] = calibrate_double(params->cal[0][c], raw[r][c] & 0xFF);
+      w.sat_e[r][c] = (uint8_t)sat[0];
+      w.sat_t[r][c] = (uint8_t)(sat[0] | sat[1]);
+      w.e_double[r][c] = e_double;
     }
 
   /* Estimate pileup per column */
@@ -282,6 +314,7 @@ void l1c_evaluate(const l1c_params *params, int quadrant, int side,
       w.rho[c] = (sum * reciprocal) >> 20;
       w.rho_double[c] = 4.0 * (double)sum / count;
     }
+    result->rho[c] = w.rho[c];
   }
 
   /* Find seeds and build candidates */

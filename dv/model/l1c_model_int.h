@@ -13,7 +13,11 @@
 #define L1C_CORE_ROWS 18
 #define L1C_CORE_COL0 4
 #define L1C_CORE_COLS 28
-#define L1C_LANES 24
+#define L1C_TOWER_LANES 24
+#define L1C_TIMING_LANES 3
+#define L1C_LANES 27
+#define L1C_LANE_BITS 0x7FFFFFFu
+#define L1C_LANE_MASK_RESET 0x07000000u
 #define L1C_FRAME_WORDS 10
 #define L1C_OUT_LANES 3
 #define L1C_MAX_OBJECTS 12
@@ -75,7 +79,13 @@ typedef struct {
   uint32_t et_mask, ht_mask;
   int jet_scale[L1C_CORE_COLS];
   uint32_t cal[2][L1C_COLS][4];
+  uint32_t reject_mask[2];
+  int ceiling[2];
 } l1c_params;
+
+/* Timing bits of a tower */
+#define L1C_TIMING_ECAL 1u
+#define L1C_TIMING_HCAL 2u
 
 /* Algorithm results */
 typedef struct {
@@ -98,12 +108,19 @@ typedef struct {
   int seed_row[3][L1C_MAX_SEEDS];
   int seed_col[3][L1C_MAX_SEEDS];
   int jet_slot_clash;
+  /* core deposits with a timing bit and those rejected, index 0 ECAL, 1 HCAL */
+  int flagged[2], rejected[2];
+  int64_t rho[L1C_COLS];
 } l1c_result;
 
 /* Algorithms */
 void l1c_params_from_bank(const uint32_t *bank, l1c_params *params);
 void l1c_evaluate(const l1c_params *params, int quadrant, int side,
                   const uint16_t raw[L1C_ROWS][L1C_COLS], l1c_result *result);
+void l1c_evaluate_timing(const l1c_params *params, int quadrant, int side,
+                         const uint16_t raw[L1C_ROWS][L1C_COLS],
+                         const uint8_t timing[L1C_ROWS][L1C_COLS], l1c_result *result);
+int l1c_lane_missing_bit(int lane);
 uint32_t l1c_object_word(const l1c_object *object);
 int l1c_sum_word(const char *name, int64_t value, int is_signed, int saturated, uint32_t *word);
 uint32_t l1c_crc32_bytes(const uint8_t *bytes, int count);
@@ -136,6 +153,7 @@ enum {
   L1C_SCENE_DENSE,
   L1C_SCENE_SUMS,
   L1C_SCENE_TIES,
+  L1C_SCENE_OOT,
   L1C_SCENE_COUNT
 };
 
@@ -144,18 +162,43 @@ typedef struct {
   uint64_t seed;
   int eta, phi, et_gev;
   int quadrant, side;
+  int oot_mean;
 } l1c_scene;
 
+#define L1C_OOT_MEAN_DEFAULT 100
+
 typedef uint16_t l1c_global_grid[L1C_GLOBAL_PHI][L1C_GLOBAL_ETA];
+typedef uint8_t l1c_timing_grid[L1C_GLOBAL_PHI][L1C_GLOBAL_ETA];
 
 int l1c_scene_by_name(const char *name);
 const char *l1c_scene_name(int scene);
 void l1c_scene_draw(const l1c_scene *scene, uint64_t seq,
                     l1c_global_grid grid);
+void l1c_scene_draw_timing(const l1c_scene *scene, uint64_t seq, l1c_global_grid grid,
+                           l1c_timing_grid timing, l1c_global_grid in_time);
 void l1c_chip_view(const l1c_global_grid grid, int quadrant, int side,
                    uint16_t raw[L1C_ROWS][L1C_COLS]);
+void l1c_chip_timing(const l1c_timing_grid timing, int quadrant, int side,
+                     uint8_t bits[L1C_ROWS][L1C_COLS]);
 int l1c_global_phi(int quadrant, int row);
 int l1c_global_eta(int side, int col);
 uint64_t l1c_splitmix64(uint64_t *state);
+
+/* Out-of-time study: objects above 20 GeV against the in-time truth, index 0 jets, 1 e/gamma,
+ * and in the outer index rejection off (0) and on (1) */
+#define L1C_STUDY_MIN_ET 40
+
+typedef struct {
+  long crossings;
+  long truth[2];
+  long matched[2][2], extra[2][2];
+  double excess[2][2];
+  long residual_objects[2][2], residual_within[2][2];
+  double residual_worst[2][2];
+} l1c_study;
+
+void l1c_study_crossing(l1c_study *study, const l1c_params *params, const l1c_scene *scene,
+                        uint64_t seq);
+void l1c_study_print(const l1c_study *study, FILE *out);
 
 #endif

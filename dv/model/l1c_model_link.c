@@ -42,7 +42,18 @@ static void cause_note(int c, int held, long long edge);
 #define RATE_COPY 4
 
 /* Rate results, in register order from RATE_JET */
-enum { RATE_JET, RATE_EGAMMA, RATE_TAU, RATE_L1A, RATE_EVENTS, RATE_DROPPED, RATE_BUSY, RATE_KINDS };
+enum {
+  RATE_JET,
+  RATE_EGAMMA,
+  RATE_TAU,
+  RATE_L1A,
+  RATE_EVENTS,
+  RATE_DROPPED,
+  RATE_BUSY,
+  RATE_REJECT_ECAL,
+  RATE_REJECT_HCAL,
+  RATE_KINDS
+};
 
 enum { HUNT, VERIFY, LOCKED };
 enum { NEXT_UNKNOWN, NEXT_GOOD, NEXT_BAD };
@@ -103,6 +114,8 @@ static struct {
   int initialized, in_run, fill_row26;
   l1c_scene scene;
   l1c_config file_config;
+  l1c_params study_params;
+  l1c_study study;
   int apb_count;
   int apb_addr[APB_LIST_MAX], apb_data[APB_LIST_MAX];
   crossing_entry store[STORE_SIZE];
@@ -234,18 +247,25 @@ static crossing_entry *store_get(long long seq) {
 
 void l1c_model_make_crossing(long long seq, int crossing_number) {
   static l1c_global_grid grid;
+  static l1c_timing_grid timing_grid;
   static uint16_t raw[L1C_ROWS][L1C_COLS];
+  static uint8_t timing[L1C_ROWS][L1C_COLS];
   crossing_entry *entry = &m.store[seq % STORE_SIZE];
-  l1c_scene_draw(&m.scene, (uint64_t)seq, grid);
+  l1c_scene_draw_timing(&m.scene, (uint64_t)seq, grid, timing_grid, NULL);
   l1c_chip_view(grid, m.scene.quadrant, m.scene.side, raw);
+  l1c_chip_timing(timing_grid, m.scene.quadrant, m.scene.side, timing);
+  if (m.scene.scene == L1C_SCENE_OOT) l1c_study_crossing(&m.study, &m.study_params, &m.scene, (uint64_t)seq);
   memset(entry, 0, sizeof(*entry));
   entry->seq = seq;
   entry->crossing = crossing_number & 0xFFF;
   for (int lane = 0; lane < L1C_LANES; lane++) {
     for (int g = 0; g < 9; g++) {
-      int row = 3 * g + lane / 8;
+      int timing_lane = lane >= L1C_TOWER_LANES;
+      int row = timing_lane ? 3 * g + lane - L1C_TOWER_LANES : 3 * g + lane / 8;
       uint64_t word = 0;
-      if (row < L1C_ROWS) {
+      if (row < L1C_ROWS && timing_lane) {
+        for (int c = 0; c < L1C_COLS; c++) word |= (uint64_t)(timing[row][c] & 3u) << (2 * c);
+      } else if (row < L1C_ROWS) {
         for (int i = 0; i < 4; i++) word |= (uint64_t)raw[row][4 * (lane % 8) + i] << (16 * i);
       } else if (m.fill_row26) {
         uint64_t state = m.scene.seed ^ (uint64_t)seq << 8 ^ (uint64_t)lane;
@@ -286,7 +306,7 @@ static void registers_reset(void) {
   m.lane_aligned = 0;
   m.count_l1a = m.count_dropped = m.count_nodata = m.count_refused = m.count_alignment = 0;
   m.count_fc_single = m.count_fc_double = m.count_fc_phase = m.count_bc0 = 0;
-  m.align_mask = m.global[L1C_G_LANE_MASK] & 0xFFFFFFu;
+  m.align_mask = m.global[L1C_G_LANE_MASK] & L1C_LANE_BITS;
   m.align_timeout = (int)(m.global[L1C_G_LOCK] >> 16);
   m.read_mask = m.align_mask;
   m.mask_due_edge = -1;
@@ -426,7 +446,7 @@ static void start_alignment(long long edge) {
 }
 
 static void finish_alignment(long long edge) {
-  uint32_t unmasked = ~m.align_mask & 0xFFFFFFu;
+  uint32_t unmasked = ~m.align_mask & L1C_LANE_BITS;
   uint32_t locked = 0;
   for (int l = 0; l < L1C_LANES; l++)
     if (m.lane[l].state == LOCKED) locked |= 1u << l;
@@ -463,7 +483,7 @@ static void finish_alignment(long long edge) {
 }
 
 static void alignment_step(long long edge, uint32_t zero_lanes) {
-  uint32_t unmasked = ~m.align_mask & 0xFFFFFFu;
+  uint32_t unmasked = ~m.align_mask & L1C_LANE_BITS;
   zero_lanes &= unmasked;
   if (m.align_state == ALIGN_WAIT_LOCK) {
     int all_locked = 1;
@@ -625,10 +645,17 @@ static const lane_record *find_on_time(const lane_state *lane, int crossing, lon
   return best;
 }
 
+/* Link quality bit of a lane's missing flag, its CRC error flag is the next bit up */
+int l1c_lane_missing_bit(int lane) {
+  return lane < L1C_TOWER_LANES ? 2 * lane : 2 * L1C_TOWER_LANES + 3 + 2 * (lane - L1C_TOWER_LANES);
+}
+
 static void evaluate_slot(slot_entry *slot) {
   static uint16_t raw[L1C_ROWS][L1C_COLS];
+  static uint8_t timing[L1C_ROWS][L1C_COLS];
   static l1c_result result;
   memset(raw, 0, sizeof(raw));
+  memset(timing, 0, sizeof(timing));
   uint64_t status = 0;
 
   if (slot->epoch_first) {
@@ -640,8 +667,9 @@ static void evaluate_slot(slot_entry *slot) {
   for (int l = 0; l < L1C_LANES; l++) {
     lane_state *lane = &m.lane[l];
     int masked = (slot->mask >> l) & 1;
+    int missing_bit = l1c_lane_missing_bit(l);
     if (!slot->aligned || masked) {
-      status |= 1ull << (2 * l);
+      status |= 1ull << missing_bit;
       lane->missing_run = 0;
       continue;
     }
@@ -649,7 +677,7 @@ static void evaluate_slot(slot_entry *slot) {
     const crossing_entry *entry = record ? store_get(record->frame.seq) : NULL;
     if (!record || !entry) {
       if (record) fprintf(stderr, "l1c_model: crossing %lld left the scene store\n", record->frame.seq);
-      status |= 1ull << (2 * l);
+      status |= 1ull << missing_bit;
       lane->count_late = saturating_increment(lane->count_late);
       if (++lane->missing_run >= 16) m.realign_needed = 1;
       continue;
@@ -670,10 +698,16 @@ static void evaluate_slot(slot_entry *slot) {
       crc_error = !next || next->header_crc[l] != l1c_crc32_words(words, 9);
     }
     if (crc_error) {
-      status |= 2ull << (2 * l);
+      status |= 2ull << missing_bit;
       lane->count_crc = saturating_increment(lane->count_crc);
     }
     for (int g = 0; g < 9; g++) {
+      if (l >= L1C_TOWER_LANES) {
+        int row = 3 * g + l - L1C_TOWER_LANES;
+        if (row >= L1C_ROWS) continue;
+        for (int c = 0; c < L1C_COLS; c++) timing[row][c] = (uint8_t)((words[g] >> (2 * c)) & 3u);
+        continue;
+      }
       int row = 3 * g + l / 8;
       if (row >= L1C_ROWS) continue;
       for (int i = 0; i < 4; i++) raw[row][4 * (l % 8) + i] = (uint16_t)(words[g] >> (16 * i));
@@ -687,7 +721,7 @@ static void evaluate_slot(slot_entry *slot) {
   if (slot->aligned) {
     l1c_params params;
     l1c_params_from_bank(m.bank[slot->bank], &params);
-    l1c_evaluate(&params, slot->quadrant, slot->side, raw, &result);
+    l1c_evaluate_timing(&params, slot->quadrant, slot->side, raw, timing, &result);
   }
 
   /* Build the output frames */
@@ -718,6 +752,8 @@ static void evaluate_slot(slot_entry *slot) {
   slot->record[19] = slot->words[0][8];
   slot->record[20] = slot->words[0][9];
   slot->record[21] = (uint64_t)(slot->crossing & 0xFFF) | (uint64_t)(slot->serial & 0xFFFF) << 16;
+  slot->record[22] = (uint64_t)result.flagged[0] | (uint64_t)result.flagged[1] << 32;
+  slot->record[23] = (uint64_t)result.rejected[0] | (uint64_t)result.rejected[1] << 32;
 
   /* Keep the residuals */
   for (int cls = 0; cls < 2; cls++)
@@ -809,7 +845,7 @@ static void step(long long edge) {
   /* The alignment takes LANE_MASK and the lock timeout after a write whose pready_o is at this
    * edge, which the testbench reports as due before the lane words of the edge */
   if (m.due_edge == edge && m.due_addr == 0x001C)
-    m.align_mask = ((m.global[L1C_G_LANE_MASK] & ~m.due_bytes) | m.due_value) & 0xFFFFFFu;
+    m.align_mask = ((m.global[L1C_G_LANE_MASK] & ~m.due_bytes) | m.due_value) & L1C_LANE_BITS;
   if (m.due_edge == edge && m.due_addr == 0x0020 && (m.due_bytes & 0xFFFF0000u))
     m.align_timeout = (int)((((m.global[L1C_G_LOCK] & ~m.due_bytes) | m.due_value) & l1c_reg_mask(0x0020)) >> 16);
 
@@ -876,6 +912,8 @@ int l1c_model_init(const char *cfg_path, const char *scene, long long seed, int 
   m.scene.et_gev = et;
   m.scene.quadrant = (int)(m.file_config.global[L1C_G_REGION] & 3u);
   m.scene.side = (int)((m.file_config.global[L1C_G_REGION] >> 2) & 1u);
+  m.scene.oot_mean = L1C_OOT_MEAN_DEFAULT;
+  l1c_params_from_bank(m.file_config.bank, &m.study_params);
   if (eta >= L1C_CORE_COLS || phi >= L1C_CORE_ROWS) {
     fprintf(stderr, "l1c_model: object position eta %d phi %d outside the core\n", eta, phi);
     return -1;
@@ -887,6 +925,37 @@ int l1c_model_init(const char *cfg_path, const char *scene, long long seed, int 
 }
 
 void l1c_model_fill_row26(int on) { m.fill_row26 = on != 0; }
+
+int l1c_model_oot_knobs(int oot_mean, int reject) {
+  if (oot_mean < 0 || oot_mean > 1000 || (reject != 0 && reject != 1)) {
+    fprintf(stderr, "l1c_model: out-of-time mean %d%% or reject %d out of range\n", oot_mean, reject);
+    return -1;
+  }
+  m.scene.oot_mean = oot_mean;
+
+  /* Clear the rejection masks of the file, so the block and the model run without rejection */
+  if (!reject) {
+    m.file_config.bank[(0x1030 - L1C_BANK_BASE) / 4] = 0;
+    m.file_config.bank[(0x1034 - L1C_BANK_BASE) / 4] = 0;
+    m.apb_count = l1c_config_writes(&m.file_config, 0, m.apb_addr, m.apb_data, APB_LIST_MAX);
+  }
+  return 0;
+}
+
+int l1c_model_study(int cls, int reject, int *truth, int *matched, int *extra, double *mean_excess) {
+  if (cls < 0 || cls > 1 || reject < 0 || reject > 1) return -1;
+  long count = m.study.matched[reject][cls];
+  *truth = (int)m.study.truth[cls];
+  *matched = (int)count;
+  *extra = (int)m.study.extra[reject][cls];
+  *mean_excess = count ? 0.5 * m.study.excess[reject][cls] / (double)count : 0.0;
+  return (int)m.study.crossings;
+}
+
+void l1c_model_study_print(void) {
+  l1c_study_print(&m.study, stdout);
+  fflush(stdout);
+}
 
 int l1c_model_load_banked(const char *cfg_path) {
   l1c_config config;
@@ -983,7 +1052,7 @@ int l1c_model_apb_write(long long edge, int addr, int data, int strb) {
 
   /* The alignment takes LANE_MASK and the lock timeout after the writes of its edge */
   simulate_to(edge);
-  if (a == 0x001C) m.align_mask = ((m.global[L1C_G_LANE_MASK] & ~bytes) | value) & 0xFFFFFFu;
+  if (a == 0x001C) m.align_mask = ((m.global[L1C_G_LANE_MASK] & ~bytes) | value) & L1C_LANE_BITS;
   if (a == 0x0020 && (bytes & 0xFFFF0000u))
     m.align_timeout = (int)((((m.global[L1C_G_LOCK] & ~bytes) | value) & l1c_reg_mask(a)) >> 16);
 
@@ -1048,7 +1117,7 @@ int l1c_model_apb_write(long long edge, int addr, int data, int strb) {
       if (a == 0x001C) {
         if (m.mask_due_edge >= 0) m.read_mask = m.mask_due_value;
         m.mask_due_edge = edge;
-        m.mask_due_value = merged & 0xFFFFFFu;
+        m.mask_due_value = merged & L1C_LANE_BITS;
       }
       return 0;
     }
@@ -1323,6 +1392,16 @@ int l1c_model_frames_due(long long edge) {
   return due;
 }
 
+int l1c_model_frame_timing(int *flagged_ecal, int *flagged_hcal, int *rejected_ecal,
+                           int *rejected_hcal) {
+  if (!m.fetched) return 0;
+  *flagged_ecal = (int)(m.fetched->record[22] & 0x1FF);
+  *flagged_hcal = (int)((m.fetched->record[22] >> 32) & 0x1FF);
+  *rejected_ecal = (int)(m.fetched->record[23] & 0x1FF);
+  *rejected_hcal = (int)((m.fetched->record[23] >> 32) & 0x1FF);
+  return 1;
+}
+
 int l1c_model_frame_residual(int cls, int index, double *fixed_et, double *double_et) {
   if (!m.fetched || cls < 0 || cls > 1 || index < 0 || index >= L1C_MAX_OBJECTS) return 0;
   if (!m.fetched->residual_valid[cls][index]) return 0;
@@ -1533,7 +1612,8 @@ static void build_event(const accept_entry *a, int no_data) {
       no_data = 1;
       break;
     }
-    if (records[i]->record[20] & 0xAAAAAAAAAAAAull) crc_flag = 1;
+    for (int l = 0; l < L1C_LANES; l++)
+      if ((records[i]->record[20] >> (l1c_lane_missing_bit(l) + 1)) & 1) crc_flag = 1;
   }
   if (no_data) m.count_nodata = saturating_increment(m.count_nodata);
   memset(m.event_words, 0, sizeof(m.event_words));
@@ -1736,6 +1816,8 @@ static void rate_frames(long long edge) {
       int threshold = m.rate_threshold[c] > 0 ? m.rate_threshold[c] : 1;
       if ((int)(slot->words[c][1] & 0xFFF) >= threshold) m.rate_count[RATE_JET + c]++;
     }
+    m.rate_count[RATE_REJECT_ECAL] += slot->record[23] & 0x1FF;
+    m.rate_count[RATE_REJECT_HCAL] += (slot->record[23] >> 32) & 0x1FF;
     m.rate_counted_serial++;
   }
 }
@@ -1795,7 +1877,7 @@ int l1c_model_rate_read(long long edge, int addr, int *data) {
   if (a == 0x0900) *data = (int)m.rate_interval_reg;
   else if (a >= 0x0904 && a <= 0x090C) *data = (int)m.rate_threshold_reg[(a - 0x0904) / 4];
   else if (a == 0x0910) *data = (int)m.rate_status;
-  else if (a >= 0x0920 && a <= 0x0930 && !((a - 0x0920) & 3)) {
+  else if ((a >= 0x0920 && a <= 0x0930) || a == 0x093C || a == 0x0940) {
     uint64_t value = m.rate_result[(a - 0x0920) / 4];
     *data = (int)(uint32_t)(value > 0xFFFFFFFFull ? 0xFFFFFFFFull : value);
   } else {

@@ -8,6 +8,10 @@
 
 static int failures;
 
+/* Link quality bits of the timing lanes when masked, as after reset */
+#define TIMING_MISSING (1ull << 51 | 1ull << 53 | 1ull << 55)
+#define ALL_MISSING (0x555555555555ull | TIMING_MISSING)
+
 static void check(int condition, const char *what) {
   printf("  %-64s %s\n", what, condition ? "ok" : "FAIL");
   if (!condition) failures++;
@@ -39,24 +43,51 @@ static void dump_result(long long seq, const l1c_result *r) {
   print_sum(" MEx", r->sum_word[2], 1);
   print_sum(" MEy", r->sum_word[3], 1);
   printf("   (0.5 GeV units)\n");
+  printf("  timing  flagged ECAL %d HCAL %d, rejected ECAL %d HCAL %d\n", r->flagged[0], r->flagged[1],
+         r->rejected[0], r->rejected[1]);
 }
 
-static int run_dump(const char *cfg, const l1c_scene *scene, int count) {
+static int load_run_params(const char *cfg, int reject, l1c_params *params) {
   l1c_config config;
-  if (l1c_config_load(cfg, &config)) return 1;
+  if (l1c_config_load(cfg, &config)) return -1;
+  l1c_params_from_bank(config.bank, params);
+  if (!reject) params->reject_mask[0] = params->reject_mask[1] = 0;
+  return 0;
+}
+
+static int run_dump(const char *cfg, const l1c_scene *scene, int count, int reject) {
   l1c_params params;
-  l1c_params_from_bank(config.bank, &params);
+  if (load_run_params(cfg, reject, &params)) return 1;
   static l1c_global_grid grid;
+  static l1c_timing_grid timing_grid;
   static uint16_t raw[L1C_ROWS][L1C_COLS];
+  static uint8_t timing[L1C_ROWS][L1C_COLS];
   static l1c_result result;
   printf("scene %s seed %llu quadrant %d side %d config %s\n", l1c_scene_name(scene->scene),
          (unsigned long long)scene->seed, scene->quadrant, scene->side, cfg);
   for (int seq = 0; seq < count; seq++) {
-    l1c_scene_draw(scene, (uint64_t)seq, grid);
+    l1c_scene_draw_timing(scene, (uint64_t)seq, grid, timing_grid, NULL);
     l1c_chip_view(grid, scene->quadrant, scene->side, raw);
-    l1c_evaluate(&params, scene->quadrant, scene->side, raw, &result);
+    l1c_chip_timing(timing_grid, scene->quadrant, scene->side, timing);
+    l1c_evaluate_timing(&params, scene->quadrant, scene->side, raw, timing, &result);
     dump_result(seq, &result);
   }
+  return 0;
+}
+
+static int run_study(const char *cfg, const l1c_scene *scene, int count) {
+  l1c_params params;
+  if (load_run_params(cfg, 1, &params)) return 1;
+  static l1c_study study;
+  memset(&study, 0, sizeof(study));
+  printf("scene %s seed %llu quadrant %d side %d config %s out-of-time mean %d%%\n",
+         l1c_scene_name(scene->scene), (unsigned long long)scene->seed, scene->quadrant, scene->side,
+         cfg, scene->oot_mean);
+  for (int seq = 0; seq < count; seq++) {
+    l1c_study_crossing(&study, &params, scene, (uint64_t)seq);
+    if ((seq + 1) % 5000 == 0) printf("  %d crossings\n", seq + 1);
+  }
+  l1c_study_print(&study, stdout);
   return 0;
 }
 
@@ -177,7 +208,7 @@ static void test_saturated(const char *cfg) {
   static l1c_global_grid grid;
   static seed_list lists[3];
   static l1c_result chip;
-  l1c_scene scene = {L1C_SCENE_SATURATED, 1, -1, -1, -1, 0, 0};
+  l1c_scene scene = {L1C_SCENE_SATURATED, 1, -1, -1, -1, 0, 0, 0};
   l1c_scene_draw(&scene, 0, grid);
   chip_seeds(&params, grid, lists, &chip);
   const char *names[3] = {"jet", "e/gamma", "tau"};
@@ -225,7 +256,7 @@ static void test_plateaus(const char *cfg) {
   int all_global = 1, all_single = 1, all_apart = 1;
   for (int r = 0; r < 5; r++)
     for (int variant = 0; variant < 8; variant++) {
-      l1c_scene scene = {L1C_SCENE_PLATEAU, 1, -1, -1, -1, regions[r][0], regions[r][1]};
+      l1c_scene scene = {L1C_SCENE_PLATEAU, 1, -1, -1, -1, regions[r][0], regions[r][1], 0};
       l1c_scene_draw(&scene, (uint64_t)variant, grid);
       chip_seeds(&params, grid, lists, NULL);
       if (!seeds_match_global(&params, grid, lists)) all_global = 0;
@@ -262,7 +293,7 @@ static void test_ties(const char *cfg) {
   static l1c_result result;
   int all_global = 1, all_apart = 1, dropped = 0, kept = 0;
   for (int seq = 0; seq < 64; seq++) {
-    l1c_scene scene = {L1C_SCENE_TIES, 5, -1, -1, -1, 0, 0};
+    l1c_scene scene = {L1C_SCENE_TIES, 5, -1, -1, -1, 0, 0, 0};
     l1c_scene_draw(&scene, (uint64_t)seq, grid);
     chip_seeds(&params, grid, lists, NULL);
     if (!seeds_match_global(&params, grid, lists)) all_global = 0;
@@ -317,7 +348,7 @@ static void test_residuals(const char *cfg) {
   static l1c_global_grid grid;
   static uint16_t raw[L1C_ROWS][L1C_COLS];
   static l1c_result result;
-  l1c_scene scene = {L1C_SCENE_PILEUP, 11, -1, -1, -1, 1, 1};
+  l1c_scene scene = {L1C_SCENE_PILEUP, 11, -1, -1, -1, 1, 1, 0};
   long objects[2] = {0, 0}, within[2] = {0, 0};
   double worst[2] = {0, 0};
   int clashes = 0, close_jets = 0;
@@ -374,7 +405,7 @@ static int start_model(const char *cfg, const char *scene, long long seed, int q
 
 /* Pipeline test through the DPI functions with ideal and damaged lanes */
 typedef struct {
-  int skew[L1C_LANES];
+  int skew[L1C_TOWER_LANES];
   int drop_lane, drop_from, drop_to;
   int flip_lane, flip_seq;
   int cut_lane, cut_seq;
@@ -393,7 +424,7 @@ static void test_pipeline(const char *cfg) {
   lane_plan plan;
   memset(&plan, 0, sizeof(plan));
   uint64_t state = 99;
-  for (int l = 0; l < L1C_LANES; l++) plan.skew[l] = (int)(l1c_splitmix64(&state) % 17);
+  for (int l = 0; l < L1C_TOWER_LANES; l++) plan.skew[l] = (int)(l1c_splitmix64(&state) % 17);
   plan.skew[5] = 0;
   plan.skew[9] = 16;
   plan.drop_lane = 7;
@@ -412,7 +443,7 @@ static void test_pipeline(const char *cfg) {
   static uint16_t raw[L1C_ROWS][L1C_COLS];
   static l1c_global_grid grid;
   static l1c_result expected;
-  l1c_scene scene = {L1C_SCENE_PILEUP, 7, -1, -1, -1, 2, 0};
+  l1c_scene scene = {L1C_SCENE_PILEUP, 7, -1, -1, -1, 2, 0, 0};
   int frames = 0, aligned_frames = 0, edge_errors = 0, content_errors = 0, status_errors = 0;
   int last_crossing = -1, order_errors = 0, bank_one = 0;
   long long made = -1;
@@ -429,7 +460,7 @@ static void test_pipeline(const char *cfg) {
         l1c_model_make_crossing(s, (int)((s + start) % orbit));
         made = s;
       }
-      for (int l = 0; l < L1C_LANES; l++) {
+      for (int l = 0; l < L1C_TOWER_LANES; l++) {
         if (base + 10 * s + plan.skew[l] != edge) continue;
         if (l == plan.drop_lane && s >= plan.drop_from && s <= plan.drop_to) continue;
         int mask = 0x3FF, flip_word = -1, flip_bit = -1;
@@ -475,12 +506,12 @@ static void test_pipeline(const char *cfg) {
       long long s = ((crossing - start) % orbit + orbit) % orbit;
       while (s + orbit < crossings && base + 10 * (s + orbit) < frame_edge - 60) s += orbit;
       int latest = 0;
-      for (int l = 0; l < L1C_LANES; l++)
+      for (int l = 0; l < L1C_TOWER_LANES; l++)
         if (plan.skew[l] > latest) latest = plan.skew[l];
       if (frame_edge != base + 10 * s + latest + 41) edge_errors++;
 
       /* Expected link status */
-      uint64_t expected_status = 1ull << 48 | (status & (1ull << 50));
+      uint64_t expected_status = 1ull << 48 | TIMING_MISSING | (status & (1ull << 50));
       int damaged = 0;
       if (s >= plan.drop_from && s <= plan.drop_to + relock) {
         expected_status |= 1ull << (2 * plan.drop_lane);
@@ -579,7 +610,7 @@ static void send_crossing(long long edge, long long base, int crossings, int sta
     *made = seq;
     l1c_model_make_crossing(seq, (int)((seq + start) % orbit));
   }
-  for (int l = 0; l < L1C_LANES; l++)
+  for (int l = 0; l < L1C_TOWER_LANES; l++)
     l1c_model_lane_frame(seq, l, edge, 0x3FF, 1, (int)((seq + start) % orbit), -1, -1);
 }
 
@@ -597,9 +628,9 @@ static void test_alignment(const char *cfg) {
   const reg_write setup[] = {{0x0014, orbit}, {0x0028, latency}, {0x002C, 0x13}, {0x0008, 1}};
   int apb_errors = start_model(cfg, "readout", 3, 1, 1, r0, setup, 4);
   if (apb_errors < 0) return;
-  int skew[L1C_LANES];
+  int skew[L1C_TOWER_LANES];
   uint64_t state = 5;
-  for (int l = 0; l < L1C_LANES; l++) skew[l] = (int)(l1c_splitmix64(&state) % 13);
+  for (int l = 0; l < L1C_TOWER_LANES; l++) skew[l] = (int)(l1c_splitmix64(&state) % 13);
   skew[9] = 12;
   skew[2] = 0;
   int refused_write = l1c_model_apb_write(r0 + 14, 0x0014, 100, 0xF);
@@ -621,7 +652,7 @@ static void test_alignment(const char *cfg) {
   for (int s = (int)((resync_edge - base) / 10); s < crossings && resync_w0 < 0; s++) {
     if ((s + start) % orbit) continue;
     long long first = -1;
-    for (int l = 0; l < L1C_LANES; l++) {
+    for (int l = 0; l < L1C_TOWER_LANES; l++) {
       long long arrival = base + 10LL * s + skew[l] + (s >= shift_seq ? 3 : 0);
       if (first < 0 || arrival < first) first = arrival;
     }
@@ -636,7 +667,7 @@ static void test_alignment(const char *cfg) {
         made++;
         l1c_model_make_crossing(made, (int)((made + start) % orbit));
       }
-      for (int l = 0; l < L1C_LANES; l++)
+      for (int l = 0; l < L1C_TOWER_LANES; l++)
         if (base + 10 * s + skew[l] + (s >= shift_seq ? 3 : 0) == edge)
           l1c_model_lane_frame(s, l, edge, 0x3FF, 1, (int)((s + start) % orbit), -1, -1);
     }
@@ -685,7 +716,7 @@ static void test_alignment(const char *cfg) {
     /* Sample the late counts around the realignment */
     if (edge == resync_edge + 20 || edge == resync_w0 + 24) {
       int late = 0;
-      for (int l = 0; l < L1C_LANES; l++) late += l1c_model_counter(0x010C + 16 * l);
+      for (int l = 0; l < L1C_TOWER_LANES; l++) late += l1c_model_counter(0x010C + 16 * l);
       if (edge == resync_edge + 20) late_before = late;
       else late_after = late;
     }
@@ -758,7 +789,7 @@ static void test_alignment(const char *cfg) {
     /* Realignment after the resync */
     long long beat = f->edge - 37;
     if (beat >= resync_start + 4 && beat < realigned_beat) {
-      int empty = (status & ~(3ull << 49)) == 0x555555555555ull;
+      int empty = (status & ~(3ull << 49)) == ALL_MISSING;
       for (int lane = 0; lane < 3; lane++)
         for (int w = 1; w <= 8; w++)
           if (f->words[lane][w]) empty = 0;
@@ -774,7 +805,7 @@ static void test_alignment(const char *cfg) {
 
     if (!((status >> 48) & 1)) {
       if (first_aligned < 0 && (f->edge != r0 + 47 + 10LL * i || f->crossing != i % 3564 ||
-          (status & ~(1ull << 50)) != 0x555555555555ull || f->words[0][1] || f->words[0][7]))
+          (status & ~(1ull << 50)) != ALL_MISSING || f->words[0][1] || f->words[0][7]))
         pre_good = 0;
     } else if (first_aligned < 0) {
       first_aligned = i;
@@ -842,7 +873,7 @@ static void test_cancel_case(const char *cfg, int mode) {
     if ((edge - base) % 10 == 0) {
       long long seq = (edge - base) / 10;
       for (; made <= seq; made++) l1c_model_make_crossing(made, (made + start) % orbit);
-      for (int l = 0; l < L1C_LANES; l++)
+      for (int l = 0; l < L1C_TOWER_LANES; l++)
         l1c_model_lane_frame(seq, l, edge, 0x3FF, 1, (int)((seq + start) % orbit), -1, -1);
     }
     if (edge == cancel_edge && mode != CANCEL_BEFORE_BEAT) l1c_model_resync(edge);
@@ -1277,7 +1308,7 @@ static void test_counters(const char *cfg) {
   const long long r0 = 100, base = 200;
 
   /* Keep the block unaligned so that only lane 0 counts */
-  int errors = start_model(cfg, "links", 1, 0, 0, r0, &(reg_write){0x001C, 0xFFFFFF}, 1);
+  int errors = start_model(cfg, "links", 1, 0, 0, r0, &(reg_write){0x001C, 0x7FFFFFF}, 1);
   if (errors < 0) return;
 
   /* Refused accepts */
@@ -1334,7 +1365,7 @@ static void test_lock_wait_case(const char *cfg, int after_end) {
     if ((edge - base) % 10 == 0 && edge >= base) {
       long long seq = (edge - base) / 10;
       for (; made < seq; made++) l1c_model_make_crossing(made + 1, (int)((made + 1 + start) % orbit));
-      for (int l = 0; l < L1C_LANES; l++)
+      for (int l = 0; l < L1C_TOWER_LANES; l++)
         if (l != 5 || edge < realign - 100)
           l1c_model_lane_frame(seq, l, edge, 0x3FF, 1, (int)((seq + start) % orbit), -1, -1);
     }
@@ -1423,14 +1454,16 @@ static void usage(void) {
   fprintf(stderr,
           "usage: l1c_model --scene NAME --config FILE --dump [--seed N] [--n N]\n"
           "                 [--eta E --phi P --et GEV] [--quadrant Q --side S]\n"
-          "       l1c_model --config FILE --apb\n"
+          "       l1c_model --scene oot --config FILE --study [--n N] [--seed N] [--oot-mean PERCENT]\n"
+          "       l1c_model --config FILE --apb [--reject 0|1]\n"
           "       l1c_model --selftest [--config FILE]\n");
 }
 
 int main(int argc, char **argv) {
   const char *cfg = "cfg/default.cfg", *scene_name = "pileup";
   long long seed = 1;
-  int count = 4, dump = 0, selftest = 0, apb = 0;
+  int count = 4, dump = 0, selftest = 0, apb = 0, study = 0;
+  int oot_mean = L1C_OOT_MEAN_DEFAULT, reject = 1;
   int eta = -1, phi = -1, et = -1, quadrant = -1, side = -1;
   for (int i = 1; i < argc; i++) {
     const char *arg = argv[i];
@@ -1438,6 +1471,9 @@ int main(int argc, char **argv) {
     if (!strcmp(arg, "--dump")) dump = 1;
     else if (!strcmp(arg, "--selftest")) selftest = 1;
     else if (!strcmp(arg, "--apb")) apb = 1;
+    else if (!strcmp(arg, "--study")) study = 1;
+    else if (value && !strcmp(arg, "--oot-mean")) oot_mean = atoi(argv[++i]);
+    else if (value && !strcmp(arg, "--reject")) reject = atoi(argv[++i]);
     else if (value && !strcmp(arg, "--scene")) scene_name = argv[++i];
     else if (value && !strcmp(arg, "--config")) cfg = argv[++i];
     else if (value && !strcmp(arg, "--seed")) seed = strtoll(argv[++i], NULL, 0);
@@ -1478,6 +1514,7 @@ int main(int argc, char **argv) {
   }
 
   if (l1c_model_init(cfg, scene_name, seed, eta, phi, et, quadrant, side)) return 2;
+  if (l1c_model_oot_knobs(oot_mean, reject)) return 2;
   if (apb) {
     for (int i = 0; i < l1c_model_apb_count(); i++) {
       int addr, data;
@@ -1486,7 +1523,7 @@ int main(int argc, char **argv) {
     }
     return 0;
   }
-  if (!dump) {
+  if (!dump && !study) {
     usage();
     return 2;
   }
@@ -1494,6 +1531,7 @@ int main(int argc, char **argv) {
   l1c_config_load(cfg, &config);
   l1c_scene scene = {l1c_scene_by_name(scene_name), (uint64_t)seed, eta, phi, et,
                      quadrant >= 0 ? quadrant : (int)(config.global[L1C_G_REGION] & 3u),
-                     side >= 0 ? side : (int)((config.global[L1C_G_REGION] >> 2) & 1u)};
-  return run_dump(cfg, &scene, count);
+                     side >= 0 ? side : (int)((config.global[L1C_G_REGION] >> 2) & 1u), oot_mean};
+  if (study) return run_study(cfg, &scene, count);
+  return run_dump(cfg, &scene, count, reject);
 }

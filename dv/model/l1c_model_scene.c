@@ -6,7 +6,7 @@
 
 static const char *const scene_names[L1C_SCENE_COUNT] = {
     "pileup", "jet", "egamma", "tau", "plateau", "saturated", "links", "readout", "reconfig",
-    "dense", "sums", "ties"};
+    "dense", "sums", "ties", "oot"};
 
 int l1c_scene_by_name(const char *name) {
   for (int i = 0; i < L1C_SCENE_COUNT; i++)
@@ -54,6 +54,13 @@ void l1c_chip_view(const l1c_global_grid grid, int quadrant, int side,
       raw[r][c] = grid[l1c_global_phi(quadrant, r)][l1c_global_eta(side, c)];
 }
 
+void l1c_chip_timing(const l1c_timing_grid timing, int quadrant, int side,
+                     uint8_t bits[L1C_ROWS][L1C_COLS]) {
+  for (int r = 0; r < L1C_ROWS; r++)
+    for (int c = 0; c < L1C_COLS; c++)
+      bits[r][c] = timing[l1c_global_phi(quadrant, r)][l1c_global_eta(side, c)];
+}
+
 /* Adds ECAL and HCAL in LSB to a tower given in chip coordinates */
 static void deposit(l1c_global_grid grid, const l1c_scene *scene, int row, int col, double ecal,
                     double hcal) {
@@ -67,12 +74,44 @@ static void deposit(l1c_global_grid grid, const l1c_scene *scene, int row, int c
   *tower = (uint16_t)(e | h << 8);
 }
 
+static double pileup_mean(int kind, int col) {
+  double forward = col >= L1C_CORE_COL0 ? (col - L1C_CORE_COL0) / 27.0 : 0.0;
+  return kind ? 0.4 + 1.2 * forward : 0.5 + 1.0 * forward;
+}
+
 static void add_pileup(l1c_global_grid grid, const l1c_scene *scene, uint64_t *state) {
   for (int r = 0; r < L1C_ROWS; r++)
+    for (int c = 0; c < L1C_COLS; c++)
+      deposit(grid, scene, r, c, poisson(state, pileup_mean(0, c)), poisson(state, pileup_mean(1, c)));
+}
+
+/* Pileup of the previous and next crossings on every tower of the view, half of the out-of-time
+ * mean each. Each deposit gets its timing bit when its out-of-time part exceeds its in-time part. The draws come from a stream of
+ * their own, so the in-time towers equal those of the pileup scene with the same seed. */
+static void add_out_of_time(l1c_global_grid grid, l1c_timing_grid timing, const l1c_scene *scene,
+                            uint64_t seq) {
+  uint64_t state = scene->seed ^ (seq * 0xD1B54A32D192ED03ull) ^ 0x6F6F742070696C65ull;
+  l1c_splitmix64(&state);
+  double scale = scene->oot_mean / 200.0;
+  for (int r = 0; r < L1C_ROWS; r++)
     for (int c = 0; c < L1C_COLS; c++) {
-      double forward = c >= L1C_CORE_COL0 ? (c - L1C_CORE_COL0) / 27.0 : 0.0;
-      deposit(grid, scene, r, c, poisson(state, 0.5 + 1.0 * forward),
-              poisson(state, 0.4 + 1.2 * forward));
+      int extra[2];
+      for (int kind = 0; kind < 2; kind++)
+        extra[kind] = poisson(&state, scale * pileup_mean(kind, c)) +
+                      poisson(&state, scale * pileup_mean(kind, c));
+      int eta = l1c_global_eta(scene->side, c);
+      if (eta < 0 || eta >= L1C_GLOBAL_ETA) continue;
+      int phi = l1c_global_phi(scene->quadrant, r);
+      uint16_t *tower = &grid[phi][eta];
+      int in_time[2] = {*tower & 0xFF, *tower >> 8};
+      uint8_t bits = 0;
+      for (int kind = 0; kind < 2; kind++) {
+        if (extra[kind] > in_time[kind]) bits |= (uint8_t)(1u << kind);
+        in_time[kind] += extra[kind];
+        if (in_time[kind] > 255) in_time[kind] = 255;
+      }
+      *tower = (uint16_t)(in_time[0] | in_time[1] << 8);
+      if (timing) timing[phi][eta] = bits;
     }
 }
 
@@ -469,7 +508,7 @@ static void add_ties(l1c_global_grid grid, uint64_t *state, uint64_t seq) {
     }
 }
 
-void l1c_scene_draw(const l1c_scene *scene, uint64_t seq, l1c_global_grid grid) {
+static void draw_in_time(const l1c_scene *scene, uint64_t seq, l1c_global_grid grid) {
   memset(grid, 0, sizeof(l1c_global_grid));
   uint64_t state = scene->seed ^ (seq * 0xD1B54A32D192ED03ull);
   l1c_splitmix64(&state);
@@ -525,4 +564,18 @@ void l1c_scene_draw(const l1c_scene *scene, uint64_t seq, l1c_global_grid grid) 
       if (hand) add_jet(grid, scene, &state, hand_row, hand_col, scene->et_gev, 1);
       return;
   }
+}
+
+void l1c_scene_draw(const l1c_scene *scene, uint64_t seq, l1c_global_grid grid) {
+  l1c_scene_draw_timing(scene, seq, grid, NULL, NULL);
+}
+
+/* Draws the towers and their timing bits. in_time, when given, receives the towers without
+ * their out-of-time deposits. */
+void l1c_scene_draw_timing(const l1c_scene *scene, uint64_t seq, l1c_global_grid grid,
+                           l1c_timing_grid timing, l1c_global_grid in_time) {
+  draw_in_time(scene, seq, grid);
+  if (timing) memset(timing, 0, sizeof(l1c_timing_grid));
+  if (in_time) memcpy(in_time, grid, sizeof(l1c_global_grid));
+  if (scene->scene == L1C_SCENE_OOT) add_out_of_time(grid, timing, scene, seq);
 }
