@@ -1450,6 +1450,348 @@ static void test_rates(const char *cfg) {
         "an accept at the closing edge counts in the closing interval");
 }
 
+/* Rejection rule, counts and pileup on hand-built towers */
+static uint16_t tower(int ecal, int hcal) { return (uint16_t)(ecal | hcal << 8); }
+
+static void test_rejection(const char *cfg) {
+  printf("rejection\n");
+  l1c_params params;
+  if (load_params(cfg, &params)) return;
+  static uint16_t raw[L1C_ROWS][L1C_COLS];
+  static uint8_t timing[L1C_ROWS][L1C_COLS];
+  static l1c_result result, plain;
+  memset(raw, 0, sizeof(raw));
+  memset(timing, 0, sizeof(timing));
+  params.reject_mask[0] = params.reject_mask[1] = 0xFFFFFFFFu & ~(1u << 20);
+  params.ceiling[0] = 16;
+  params.ceiling[1] = 32;
+
+  /* Put single deposits two rows apart in one column each, so no two share a window */
+  raw[6][8] = tower(16, 0), timing[6][8] = L1C_TIMING_ECAL;    /* at the ceiling, rejected */
+  raw[6][12] = tower(17, 0), timing[6][12] = L1C_TIMING_ECAL;  /* above it, kept */
+  raw[6][20] = tower(10, 0), timing[6][20] = L1C_TIMING_ECAL;  /* column not enabled, kept */
+  raw[6][24] = tower(20, 30), timing[6][24] = L1C_TIMING_ECAL | L1C_TIMING_HCAL; /* HCAL only */
+  raw[12][8] = tower(12, 40), timing[12][8] = L1C_TIMING_ECAL; /* ECAL only */
+  raw[12][16] = tower(0, 20), timing[12][16] = 0;              /* no bit, kept */
+  raw[2][16] = tower(9, 9), timing[2][16] = L1C_TIMING_ECAL | L1C_TIMING_HCAL; /* halo row */
+  l1c_evaluate_timing(&params, 0, 1, raw, timing, &result);
+  l1c_evaluate(&params, 0, 1, raw, &plain);
+  printf("    flagged %d/%d rejected %d/%d\n", result.flagged[0], result.flagged[1], result.rejected[0],
+         result.rejected[1]);
+  check(result.flagged[0] == 5 && result.flagged[1] == 1 && result.rejected[0] == 2 &&
+            result.rejected[1] == 1,
+        "core deposits flagged and rejected, halo left out of the counts");
+  check(plain.flagged[0] == 0 && plain.rejected[0] == 0, "no timing bits, nothing flagged");
+
+  /* A saturated deposit stays, by raw 255 or by a clamp */
+  memset(raw, 0, sizeof(raw));
+  memset(timing, 0, sizeof(timing));
+  params.ceiling[0] = params.ceiling[1] = 255;
+  raw[8][10] = tower(255, 0), timing[8][10] = L1C_TIMING_ECAL;
+  params.cal[1][14][0] = 0xFFFFFFFFu;
+  params.cal[1][14][1] = 0xFFFFu;
+  params.cal[1][14][2] = 0;
+  params.cal[1][14][3] = 0x00FFFFFFu;
+  raw[14][14] = tower(0, 200), timing[14][14] = L1C_TIMING_HCAL;
+  raw[16][22] = tower(254, 0), timing[16][22] = L1C_TIMING_ECAL;
+  l1c_evaluate_timing(&params, 0, 1, raw, timing, &result);
+  check(result.flagged[0] == 2 && result.flagged[1] == 1 && result.rejected[0] == 1 &&
+            result.rejected[1] == 0,
+        "raw 255 and a clamped deposit are never rejected, raw 254 is");
+  check(result.sum_word[0] >> 31, "saturated deposits keep their flag in the sums");
+
+  /* Pileup from the towers after rejection: one column of 18 core towers */
+  load_params(cfg, &params);
+  params.reject_mask[0] = params.reject_mask[1] = 0xFFFFFFFFu;
+  params.ceiling[0] = params.ceiling[1] = 32;
+  memset(raw, 0, sizeof(raw));
+  memset(timing, 0, sizeof(timing));
+  int col = 20;
+  for (int r = L1C_CORE_ROW0; r < L1C_CORE_ROW0 + L1C_CORE_ROWS; r++) raw[r][col] = tower(2, 1);
+  raw[5][col] = tower(20, 40), timing[5][col] = L1C_TIMING_ECAL;  /* T 5120 stays above 768 */
+  raw[9][col] = tower(10, 0), timing[9][col] = L1C_TIMING_ECAL;   /* drops below, takes part */
+  raw[13][col] = tower(5, 3), timing[13][col] = L1C_TIMING_HCAL;
+  l1c_evaluate_timing(&params, 0, 1, raw, timing, &result);
+  int64_t sum = 15 * 3 * 128 + 0 + 5 * 128, count = 17;
+  int64_t reciprocal = (((int64_t)1 << 23) + count) / (2 * count);
+  printf("    rho %lld expected %lld\n", (long long)result.rho[col], (long long)((sum * reciprocal) >> 20));
+  check(result.rho[col] == (sum * reciprocal) >> 20,
+        "rho from the towers after rejection, a rejected deposit moves its tower across the threshold");
+}
+
+/* The oot scene against the pileup scene */
+static void test_oot_scene(const char *cfg) {
+  printf("out-of-time scene\n");
+  static l1c_global_grid grid, in_time, pileup;
+  static l1c_timing_grid timing;
+  l1c_scene oot = {L1C_SCENE_OOT, 11, -1, -1, -1, 1, 0, L1C_OOT_MEAN_DEFAULT};
+  l1c_scene plain = {L1C_SCENE_PILEUP, 11, -1, -1, -1, 1, 0, 0};
+  int same = 1, bits_right = 1, zero_same = 1;
+  long flagged = 0, towers = 0;
+  for (int seq = 0; seq < 50; seq++) {
+    l1c_scene_draw_timing(&oot, (uint64_t)seq, grid, timing, in_time);
+    l1c_scene_draw(&plain, (uint64_t)seq, pileup);
+    if (memcmp(in_time, pileup, sizeof(pileup))) same = 0;
+    for (int p = 0; p < L1C_GLOBAL_PHI; p++)
+      for (int e = 0; e < L1C_GLOBAL_ETA; e++)
+        for (int kind = 0; kind < 2; kind++) {
+          int total = kind ? grid[p][e] >> 8 : grid[p][e] & 0xFF;
+          int part = kind ? in_time[p][e] >> 8 : in_time[p][e] & 0xFF;
+          int bit = (timing[p][e] >> kind) & 1;
+          if (total < 255 && bit != (total - part > part)) bits_right = 0;
+          flagged += bit;
+          towers++;
+        }
+  }
+  oot.oot_mean = 0;
+  for (int seq = 0; seq < 10; seq++) {
+    l1c_scene_draw_timing(&oot, (uint64_t)seq, grid, timing, NULL);
+    l1c_scene_draw(&plain, (uint64_t)seq, pileup);
+    if (memcmp(grid, pileup, sizeof(pileup))) zero_same = 0;
+    for (int p = 0; p < L1C_GLOBAL_PHI; p++)
+      for (int e = 0; e < L1C_GLOBAL_ETA; e++)
+        if (timing[p][e]) zero_same = 0;
+  }
+  printf("    %ld of %ld deposits flagged\n", flagged, towers);
+  check(same, "in-time towers equal the pileup scene of the same seed");
+  check(bits_right && flagged > 0, "a bit is set where the out-of-time part exceeds the in-time part");
+  check(zero_same, "an out-of-time mean of 0 gives the pileup scene without bits");
+
+  /* Residual target and study on the scene, with rejection on and off */
+  l1c_params params;
+  if (load_params(cfg, &params)) return;
+  static l1c_study study;
+  memset(&study, 0, sizeof(study));
+  oot.oot_mean = L1C_OOT_MEAN_DEFAULT;
+  oot.quadrant = 1;
+  oot.side = 1;
+  for (int seq = 0; seq < 2000; seq++) l1c_study_crossing(&study, &params, &oot, (uint64_t)seq);
+  l1c_study_print(&study, stdout);
+  for (int on = 0; on < 2; on++)
+    for (int cls = 0; cls < 2; cls++) {
+      char text[80];
+      snprintf(text, sizeof(text), "%s within max(1 LSB, 1%%) of double, rejection %s",
+               cls ? "e/gamma" : "jets", on ? "on" : "off");
+      check(study.residual_objects[on][cls] > (cls ? 200 : 500) &&
+                study.residual_within[on][cls] >= 0.995 * study.residual_objects[on][cls],
+            text);
+    }
+  check(study.residual_worst[1][1] <= 0.5 && study.residual_worst[0][1] <= 0.5,
+        "e/gamma residual at most half an LSB with rejection");
+  check(study.excess[1][0] / study.matched[1][0] < study.excess[0][0] / study.matched[0][0] &&
+            study.excess[1][1] / study.matched[1][1] < study.excess[0][1] / study.matched[0][1],
+        "rejection lowers the mean excess of jets and e/gamma over the in-time truth");
+}
+
+/* Registers of the timing lanes and the rejection */
+static void test_timing_registers(const char *cfg) {
+  printf("timing registers\n");
+  const long long r0 = 100;
+  if (start_model(cfg, "pileup", 1, 0, 0, r0, NULL, 0)) return;
+  int data = 0, error = 0, good = 1;
+  l1c_model_apb_read(r0 + 1, 0x001C, &data, &error);
+  check(data == 0x07000000 && !error, "LANE_MASK resets with the timing lanes masked");
+  l1c_model_apb_read(r0 + 4, 0x0004, &data, &error);
+  check(data == 0x00010100, "VERSION 0x00010100");
+  const int reset[3][2] = {{0x1030, 0}, {0x1034, 0}, {0x1038, 0xFFFF}};
+  for (int i = 0; i < 3; i++) {
+    l1c_model_apb_read(r0 + 7, reset[i][0], &data, &error);
+    good = good && data == reset[i][1] && !error;
+    l1c_model_apb_read(r0 + 7, reset[i][0] + 0x2000, &data, &error);
+    good = good && data == reset[i][1] && !error;
+  }
+  check(good, "REJECT_ECAL, REJECT_HCAL and REJECT_CEILING reset, with their mirrors");
+  int errors = l1c_model_apb_write(r0 + 10, 0x1038, (int)0xFFFF1234u, 0xF);
+  errors += l1c_model_apb_write(r0 + 13, 0x1030, (int)0x80000001u, 0xF);
+  errors += l1c_model_apb_write(r0 + 16, 0x001C, -1, 0xF);
+  int ceiling = 0, ceiling_mirror = 0, mask = 0, mask_mirror = 0, lanes = 0;
+  l1c_model_apb_read(r0 + 19, 0x1038, &ceiling, &error);
+  l1c_model_apb_read(r0 + 19, 0x3038, &ceiling_mirror, &error);
+  l1c_model_apb_read(r0 + 19, 0x1030, &mask, &error);
+  l1c_model_apb_read(r0 + 19, 0x3030, &mask_mirror, &error);
+  l1c_model_apb_read(r0 + 19, 0x001C, &lanes, &error);
+  check(errors == 0 && ceiling == 0x1234 && ceiling_mirror == 0xFFFF && mask == (int)0x80000001u &&
+            mask_mirror == 0,
+        "rejection writes reach the shadow bank, 31:16 of REJECT_CEILING read zero");
+  check(lanes == 0x07FFFFFF, "LANE_MASK holds 27 bits");
+  check(l1c_model_counter(0x02AC) == 0 && l1c_model_counter(0x02B0) == -1,
+        "lane counters end with lane 26 at 0x02AC");
+  check(l1c_model_rate_read(r0 + 22, 0x093C, &data) == 1 && data == 0 &&
+            l1c_model_rate_read(r0 + 22, 0x0940, &data) == 1 && data == 0,
+        "RATE_REJECT_ECAL and RATE_REJECT_HCAL predicted, zero after reset");
+}
+
+/* Timing lanes through the DPI functions: frames, link status, counts, rates */
+static void expected_timing(const l1c_scene *scene, long long s, uint16_t raw[L1C_ROWS][L1C_COLS],
+                            uint8_t timing[L1C_ROWS][L1C_COLS]) {
+  static l1c_global_grid grid;
+  static l1c_timing_grid timing_grid;
+  l1c_scene_draw_timing(scene, (uint64_t)s, grid, timing_grid, NULL);
+  l1c_chip_view(grid, scene->quadrant, scene->side, raw);
+  l1c_chip_timing(timing_grid, scene->quadrant, scene->side, timing);
+}
+
+static void test_timing_lanes(const char *cfg, int unmasked) {
+  printf("timing lanes, %s\n", cfg);
+  const long long r0 = 1000, base = 1200;
+  if (start_model(cfg, "oot", 5, 1, 1, r0, NULL, 0)) return;
+  l1c_config config;
+  l1c_config_load(cfg, &config);
+  l1c_params params;
+  l1c_params_from_bank(config.bank, &params);
+  int orbit = (int)config.global[L1C_G_ORBIT];
+  int relock = (int)(config.global[L1C_G_LOCK] & 0xF) - 1;
+  l1c_scene scene = {L1C_SCENE_OOT, 5, -1, -1, -1, 1, 1, L1C_OOT_MEAN_DEFAULT};
+
+  /* Lane words against the scene */
+  static uint16_t raw[L1C_ROWS][L1C_COLS];
+  static uint8_t timing[L1C_ROWS][L1C_COLS];
+  l1c_model_make_crossing(0, orbit - 150);
+  expected_timing(&scene, 0, raw, timing);
+  int words_good = 1;
+  for (int t = 0; t < L1C_TIMING_LANES; t++)
+    for (int g = 0; g < 9; g++) {
+      uint64_t want = 0;
+      int row = 3 * g + t;
+      for (int c = 0; c < L1C_COLS && row < L1C_ROWS; c++) want |= (uint64_t)timing[row][c] << (2 * c);
+      if ((uint64_t)l1c_model_lane_word(0, L1C_TOWER_LANES + t, g + 1) != want) words_good = 0;
+    }
+  uint64_t header = (uint64_t)l1c_model_lane_word(0, 26, 0);
+  check(words_good && ((header >> 8) & 0xFF) == 26, "timing lane words: row 3g + t, ECAL bit 2c, HCAL 2c + 1");
+
+  const int crossings = 600, start = orbit - 150, drop_lane = 25, drop_from = 300, drop_to = 303;
+  const int flip_lane = 26, flip_seq = 320, flip_word = 3, flip_bit = 10;
+  int skew[L1C_LANES];
+  uint64_t state = 41;
+  for (int l = 0; l < L1C_LANES; l++) skew[l] = (int)(l1c_splitmix64(&state) % 17);
+  skew[0] = skew[26] = 16;
+  int apb_index = 0, apb_errors = 0;
+  long long next_apb = r0 + 2, made = 0;
+  int frames = 0, aligned = 0, checked = 0, status_errors = 0, content_errors = 0, count_errors = 0;
+  long long rejected_sum[2] = {0, 0}, flagged_total = 0, end = base + 10LL * crossings + 200;
+  static l1c_result expected;
+  for (long long edge = r0; edge < end; edge++) {
+    long long seq = (edge - base) / 10;
+    for (long long s = seq - 2; s <= seq; s++) {
+      if (s < 0 || s >= crossings) continue;
+      if (s > made) {
+        made = s;
+        l1c_model_make_crossing(s, (int)((s + start) % orbit));
+      }
+      for (int l = 0; l < L1C_LANES; l++) {
+        if (base + 10 * s + skew[l] != edge) continue;
+        if (l == drop_lane && s >= drop_from && s <= drop_to) continue;
+        int flipped = l == flip_lane && s == flip_seq;
+        l1c_model_lane_frame(s, l, edge, 0x3FF, 1, (int)((s + start) % orbit), flipped ? flip_word : -1,
+                             flipped ? flip_bit : -1);
+      }
+    }
+    if (apb_index < l1c_model_apb_count() && edge == next_apb) {
+      int addr, data;
+      l1c_model_apb_get(apb_index++, &addr, &data);
+      apb_errors += l1c_model_apb_write(edge, addr, data, 0xF);
+      next_apb = edge + 3;
+    }
+    l1c_model_advance(edge);
+
+    long long frame_edge;
+    int crossing, serial;
+    while (l1c_model_frames_due(edge) > 0 && l1c_model_next_frame(&frame_edge, &crossing, &serial)) {
+      frames++;
+      uint64_t status = (uint64_t)l1c_model_frame_word(0, 9);
+      int counts[4];
+      l1c_model_frame_timing(&counts[0], &counts[1], &counts[2], &counts[3]);
+      if (frame_edge + 9 < end - 20) {
+        rejected_sum[0] += counts[2];
+        rejected_sum[1] += counts[3];
+      }
+      flagged_total += counts[0] + counts[1];
+      if ((status >> 48) & 1) aligned++;
+      if (!((status >> 48) & 1) || !((status >> 50) & 1)) continue;
+      /* The last crossing has no next header, so every lane has a CRC error */
+      long long s = ((crossing - start) % orbit + orbit) % orbit;
+      if (s >= crossings - 1) continue;
+
+      /* Expected status and timing bits of the crossing */
+      expected_timing(&scene, s, raw, timing);
+      uint64_t want = 1ull << 48 | 1ull << 50 | (unmasked ? 0 : TIMING_MISSING);
+      if (unmasked && s >= drop_from && s <= drop_to + relock) {
+        want |= 1ull << 53;
+        for (int g = 0; g < 9; g++)
+          if (3 * g + 1 < L1C_ROWS) memset(timing[3 * g + 1], 0, L1C_COLS);
+      }
+      if (unmasked && s == drop_from - 1) want |= 1ull << 54;
+      if (unmasked && s == flip_seq) {
+        want |= 1ull << 56;
+        timing[3 * (flip_word - 1) + 2][flip_bit / 2] ^= (uint8_t)(1u << (flip_bit % 2));
+      }
+      if (!unmasked) memset(timing, 0, sizeof(timing));
+      if (status != want) {
+        if (status_errors++ < 3)
+          printf("    seq %lld status %016llX expected %016llX\n", s, (unsigned long long)status,
+                 (unsigned long long)want);
+      }
+      l1c_evaluate_timing(&params, 1, 1, raw, timing, &expected);
+      uint64_t jets = expected.jet_count ? l1c_object_word(&expected.jet[0]) : 0;
+      if (expected.jet_count > 1) jets |= (uint64_t)l1c_object_word(&expected.jet[1]) << 32;
+      uint64_t sums = (uint64_t)expected.sum_word[0] | (uint64_t)expected.sum_word[1] << 32;
+      if ((uint64_t)l1c_model_frame_word(0, 1) != jets || (uint64_t)l1c_model_frame_word(2, 7) != sums)
+        content_errors++;
+      if (counts[0] != expected.flagged[0] || counts[1] != expected.flagged[1] ||
+          counts[2] != expected.rejected[0] || counts[3] != expected.rejected[1])
+        count_errors++;
+      checked++;
+    }
+  }
+
+  /* One BC0 closes the first rate interval over every frame counted so far */
+  long long close = end - 20;
+  l1c_model_fc_strobe(close, l1c_model_fc_encode(1));
+  int rate_ecal = -1, rate_hcal = -1;
+  l1c_model_rate_read(close + 4, 0x093C, &rate_ecal);
+  l1c_model_rate_read(close + 4, 0x0940, &rate_hcal);
+  printf("    %d frames, %d aligned, %d compared, flagged %lld, rejected %lld ECAL %lld HCAL, rates %d %d\n", frames,
+         aligned, checked, flagged_total, rejected_sum[0], rejected_sum[1], rate_ecal, rate_hcal);
+  check(apb_errors == 0 && checked > 250, "configuration accepted and frames aligned on the file bank");
+  check(status_errors == 0, unmasked ? "link quality bits 51 to 56 for a dropped and a flipped timing lane"
+                                     : "masked timing lanes show as missing");
+  check(content_errors == 0 && count_errors == 0,
+        unmasked ? "objects, sums and counts equal a direct evaluation with the bits that arrived"
+                 : "masked timing lanes give zero bits and zero counts");
+  check(unmasked ? flagged_total > 0 && rejected_sum[0] > 0 && rejected_sum[1] > 0 : flagged_total == 0,
+        unmasked ? "deposits flagged and rejected in both kinds" : "nothing flagged");
+  check(rate_ecal == rejected_sum[0] && rate_hcal == rejected_sum[1],
+        "RATE_REJECT_ECAL and RATE_REJECT_HCAL sum record word 23 over the interval");
+  if (unmasked) {
+    /* Lane 0 counts the crossings after the end and the last one, which every lane shares */
+    int late = l1c_model_counter(0x010C + 16 * drop_lane) - l1c_model_counter(0x010C);
+    int crc = l1c_model_counter(0x0100 + 16 * flip_lane) - l1c_model_counter(0x0100);
+    printf("    lane 25 late %d, lane 26 CRC %d, above lane 0\n", late, crc);
+    check(late == drop_to + relock - drop_from + 1 && crc == 1,
+          "late crossings and CRC errors counted on the timing lanes");
+  } else {
+    check(l1c_model_counter(0x010C + 16 * drop_lane) == 0 && l1c_model_counter(0x0100 + 16 * flip_lane) == 0,
+          "masked timing lanes count nothing");
+  }
+}
+
+/* Word 9 of lane 26 is ignored like that of lanes 16 to 23 */
+static void test_row26(void) {
+  printf("row 26\n");
+  if (l1c_model_init("cfg/oot.cfg", "oot", 3, -1, -1, -1, 0, 0)) {
+    check(0, "init");
+    return;
+  }
+  l1c_model_make_crossing(0, 0);
+  int zero = l1c_model_lane_word(0, 26, 9) == 0 && l1c_model_lane_word(0, 23, 9) == 0;
+  long long row24 = l1c_model_lane_word(0, 24, 9);
+  l1c_model_fill_row26(1);
+  l1c_model_make_crossing(1, 1);
+  check(zero && l1c_model_lane_word(1, 26, 9) != 0 && l1c_model_lane_word(1, 23, 9) != 0 &&
+            l1c_model_lane_word(0, 24, 9) == row24,
+        "word 9 of lane 26 zero, filled on request like lanes 16 to 23");
+}
+
 static void usage(void) {
   fprintf(stderr,
           "usage: l1c_model --scene NAME --config FILE --dump [--seed N] [--n N]\n"
@@ -1509,6 +1851,12 @@ int main(int argc, char **argv) {
     test_counters(cfg);
     test_lock_wait(cfg);
     test_rates(cfg);
+    test_rejection(cfg);
+    test_oot_scene("cfg/oot.cfg");
+    test_timing_registers(cfg);
+    test_timing_lanes("cfg/oot.cfg", 1);
+    test_timing_lanes(cfg, 0);
+    test_row26();
     printf("%s: %d failure%s\n", failures ? "FAIL" : "PASS", failures, failures == 1 ? "" : "s");
     return failures ? 1 : 0;
   }
