@@ -3,8 +3,8 @@ Reference model
 
 The reference model is a transaction-level C model of the whole block, written from the
 interface specification. It computes every output frame and readout event bit for bit: tower
-calibration, pileup density, seeds, jets, e/γ, τ, energy sums, sorting, the output framing with
-its CRC chain, the lane receivers, alignment and read schedule, link status, the latency ring
+calibration with the out-of-time rejection, pileup density, seeds, jets, e/γ, τ, energy sums, sorting, the output framing with
+its CRC chain, the 24 tower lanes and 3 timing lanes with their receivers, alignment and read schedule, link status, the latency ring
 and the readout events. It also evaluates the jet and e/γ ET in double precision, so you can
 measure the residuals of the fixed-point arithmetic, and it contains the seeded scene
 generators that feed the testbench.
@@ -33,10 +33,12 @@ Running alone
    ./build/l1c_model --scene plateau --config cfg/default.cfg --dump --n 8
    ./build/l1c_model --scene jet --eta 12 --phi 5 --et 240 --dump
    ./build/l1c_model --config cfg/reconfig_b.cfg --apb
+   ./build/l1c_model --scene oot --config cfg/oot.cfg --seed 11 --n 20000 --study
    ./build/l1c_model --selftest
 
-``--dump`` evaluates the algorithms on the scene's towers of each crossing, with the banked
-values of the file, and prints the objects and sums. It does not run the lanes.
+``--dump`` evaluates the algorithms on the scene's towers and timing bits of each crossing, with
+the banked values of the file, and prints the objects, the sums and the four timing counts. It
+does not run the lanes. ``--study`` prints the out-of-time study described below.
 
 .. list-table:: Options
    :header-rows: 1
@@ -57,6 +59,14 @@ values of the file, and prints the objects and sums. It does not run the lanes.
        ``V`` the deposited ET in GeV
    * - ``--quadrant Q --side S``
      - Chip region, overriding ``REGION`` of the file
+   * - ``--oot-mean PERCENT``
+     - Mean of the out-of-time deposits of the ``oot`` scene in percent of the in-time pileup
+       (default 100)
+   * - ``--reject 0|1``
+     - With 0, ``REJECT_ECAL`` and ``REJECT_HCAL`` of the file are replaced by zero in the APB
+       list and the dump (default 1)
+   * - ``--study``
+     - Run the out-of-time study over ``--n`` crossings
    * - ``--apb``
      - Print the APB writes that program the file
    * - ``--selftest``
@@ -104,6 +114,9 @@ in 0.5 GeV units and each byte is clamped at 255, which saturates it.
      - Fixed deposits for the energy sums without pileup, variant ``seq mod 12``, see below
    * - ``ties``
      - Jet plateaus whose members also have equal 9 × 9 sums, on every chip at once, see below
+   * - ``oot``
+     - ``pileup``, plus the out-of-time pileup of the previous and next crossings with timing
+       bits, see below
    * - ``links``, ``readout``, ``reconfig``
      - Same as ``pileup``
 
@@ -115,6 +128,15 @@ that they reach the halo. Jets are Gaussian deposits over 9 × 9 towers with a w
 in its centre, 7 % in each φ neighbour, 2 % in each η neighbour and 0.5 % in each corner, with
 up to 4 % HCAL leakage in the centre. A τ deposit puts 70 % in its centre and 22 % in one
 neighbour with an ECAL fraction of 0.2 to 0.5, and 1 % HCAL in the other neighbours.
+
+The ``oot`` scene draws the crossing exactly as ``pileup`` draws it, which is its in-time part.
+It then adds, to every ECAL and HCAL deposit of the view, two Poisson values for the previous
+and the next crossing, each with half the out-of-time mean. With the default mean of 100 % the
+out-of-time part of a deposit has the mean of its in-time pileup. These values come from a
+generator state of their own (the crossing's state XOR 0x6F6F742070696C65), so the in-time
+towers equal those of the ``pileup`` scene with the same seed. A deposit's timing bit is set
+when its out-of-time part is larger than its in-time part, and the sum is clamped at 255 as
+usual. Every other scene has no timing bits.
 
 With ``--eta``, ``--phi`` and ``--et`` the ``jet``, ``egamma`` and ``tau`` scenes hold that one
 object and nothing else, with a fixed shape (jet width 1.1 and ECAL fraction 0.4, e/γ leakage
@@ -264,6 +286,52 @@ No sum can leave its 24 bits on this geometry, as the Energy sums section shows,
 does not clamp the sums. When a sum would not fit its field, the model prints an error naming the
 sum and its value and exits with status 1, which ends a testbench run without a verdict.
 
+Out-of-time study
+-----------------
+
+The study measures what rejection buys on the ``oot`` scene. For each crossing the model
+evaluates three sets of towers with the banked values of the file: the in-time towers alone,
+which are the truth, and every tower with its timing bits, once with rejection off
+(``REJECT_ECAL`` and ``REJECT_HCAL`` zero) and once with the file's rejection settings. Jets and
+e/γ candidates above 20 GeV (output ET above 40) are compared. A truth object is matched by the
+highest unmatched object of its class within one tower in η and φ, and the excess is the ET of
+the matched object minus the truth ET.
+
+.. list-table:: Study columns
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Column
+     - Content
+   * - ``truth``
+     - Objects of the in-time towers above 20 GeV
+   * - ``matched``
+     - Truth objects matched
+   * - ``extra``
+     - Objects above 20 GeV that match no truth object
+   * - ``excess GeV``
+     - Mean excess of the matched objects
+   * - ``residual``
+     - Share of the objects above 20 GeV whose output ET is within the larger of 1 LSB and 1 %
+       of the double-precision ET, which applies the same rejection
+   * - ``worst``
+     - Largest of these residuals, in LSB
+
+The run below, 20,000 crossings of seed 11 with ``cfg/oot.cfg`` on quadrant 0, side 0, took
+4.6 s on one core.
+
+.. code-block:: text
+
+   class    rejection   truth  matched    extra   excess GeV   residual     worst
+   jets     off         28960    28107    51970       34.615    100.00%     0.626
+   jets     on          28960    28295    33237       24.877    100.00%     0.619
+   e/gamma  off          7526     4784      250        4.009    100.00%     0.000
+   e/gamma  on           7526     6887      517        2.611    100.00%     0.000
+
+In this run rejection lowers the jet excess by 9.7 GeV and the e/γ excess by 1.4 GeV, and it
+finds 6,887 of the 7,526 in-time e/γ candidates where 4,784 are found without it. These figures
+are a measurement, not a target.
+
 Configuration files
 -------------------
 
@@ -292,12 +360,16 @@ level above 32 or a low level not below it, and a value that does not fit its fi
    * - File
      - Content
    * - ``default.cfg``
-     - Every register at its reset value, readout enabled
+     - Every register at its reset value, readout enabled. The timing lanes stay masked
+       (``LANE_MASK`` 0x07000000) and rejection is off, so the block behaves as release 1.0
    * - ``reconfig_b.cfg``
      - Second set for bank switches: higher thresholds, ECAL gain 1.25, a forward jet scale
        up to 1.5 and narrower masks
    * - ``saturated.cfg``
      - Reset values with ``EG_HOE`` at 255, so a saturated e/γ candidate passes H/E
+   * - ``oot.cfg``
+     - Reset values with the timing lanes unmasked (``LANE_MASK`` 0) and rejection enabled on
+       every column for ECAL and HCAL, with both ceilings at raw 16
 
 The model turns a file into a list of APB writes in this order: the read-write registers, every
 banked register (these reach the shadow bank), a ``BANK_SWITCH`` request and ``CONTROL``.
@@ -351,8 +423,8 @@ read edge is the copy edge ``G``. The scoreboard fails an event whose header bea
 before ``G + 4``, or that the model has not finished copying when its last beat is taken.
 
 The model also keeps the rate counters and answers reads of ``RATE_INTERVAL``, the three
-thresholds, ``RATE_STATUS``, ``RATE_JET``, ``RATE_EGAMMA``, ``RATE_TAU``, ``RATE_L1A`` and
-``RATE_EVENTS`` at their setup edge. Every decoded BC0 ends an orbit, and the interval when it has
+thresholds, ``RATE_STATUS``, ``RATE_JET``, ``RATE_EGAMMA``, ``RATE_TAU``, ``RATE_L1A``,
+``RATE_EVENTS``, ``RATE_REJECT_ECAL`` and ``RATE_REJECT_HCAL`` at their setup edge. Every decoded BC0 ends an orbit, and the interval when it has
 its length. A frame counts at the edge at which its word 9 is sent, an accept at its strobe and an
 event at the edge at which its last beat is taken, and the counts of the closing edge belong to
 the closing interval. The results and ``RATE_STATUS`` take the closed interval at the fourth edge
@@ -438,8 +510,25 @@ The answer is a set of bits, one per cause, and the testbench requires ``busy_o`
 exactly when one of them is set, in every top-level test. Busy in reset is checked apart from
 the model, because the model starts at ``R0``.
 
-On request the model fills word 9 of lanes 16 to 23, which would carry row 26, with a non-zero
-pattern. The header CRC covers it and the towers of row 26 still read as zero.
+On request the model fills word 9 of lanes 16 to 23 and of lane 26, which would carry row 26,
+with a non-zero pattern. The header CRC covers it and the towers and timing bits of row 26 still
+read as zero.
+
+Timing lane ``24 + t`` carries row ``3g + t`` of the scene's timing bits in payload word
+``g + 1``, ECAL in bit ``2c`` and HCAL in bit ``2c + 1`` of column ``c``. The testbench sends and
+reports it like a tower lane, with lane ids 24 to 26. The model reads a masked, missing, late or
+unaligned timing lane as zero bits and sets its missing bit (``51 + 2t``) in the link quality
+word, and it uses the bits that arrived when it sets the CRC error bit (``52 + 2t``). The lane
+counters, ``LANE_MASK`` and the alignment cover all 27 lanes, and ``LANE_MASK`` resets to
+0x07000000. Each frame carries its four timing counts in record words 22 and 23, which
+``l1c_model_frame_timing`` also returns, and ``RATE_REJECT_ECAL`` and ``RATE_REJECT_HCAL`` add
+the rejected counts of every frame at the edge at which its word 9 is sent. The event header's
+CRC flag is set by a CRC error on any of the 27 lanes.
+
+The testbench passes ``+OOT_MEAN`` and ``+REJECT`` to ``l1c_model_oot_knobs`` after
+``l1c_model_init`` and before it takes the APB list. The model keeps the out-of-time study of
+every crossing it makes in the ``oot`` scene, which ``l1c_model_study`` returns and
+``l1c_model_study_print`` prints in the table above.
 
 The testbench reports the events of one edge in a fixed order. The APB write that ends at the
 edge comes first as a notice, so that the alignment of that edge takes a ``LANE_MASK`` or lock
@@ -516,7 +605,8 @@ Self-tests
      - 2,000 pileup crossings: jets and e/γ above 20 GeV within the larger of 1 LSB or 1 % of the
        double-precision ET, no two jet seeds in one 5 × 5 block
    * - pipeline
-     - Ideal lanes with up to 16 cycles of skew through the DPI functions: latency of 32 after
+     - Ideal tower lanes with up to 16 cycles of skew and the timing lanes masked, through the
+       DPI functions: latency of 32 after
        the latest lane, consecutive crossings, link status and counters for a dropped lane, a
        flipped bit and a cut frame, objects equal to a direct evaluation, and one readout event
    * - alignment and readout
@@ -567,3 +657,26 @@ Self-tests
        next interval three orbits, one of 2 written one edge after a closing edge waits for the
        interval after it, ``RATE_STATUS`` changes at the fourth edge after each close, and an
        accept at a closing edge counts in the closing interval
+   * - rejection
+     - Hand-built towers: a deposit at its ceiling is rejected and one above it kept, a column
+       left out of the mask and a deposit without its bit are kept, ECAL and HCAL are decided
+       apart, raw 255 and a clamped deposit are never rejected while raw 254 is, the halo is not
+       counted, and ρ of a column in which rejection moves towers across ``PILEUP_THR`` equals
+       the formula
+   * - out-of-time scene
+     - The in-time towers of ``oot`` equal ``pileup`` of the same seed, every timing bit follows
+       its rule, a mean of 0 gives ``pileup`` without bits, and over 2,000 crossings the residual
+       target holds with rejection on and off and rejection lowers the mean excess of jets and e/γ
+   * - timing registers
+     - ``LANE_MASK`` resets to 0x07000000 and holds 27 bits, ``VERSION`` reads 0x00010100, the
+       rejection registers reset with their mirrors and are written to the shadow bank, the lane
+       counters end at 0x02AC, and the two rejection rates are predicted
+   * - timing lanes
+     - 27 lanes with up to 16 cycles of skew through the DPI functions, once with ``oot.cfg``
+       and once with the file given. Unmasked, the timing lane words follow their layout, a
+       dropped and a flipped timing lane set bits 53, 54 and 56 and their counters, and the
+       objects, sums and counts equal a direct evaluation with the bits that arrived. Masked,
+       the lanes show as missing and give no bits and no counts. The rejection rates equal the
+       sum of record word 23 over the interval
+   * - row 26
+     - Word 9 of lane 26 is zero, and filled on request like that of lanes 16 to 23
