@@ -670,13 +670,16 @@ Self-tests
    * - timing registers
      - ``LANE_MASK`` resets to 0x07000000 and holds 27 bits, ``VERSION`` reads 0x00010100, the
        rejection registers reset with their mirrors and are written to the shadow bank, the lane
-       counters end at 0x02AC, and the two rejection rates are predicted
+       counters end at 0x02AC, the two rejection rates are predicted, and ``--reject 0`` writes
+       zero rejection masks
    * - timing lanes
      - 27 lanes with up to 16 cycles of skew through the DPI functions, once with ``oot.cfg``
        and once with the file given. Unmasked, the timing lane words follow their layout, a
        dropped and a flipped timing lane set bits 53, 54 and 56 and their counters, and the
        objects, sums and counts equal a direct evaluation with the bits that arrived. Masked,
        the lanes show as missing and give no bits and no counts. The rejection rates equal the
-       sum of record word 23 over the interval
+       sum of record word 23 over the interval, an event's beat 5 carries the counts of its
+       records, a timing lane CRC error sets the event's CRC flag, and ``l1c_model_study``
+       equals a direct study of the crossings made
    * - row 26
      - Word 9 of lane 26 is zero, and filled on request like that of lanes 16 to 23

@@ -1619,6 +1619,21 @@ static void test_timing_registers(const char *cfg) {
   check(l1c_model_rate_read(r0 + 22, 0x093C, &data) == 1 && data == 0 &&
             l1c_model_rate_read(r0 + 22, 0x0940, &data) == 1 && data == 0,
         "RATE_REJECT_ECAL and RATE_REJECT_HCAL predicted, zero after reset");
+
+  /* Knobs: reject 0 clears the masks of the APB list, the ceilings stay */
+  int cleared = l1c_model_init("cfg/oot.cfg", "oot", 1, -1, -1, -1, -1, -1) == 0 &&
+                l1c_model_oot_knobs(50, 0) == 0 && l1c_model_oot_knobs(50, 2) < 0;
+  int writes = 0;
+  for (int i = 0; i < l1c_model_apb_count(); i++) {
+    int addr, value;
+    l1c_model_apb_get(i, &addr, &value);
+    int want = addr == 0x1038 ? 0x1010 : 0;
+    if (addr == 0x1030 || addr == 0x1034 || addr == 0x1038 || addr == 0x001C) {
+      writes++;
+      if (value != want) cleared = 0;
+    }
+  }
+  check(cleared && writes == 4, "--reject 0 writes zero rejection masks, a bad knob is refused");
 }
 
 /* Timing lanes through the DPI functions: frames, link status, counts, rates */
@@ -1668,6 +1683,8 @@ static void test_timing_lanes(const char *cfg, int unmasked) {
   int apb_index = 0, apb_errors = 0;
   long long next_apb = r0 + 2, made = 0;
   int frames = 0, aligned = 0, checked = 0, status_errors = 0, content_errors = 0, count_errors = 0;
+  int latency = (int)config.global[L1C_G_L1A_LATENCY], event_good = 0;
+  static uint64_t count_words[600][2];
   long long rejected_sum[2] = {0, 0}, flagged_total = 0, end = base + 10LL * crossings + 200;
   static l1c_result expected;
   for (long long edge = r0; edge < end; edge++) {
@@ -1692,7 +1709,19 @@ static void test_timing_lanes(const char *cfg, int unmasked) {
       apb_errors += l1c_model_apb_write(edge, addr, data, 0xF);
       next_apb = edge + 3;
     }
+    /* Accept the window around the flipped crossing once it is read */
+    if (edge == base + 10 * (flip_seq + 50))
+      l1c_model_l1a(edge, (flip_seq + start + latency) % orbit, 3, 0, 0);
     l1c_model_advance(edge);
+    if (edge == base + 10 * (flip_seq + 70)) {
+      int beats, number, good = l1c_model_next_event(0, &beats, &number) == 0 && beats == 31;
+      uint64_t header = (uint64_t)l1c_model_event_word(0, 0);
+      good = good && ((header >> 60) & 1) == (uint64_t)unmasked;
+      for (int i = 0; i < 5 && good; i++)
+        for (int w = 2; w <= 3; w++)
+          if ((uint64_t)l1c_model_event_word(1 + 6 * i + 5, w) != count_words[flip_seq - 2 + i][w - 2]) good = 0;
+      event_good = good;
+    }
 
     long long frame_edge;
     int crossing, serial;
@@ -1711,6 +1740,8 @@ static void test_timing_lanes(const char *cfg, int unmasked) {
       /* The last crossing has no next header, so every lane has a CRC error */
       long long s = ((crossing - start) % orbit + orbit) % orbit;
       if (s >= crossings - 1) continue;
+      count_words[s][0] = (uint64_t)counts[0] | (uint64_t)counts[1] << 32;
+      count_words[s][1] = (uint64_t)counts[2] | (uint64_t)counts[3] << 32;
 
       /* Expected status and timing bits of the crossing */
       expected_timing(&scene, s, raw, timing);
@@ -1762,6 +1793,23 @@ static void test_timing_lanes(const char *cfg, int unmasked) {
         unmasked ? "deposits flagged and rejected in both kinds" : "nothing flagged");
   check(rate_ecal == rejected_sum[0] && rate_hcal == rejected_sum[1],
         "RATE_REJECT_ECAL and RATE_REJECT_HCAL sum record word 23 over the interval");
+  check(event_good, unmasked ? "event beat 5 carries the counts, a timing lane CRC error sets its CRC flag"
+                             : "event beat 5 carries zero counts and no CRC flag");
+  if (unmasked) {
+    /* The study of the crossings made equals a direct one */
+    static l1c_study direct;
+    memset(&direct, 0, sizeof(direct));
+    for (int seq = 0; seq < crossings; seq++) l1c_study_crossing(&direct, &params, &scene, (uint64_t)seq);
+    int truth, matched, extra, good = 1;
+    double excess;
+    for (int cls = 0; cls < 2; cls++)
+      for (int on = 0; on < 2; on++) {
+        good = good && l1c_model_study(cls, on, &truth, &matched, &extra, &excess) == crossings &&
+               truth == direct.truth[cls] && matched == direct.matched[on][cls] &&
+               extra == direct.extra[on][cls] && truth > 0;
+      }
+    check(good, "l1c_model_study gives the study of the crossings made");
+  }
   if (unmasked) {
     /* Lane 0 counts the crossings after the end and the last one, which every lane shares */
     int late = l1c_model_counter(0x010C + 16 * drop_lane) - l1c_model_counter(0x010C);
