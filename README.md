@@ -1,23 +1,25 @@
 # Cassis-L1CT
 
 Cassis-L1CT is a regional Level-1 calorimeter trigger processor. One chip takes 832 trigger
-towers per bunch crossing on 24 input lanes, finds jets, e/γ and τ candidates and energy sums,
+towers per bunch crossing on 24 input lanes and their out-of-time bits on three more, rejects
+out-of-time deposits where you enable it, finds jets, e/γ and τ candidates and energy sums,
 and sends the twelve highest objects of each class on three output lanes at a fixed latency of
 32 cycles of its 400 MHz clock. Accepted crossings are read out on a 256-bit AXI4-Stream
 master. Configuration is through APB4. The design is specified in the Cassis-L1CT interface
 specification, in the doc folder.
 
-This is release 1.0. Every feature in the table below is specified, modelled and tested at the
-top level.
+This is release 1.1, which adds tower timing bits and out-of-time rejection to release 1.0.
+Every feature in the table below is specified, modelled and tested at the top level.
 
 ```
- 24 lanes ──> link_rx ──> tower_cal ──┬──> window ──┬──> jet_finder ──> jet_sort ─────────┐
- (64 bit)     lock, CRC,   4-segment  │    9-row    │     24 slots,     bitonic 24 -> 12   │
-              deskew       gain       │    buffer   ├──> cluster ──┬──> merge_sort (e/γ) ──┤
+ 27 lanes ──> link_rx ──> tower_cal ──┬──> window ──┬──> jet_finder ──> jet_sort ─────────┐
+ (64 bit)     lock, CRC,   gain,      │    9-row    │     24 slots,     bitonic 24 -> 12   │
+              deskew       rejection  │    buffer   ├──> cluster ──┬──> merge_sort (e/γ) ──┤
                 │  │                  │             │    seeds,    └──> merge_sort (τ) ────┤
                 │  │                  ├──> pileup ──┘    H/E, shape     isolation by ρ     │
                 │  │                  │    ρ per ring ─────────────────────^               │
-                │  │                  └──> energy_sums (ET, HT, MEx, MEy) ─────────────────┤
+                │  │                  ├──> energy_sums (ET, HT, MEx, MEy) ─────────────────┤
+                │  │                  └──> out-of-time counts ─────────────────────────────┤
                 │  └── spy (64 crossings, APB read-back)                                   v
                 └──────── link status ─────────────────────────────────────────────> out_framer ──> 3 lanes
                                                                                            │ record
@@ -29,8 +31,8 @@ top level.
 
 | Unit | Function |
 |---|---|
-| `l1c_link_rx` | 24 lane receivers (lock FSM, header check, CRC-32), 32-word elastic buffers in register-file macros, alignment to crossing zero with the 16-cycle window, masking, link status, lane counters, lane words for the spy buffer |
-| `l1c_tower_cal` | 96 calibrators a cycle, four-segment gain per column for ECAL and HCAL, two banks |
+| `l1c_link_rx` | 27 lane receivers (24 tower lanes and 3 timing lanes; lock FSM, header check, CRC-32), 32-word elastic buffers in register-file macros, alignment to crossing zero with the 16-cycle window, masking, link status, lane counters, lane words for the spy buffer, out-of-time bits beside the raw towers |
+| `l1c_tower_cal` | 96 calibrators a cycle, four-segment gain per column for ECAL and HCAL, out-of-time rejection per kind with a column mask and a raw ceiling, per-crossing counts of flagged and rejected deposits, two banks |
 | `l1c_pileup` | ρ per η ring from a reciprocal table, two cycles after the last row |
 | `l1c_window` | 3×3, 5×5, 9×9 sums and strict and loose maxima for 84 sites a cycle |
 | `l1c_jet_finder` | seeds in the global order, 24 fixed slots, ρ subtraction, η scale |
@@ -38,9 +40,9 @@ top level.
 | `l1c_cluster` | e/γ and τ seeds on all 84 sites a cycle, H/E veto, shower shape, ET, raw isolation, 28 fixed slots per class |
 | `l1c_merge_sort` | two instances: presort of each cycle's 28 candidates, one-cycle rank merge into the held twelve, isolation with the crossing's own ρ |
 | `l1c_energy_sums` | ET, HT over all 24 jet candidates, MEx and MEy from a generated cos and sin table, masks, thresholds, saturation |
-| `l1c_out_framer` | three output lanes at the fixed slot, CRC-32, link quality word, crossing record |
+| `l1c_out_framer` | three output lanes at the fixed slot, CRC-32, link quality word, crossing record with the out-of-time counts |
 | `l1c_readout` | 512-crossing ring in SRAM macros, windows of 1 to 5, 32 descriptors, 16-event derandomizer, AXI4-Stream master, busy |
-| `l1c_spy` | 64 crossings of all 24 input lanes in SRAM macros, armed at once or at a crossing, read back over APB |
+| `l1c_spy` | 64 crossings of all 27 input lanes in SRAM macros, armed at once or at a crossing, read back over APB |
 | `l1c_ctrl` | APB4 slave and configuration bus, bank switch, fast-command decoder and local timebase. Fast-command counters (`CNT_L1A`), the `EVENT_COUNT` event number sent to the readout with each accept, and rate counters over a programmable number of orbits |
 
 Memories sit behind two wrappers in `rtl/mem`: `l1c_ram_sp` (one port, ASAP7 fakeram macros)
@@ -71,6 +73,7 @@ the ASAP7 platform and Icarus Verilog.
 | `make formal` | SymbiYosys proofs of `dv/formal/*.sby` at reduced sizes |
 | `make mutants` | applies the mutant table to copies of the RTL and runs each unit test |
 | `make run SCENE=pileup N=20000 SEED=11` | pileup through the lane models, checked against the C model over DPI |
+| `make run SCENE=oot N=20000 SEED=11 [OOT_MEAN=100] [REJECT=1]` | in-time and out-of-time pileup with rejection (`cfg/oot.cfg`), checked against the C model, with the out-of-time study of jet and e/γ ET against the in-time truth |
 | `make run SCENE=jet ETA=12 PHI=5 ET=240` | one jet placed by hand |
 | `make run SCENE=links SKEW=16 DROP_LANE=7 CRC_ERR=3` | lane deskew, loss and CRC errors |
 | `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50` | readout under backpressure |
