@@ -72,6 +72,10 @@ int l1c_model_init(const char *cfg_path, const char *scene, long long seed,
  * still read as zero. Call it after l1c_model_init. */
 void l1c_model_fill_row26(int on);
 
+/* Set every out-of-time bit of rows 0 to 25 on the timing lanes in every crossing made
+ * after this call, when on is 1. Call it after l1c_model_init. */
+void l1c_model_fill_timing(int on);
+
 /* Knobs of the oot scene (+OOT_MEAN, +REJECT): the mean of the out-of-time
  * deposits in percent of the in-time pileup (default 100), and reject 1 to
  * keep the rejection masks of the file or 0 to replace REJECT_ECAL and

@@ -111,7 +111,7 @@ typedef struct {
 } accept_entry;
 
 static struct {
-  int initialized, in_run, fill_row26;
+  int initialized, in_run, fill_row26, fill_timing;
   l1c_scene scene;
   l1c_config file_config;
   l1c_params study_params;
@@ -263,7 +263,9 @@ void l1c_model_make_crossing(long long seq, int crossing_number) {
       int timing_lane = lane >= L1C_TOWER_LANES;
       int row = timing_lane ? 3 * g + lane - L1C_TOWER_LANES : 3 * g + lane / 8;
       uint64_t word = 0;
-      if (row < L1C_ROWS && timing_lane) {
+      if (row < L1C_ROWS && timing_lane && m.fill_timing) {
+        word = ~0ull;
+      } else if (row < L1C_ROWS && timing_lane) {
         for (int c = 0; c < L1C_COLS; c++) word |= (uint64_t)(timing[row][c] & 3u) << (2 * c);
       } else if (row < L1C_ROWS) {
         for (int i = 0; i < 4; i++) word |= (uint64_t)raw[row][4 * (lane % 8) + i] << (16 * i);
@@ -925,6 +927,7 @@ int l1c_model_init(const char *cfg_path, const char *scene, long long seed, int 
 }
 
 void l1c_model_fill_row26(int on) { m.fill_row26 = on != 0; }
+void l1c_model_fill_timing(int on) { m.fill_timing = on != 0; }
 
 int l1c_model_oot_knobs(int oot_mean, int reject) {
   if (oot_mean < 0 || oot_mean > 1000 || (reject != 0 && reject != 1)) {
