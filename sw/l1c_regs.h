@@ -14,7 +14,7 @@
 #define L1C_ID                      0x0000u
 #define L1C_ID_VALUE                0x4C314354u
 #define L1C_VERSION                 0x0004u
-#define L1C_VERSION_VALUE           0x00010000u
+#define L1C_VERSION_VALUE           0x00010100u
 
 /* Control */
 #define L1C_CONTROL                 0x0008u
@@ -54,10 +54,11 @@
 #define L1C_BANK_SWITCH_PENDING     (1u << 0)
 #define L1C_BANK_SWITCH_ACTIVE      (1u << 1)
 
-/* Input lane mask */
+/* Input lane mask, timing lanes masked at reset */
 #define L1C_LANE_MASK               0x001Cu
+#define L1C_LANE_MASK_RESET         0x07000000u
 #define L1C_LANE_MASK_LSB           0
-#define L1C_LANE_MASK_WIDTH         24
+#define L1C_LANE_MASK_WIDTH         27
 
 /* Lane lock settings */
 #define L1C_LOCK_CONFIG             0x0020u
@@ -107,10 +108,10 @@
 #define L1C_CROSSING_WIDTH          12
 #define L1C_LANE_LOCKED             0x004Cu
 #define L1C_LANE_LOCKED_LSB         0
-#define L1C_LANE_LOCKED_WIDTH       24
+#define L1C_LANE_LOCKED_WIDTH       27
 #define L1C_LANE_ALIGNED            0x0050u
 #define L1C_LANE_ALIGNED_LSB        0
-#define L1C_LANE_ALIGNED_WIDTH      24
+#define L1C_LANE_ALIGNED_WIDTH      27
 
 /* Global counters, any write clears */
 #define L1C_CNT_L1A                 0x0060u
@@ -123,8 +124,16 @@
 #define L1C_CNT_BC0                 0x007Cu
 #define L1C_CNT_ALIGNMENT           0x0080u
 
+/* Input lanes: towers on lanes 0 to 23, out-of-time bits on lanes 24 to 26 */
+#define L1C_TOWER_LANES             24u
+#define L1C_TIMING_LANES            3u
+#define L1C_INPUT_LANES             27u
+#define L1C_TIMING_LANE(row)        (L1C_TOWER_LANES + (uint32_t)(row) % 3u)
+#define L1C_TIMING_WORD(row)        (1u + (uint32_t)(row) / 3u)
+#define L1C_TIMING_ECAL_BIT(column) (2u * (uint32_t)(column))
+#define L1C_TIMING_HCAL_BIT(column) (2u * (uint32_t)(column) + 1u)
+
 /* Per-lane counters, 16 bits, saturating, any write clears */
-#define L1C_INPUT_LANES             24u
 #define L1C_LANE_COUNTER_WIDTH      16
 #define L1C_LANE_CRC(lane)          (0x0100u + 16u * (uint32_t)(lane))
 #define L1C_LANE_HEADER(lane)       (0x0104u + 16u * (uint32_t)(lane))
@@ -180,6 +189,8 @@
 #define L1C_RATE_EVENTS             0x0930u
 #define L1C_RATE_DROPPED            0x0934u
 #define L1C_RATE_BUSY               0x0938u
+#define L1C_RATE_REJECT_ECAL        0x093Cu
+#define L1C_RATE_REJECT_HCAL        0x0940u
 
 /* Banked registers: the shadow bank at these addresses, the active bank at the mirror */
 #define L1C_BANKED_BASE             0x1000u
@@ -218,6 +229,18 @@
 #define L1C_HT_MASK_RESET           0x0FFFFFFFu
 #define L1C_COLUMN_MASK_LSB         0
 #define L1C_COLUMN_MASK_WIDTH       28
+
+/* Out-of-time rejection, one enable bit per chip column */
+#define L1C_REJECT_ECAL             0x1030u
+#define L1C_REJECT_ECAL_RESET       0x00000000u
+#define L1C_REJECT_HCAL             0x1034u
+#define L1C_REJECT_HCAL_RESET       0x00000000u
+#define L1C_REJECT_COLUMN(column)   (1u << (column))
+#define L1C_REJECT_CEILING          0x1038u
+#define L1C_REJECT_CEILING_RESET    0x0000FFFFu
+#define L1C_REJECT_CEILING_ECAL_LSB 0
+#define L1C_REJECT_CEILING_HCAL_LSB 8
+#define L1C_REJECT_CEILING_WIDTH    8
 
 /* Jet scale per core column, eight fraction bits */
 #define L1C_CORE_COLUMNS            28u

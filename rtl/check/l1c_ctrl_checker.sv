@@ -28,6 +28,7 @@ module l1c_ctrl_checker
     input logic                                                        resync_i,
     input logic                                                        counter_reset_i,
     input logic                                                        rate_close_i,
+    input logic          [     RateResults-1:0][   RateCountWidth-1:0] rate_count_i,
     input logic          [    CtrlCounters-1:0][ErrorCounterWidth-1:0] counter_i,
     input logic          [    CtrlCounters-1:0]                        count_i,
     input logic          [    CountLatency-1:0][     CtrlCounters-1:0] clear_i,
@@ -160,6 +161,23 @@ module l1c_ctrl_checker
   rate_interval_closed :
   cover property (@(posedge clk_i) disable iff (!rst_ni) rate_close_i);
 
+  // Rate counts saturate instead of wrapping, the rejection sums included
+  for (genvar result = 0; result < RateResults; result++) begin : g_rate
+    rate_count_never_wraps :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !rate_close_i |=> rate_count_i[result] >= $past(
+        rate_count_i[result]
+    ));
+  end
+
+  rate_rejected_ecal_counted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      rate_close_i && rate_count_i[RateRejectEcal] != '0);
+
+  rate_rejected_hcal_counted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      rate_close_i && rate_count_i[RateRejectHcal] != '0);
+
   // APB error and the access right after reset
   apb_error_response :
   cover property (@(posedge clk_i) disable iff (!rst_ni) pready_i && pslverr_i);
@@ -274,6 +292,7 @@ bind l1c_ctrl l1c_ctrl_checker u_checker (
     .resync_i        (fc.resync),
     .counter_reset_i (fc.counter_reset),
     .rate_close_i    (u_rate_counters.close),
+    .rate_count_i    (u_rate_counters.count_q),
     .counter_i       (u_regs.counter_q),
     .count_i         (count),
     .clear_i         (u_regs.clear_q),

@@ -149,17 +149,19 @@ module l1c_apb_slave
         RegRateEgThr:               result.select = LocalRateEgThr;
         RegRateTauThr:              result.select = LocalRateTauThr;
         RegRateStatus, RegRateJet, RegRateEgamma, RegRateTau, RegRateL1a, RegRateEvents,
-        RegRateDropped, RegRateBusy: begin
+        RegRateDropped, RegRateBusy, RegRateRejectEcal, RegRateRejectHcal: begin
           result.read_only = 1'b1;
           case (word)
-            RegRateStatus:  result.select = LocalRateStatus;
-            RegRateJet:     result.select = LocalRateJet;
-            RegRateEgamma:  result.select = LocalRateEgamma;
-            RegRateTau:     result.select = LocalRateTau;
-            RegRateL1a:     result.select = LocalRateL1a;
-            RegRateEvents:  result.select = LocalRateEvents;
-            RegRateDropped: result.select = LocalRateDropped;
-            default:        result.select = LocalRateBusy;
+            RegRateStatus:     result.select = LocalRateStatus;
+            RegRateJet:        result.select = LocalRateJet;
+            RegRateEgamma:     result.select = LocalRateEgamma;
+            RegRateTau:        result.select = LocalRateTau;
+            RegRateL1a:        result.select = LocalRateL1a;
+            RegRateEvents:     result.select = LocalRateEvents;
+            RegRateDropped:    result.select = LocalRateDropped;
+            RegRateBusy:       result.select = LocalRateBusy;
+            RegRateRejectEcal: result.select = LocalRateRejectEcal;
+            default:           result.select = LocalRateRejectHcal;
           endcase
         end
         RegCntDropped, RegCntNoData, RegCntAlignment: begin

@@ -194,27 +194,29 @@ module l1c_ctrl
       .bc0_wrong_o            (bc0_wrong)
   );
 
-  // Only the leading ET of each class is taken from the record
+  // Only the leading ET of each class and the rejected counts are taken from the record
   logic unused_record;
   assign unused_record = ^{record.serial, record.crossing, record.word};
 
   // Count rates over whole intervals of orbits
   l1c_rate_counters u_rate_counters (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .select_i      (local_select),
-      .write_i       (local_write),
-      .wdata_i       (local_wdata),
-      .rdata_o       (rate_rdata),
-      .bc0_i         (fc_event.strobe && fc_event.cmd.bc0),
-      .l1a_i         (l1a),
-      .dropped_i     (fc.dropped),
-      .event_sent_i  (fc.event_sent),
-      .busy_i        (busy_q),
-      .record_valid_i(record.valid),
-      .jet_et_i      (record.word[RecordJetWord][EtWidth-1:0]),
-      .egamma_et_i   (record.word[RecordEgammaWord][EtWidth-1:0]),
-      .tau_et_i      (record.word[RecordTauWord][EtWidth-1:0])
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .select_i       (local_select),
+      .write_i        (local_write),
+      .wdata_i        (local_wdata),
+      .rdata_o        (rate_rdata),
+      .bc0_i          (fc_event.strobe && fc_event.cmd.bc0),
+      .l1a_i          (l1a),
+      .dropped_i      (fc.dropped),
+      .event_sent_i   (fc.event_sent),
+      .busy_i         (busy_q),
+      .record_valid_i (record.valid),
+      .jet_et_i       (record.word[RecordJetWord][EtWidth-1:0]),
+      .egamma_et_i    (record.word[RecordEgammaWord][EtWidth-1:0]),
+      .tau_et_i       (record.word[RecordTauWord][EtWidth-1:0]),
+      .rejected_ecal_i(record.word[RecordRejectedWord][TimingCountWidth-1:0]),
+      .rejected_hcal_i(record.word[RecordRejectedWord][RecordHcalLsb+:TimingCountWidth])
   );
 
   assign local_rdata = regs_rdata | rate_rdata;

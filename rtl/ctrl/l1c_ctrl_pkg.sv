@@ -49,16 +49,17 @@ package l1c_ctrl_pkg;
   localparam logic [RelearnWidth-1:0] FcRelearnDefault = 4'd8;
 
   // Address ranges outside the fixed registers
-  localparam logic [15:0] RegLaneCountersEnd = 16'h0280;
-  localparam logic [15:0] RegBankedScalarEnd = 16'h1030;
+  localparam int unsigned LaneCounterBytes = 16;
+  localparam logic [15:0] RegLaneCountersEnd = RegLaneCounters + 16'(LaneCounterBytes * InputLanes);
+  localparam logic [15:0] RegBankedScalarEnd = RegRejectCeiling + 16'h0004;
   localparam logic [15:0] RegJetScaleEnd = 16'h1170;
   localparam logic [15:0] RegMirrorBase = RegBankedBase + RegMirrorOffset;
   localparam logic [15:0] RegMirrorEnd = RegBankedEnd + RegMirrorOffset;
 
   // Read position of the spy buffer, checked on writes
   localparam int unsigned SpyLaneLsb = 1;
-  localparam int unsigned SpyLaneWidth = 5;
-  localparam int unsigned SpyBeatLsb = 6;
+  localparam int unsigned SpyLaneWidth = $clog2(InputLanes);
+  localparam int unsigned SpyBeatLsb = SpyLaneLsb + SpyLaneWidth;
   localparam int unsigned SpyBeatWidth = 4;
 
   // Rate counters
@@ -73,7 +74,9 @@ package l1c_ctrl_pkg;
   localparam int unsigned RateEvents = 4;
   localparam int unsigned RateDropped = 5;
   localparam int unsigned RateBusy = 6;
-  localparam int unsigned RateResults = 7;
+  localparam int unsigned RateRejectEcal = 7;
+  localparam int unsigned RateRejectHcal = 8;
+  localparam int unsigned RateResults = 9;
   localparam int unsigned RateClasses = 3;
   localparam int unsigned RecordJetWord = 0;
   localparam int unsigned RecordEgammaWord = 6;
@@ -96,31 +99,33 @@ package l1c_ctrl_pkg;
 
   // Registers held by the control unit
   typedef enum logic [4:0] {
-    LocalNone         = 5'd0,
-    LocalId           = 5'd1,
-    LocalVersion      = 5'd2,
-    LocalControl      = 5'd3,
-    LocalStatus       = 5'd4,
-    LocalRegion       = 5'd5,
-    LocalOrbitLength  = 5'd6,
-    LocalBankSwitch   = 5'd7,
-    LocalFcConfig     = 5'd8,
-    LocalOrbitCount   = 5'd9,
-    LocalCrossing     = 5'd10,
-    LocalCounter      = 5'd11,
-    LocalRateInterval = 5'd12,
-    LocalRateJetThr   = 5'd13,
-    LocalRateEgThr    = 5'd14,
-    LocalRateTauThr   = 5'd15,
-    LocalRateStatus   = 5'd16,
-    LocalRateJet      = 5'd17,
-    LocalRateEgamma   = 5'd18,
-    LocalRateTau      = 5'd19,
-    LocalRateL1a      = 5'd20,
-    LocalRateEvents   = 5'd21,
-    LocalRateDropped  = 5'd22,
-    LocalRateBusy     = 5'd23,
-    LocalEventCount   = 5'd24
+    LocalNone           = 5'd0,
+    LocalId             = 5'd1,
+    LocalVersion        = 5'd2,
+    LocalControl        = 5'd3,
+    LocalStatus         = 5'd4,
+    LocalRegion         = 5'd5,
+    LocalOrbitLength    = 5'd6,
+    LocalBankSwitch     = 5'd7,
+    LocalFcConfig       = 5'd8,
+    LocalOrbitCount     = 5'd9,
+    LocalCrossing       = 5'd10,
+    LocalCounter        = 5'd11,
+    LocalRateInterval   = 5'd12,
+    LocalRateJetThr     = 5'd13,
+    LocalRateEgThr      = 5'd14,
+    LocalRateTauThr     = 5'd15,
+    LocalRateStatus     = 5'd16,
+    LocalRateJet        = 5'd17,
+    LocalRateEgamma     = 5'd18,
+    LocalRateTau        = 5'd19,
+    LocalRateL1a        = 5'd20,
+    LocalRateEvents     = 5'd21,
+    LocalRateDropped    = 5'd22,
+    LocalRateBusy       = 5'd23,
+    LocalEventCount     = 5'd24,
+    LocalRateRejectEcal = 5'd25,
+    LocalRateRejectHcal = 5'd26
   } local_reg_e;
 
   // Address decode of one APB access

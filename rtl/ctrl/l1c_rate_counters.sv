@@ -14,15 +14,17 @@ module l1c_rate_counters
     output logic       [ApbDataWidth-1:0] rdata_o,
 
     // Counted sources
-    input logic               bc0_i,
-    input logic               l1a_i,
-    input logic               dropped_i,
-    input logic               event_sent_i,
-    input logic               busy_i,
-    input logic               record_valid_i,
-    input logic [EtWidth-1:0] jet_et_i,
-    input logic [EtWidth-1:0] egamma_et_i,
-    input logic [EtWidth-1:0] tau_et_i
+    input logic                        bc0_i,
+    input logic                        l1a_i,
+    input logic                        dropped_i,
+    input logic                        event_sent_i,
+    input logic                        busy_i,
+    input logic                        record_valid_i,
+    input logic          [EtWidth-1:0] jet_et_i,
+    input logic          [EtWidth-1:0] egamma_et_i,
+    input logic          [EtWidth-1:0] tau_et_i,
+    input timing_count_t               rejected_ecal_i,
+    input timing_count_t               rejected_hcal_i
 );
 
   // Edges from the port edge of each source to the edge at which it is sampled here. A drop is
@@ -46,6 +48,7 @@ module l1c_rate_counters
 
   typedef logic [EtWidth-1:0] et_t;
   typedef logic [RateCountWidth-1:0] count_t;
+  typedef timing_count_t [1:0] rejected_t;
 
   typedef struct packed {
     logic [RateIntervalWidth-1:0] interval;
@@ -62,6 +65,7 @@ module l1c_rate_counters
   logic      [       EventDelay-1:0]                  event_q;
   logic      [        BusyDelay-1:0]                  busy_q;
   et_t       [      RecordDelay-1:0][RateClasses-1:0] et_q;
+  rejected_t [      RecordDelay-1:0]                  rejected_q;
   logic      [RateIntervalWidth-1:0]                  orbits_q;
   logic      [RateIntervalWidth-1:0]                  last_orbit_q;
   logic      [  RateStatusWidth-1:0]                  intervals_q;
@@ -70,9 +74,12 @@ module l1c_rate_counters
 
   et_t       [      RateClasses-1:0]                  et_now;
   et_t       [      RateClasses-1:0]                  et_late;
+  rejected_t                                          rejected_now;
+  rejected_t                                          rejected_late;
   logic                                               bc0_late;
   logic                                               close;
-  logic      [      RateResults-1:0]                  hit;
+  logic      [           RateBusy:0]                  hit;
+  count_t    [      RateResults-1:0]                  amount;
   logic      [RateIntervalWidth-1:0]                  next_last_orbit;
 
   // Settings use the low half of the write data only
@@ -94,13 +101,17 @@ module l1c_rate_counters
     end
   end
 
-  // Take the leading object ET of each class from the record, zero without a record
+  // Take the leading object ET of each class and the rejected counts from the record, zero
+  // without a record
   always_comb begin
     et_now = '0;
+    rejected_now = '0;
     if (record_valid_i) begin
       et_now[RateJet] = jet_et_i;
       et_now[RateEgamma] = egamma_et_i;
       et_now[RateTau] = tau_et_i;
+      rejected_now[0] = rejected_ecal_i;
+      rejected_now[1] = rejected_hcal_i;
     end
   end
 
@@ -113,6 +124,7 @@ module l1c_rate_counters
       event_q          <= '0;
       busy_q           <= '0;
       et_q             <= '0;
+      rejected_q       <= '0;
     end else begin
       settings_delay_q[0] <= settings_q;
       for (int unsigned stage = 1; stage < SettingsDelay; stage++) begin
@@ -127,14 +139,17 @@ module l1c_rate_counters
       for (int unsigned stage = 1; stage < EventDelay; stage++) event_q[stage] <= event_q[stage-1];
       for (int unsigned stage = 1; stage < BusyDelay; stage++) busy_q[stage] <= busy_q[stage-1];
       et_q[0] <= et_now;
+      rejected_q[0] <= rejected_now;
       for (int unsigned stage = 1; stage < RecordDelay; stage++) begin
         et_q[stage] <= et_q[stage-1];
+        rejected_q[stage] <= rejected_q[stage-1];
       end
     end
   end
 
   assign bc0_late = bc0_q[Bc0Delay-1];
-  assign et_late  = et_q[RecordDelay-1];
+  assign et_late = et_q[RecordDelay-1];
+  assign rejected_late = rejected_q[RecordDelay-1];
 
   // Count a crossing whose leading object reaches the threshold, a threshold of 0 acting as 1
   always_comb begin
@@ -146,6 +161,15 @@ module l1c_rate_counters
     hit[RateEvents] = event_q[EventDelay-1];
     hit[RateDropped] = dropped_i;
     hit[RateBusy] = busy_q[BusyDelay-1];
+  end
+
+  // Add one per hit, or the crossing's rejected deposits
+  always_comb begin
+    for (int unsigned index = 0; index <= RateBusy; index++) begin
+      amount[index] = count_t'(hit[index]);
+    end
+    amount[RateRejectEcal] = count_t'(rejected_late[0]);
+    amount[RateRejectHcal] = count_t'(rejected_late[1]);
   end
 
   // Close the interval on the BC0 that ends its last orbit. This edge is the specified copy edge,
@@ -177,8 +201,10 @@ module l1c_rate_counters
       result_q <= '0;
     end else begin
       for (int unsigned index = 0; index < RateResults; index++) begin
+        logic [RateCountWidth:0] sum;
         count_t next;
-        next = (hit[index] && count_q[index] != '1) ? count_q[index] + 1'b1 : count_q[index];
+        sum  = {1'b0, count_q[index]} + {1'b0, amount[index]};
+        next = sum[RateCountWidth] ? '1 : sum[RateCountWidth-1:0];
         if (close) begin
           result_q[index] <= next;
           count_q[index]  <= '0;
@@ -193,19 +219,21 @@ module l1c_rate_counters
   always_comb begin
     rdata_o = '0;
     case (select_i)
-      LocalRateInterval: rdata_o[RateIntervalWidth-1:0] = settings_q.interval;
-      LocalRateJetThr:   rdata_o[EtWidth-1:0] = settings_q.threshold[RateJet];
-      LocalRateEgThr:    rdata_o[EtWidth-1:0] = settings_q.threshold[RateEgamma];
-      LocalRateTauThr:   rdata_o[EtWidth-1:0] = settings_q.threshold[RateTau];
-      LocalRateStatus:   rdata_o[RateStatusWidth-1:0] = intervals_q;
-      LocalRateJet:      rdata_o = result_q[RateJet];
-      LocalRateEgamma:   rdata_o = result_q[RateEgamma];
-      LocalRateTau:      rdata_o = result_q[RateTau];
-      LocalRateL1a:      rdata_o = result_q[RateL1a];
-      LocalRateEvents:   rdata_o = result_q[RateEvents];
-      LocalRateDropped:  rdata_o = result_q[RateDropped];
-      LocalRateBusy:     rdata_o = result_q[RateBusy];
-      default:           rdata_o = '0;
+      LocalRateInterval:   rdata_o[RateIntervalWidth-1:0] = settings_q.interval;
+      LocalRateJetThr:     rdata_o[EtWidth-1:0] = settings_q.threshold[RateJet];
+      LocalRateEgThr:      rdata_o[EtWidth-1:0] = settings_q.threshold[RateEgamma];
+      LocalRateTauThr:     rdata_o[EtWidth-1:0] = settings_q.threshold[RateTau];
+      LocalRateStatus:     rdata_o[RateStatusWidth-1:0] = intervals_q;
+      LocalRateJet:        rdata_o = result_q[RateJet];
+      LocalRateEgamma:     rdata_o = result_q[RateEgamma];
+      LocalRateTau:        rdata_o = result_q[RateTau];
+      LocalRateL1a:        rdata_o = result_q[RateL1a];
+      LocalRateEvents:     rdata_o = result_q[RateEvents];
+      LocalRateDropped:    rdata_o = result_q[RateDropped];
+      LocalRateBusy:       rdata_o = result_q[RateBusy];
+      LocalRateRejectEcal: rdata_o = result_q[RateRejectEcal];
+      LocalRateRejectHcal: rdata_o = result_q[RateRejectHcal];
+      default:             rdata_o = '0;
     endcase
   end
 

@@ -3,7 +3,7 @@
 package tb_ctrl_pkg;
 
   // Registers answered by the stub units
-  localparam int StubEntries = 16;
+  localparam int StubEntries = 20;
   localparam logic [15:0] StubAddr[StubEntries] = '{
       16'h001C,
       16'h0020,
@@ -20,7 +20,11 @@ package tb_ctrl_pkg;
       16'h0804,
       16'h0808,
       16'h080C,
-      16'h0810
+      16'h0810,
+      16'h02AC,
+      16'h1030,
+      16'h1034,
+      16'h1038
   };
   localparam logic [31:0] StubReset[StubEntries] = '{
       32'h0,
@@ -38,14 +42,22 @@ package tb_ctrl_pkg;
       32'h0,
       32'h0021_0004,
       32'h0,
-      32'h5EED_DA7A
+      32'h5EED_DA7A,
+      32'h9,
+      32'h0,
+      32'h0,
+      32'h0000_FFFF
   };
-  localparam bit StubCounter[StubEntries] = '{0, 0, 1, 0, 0, 0, 1, 1, 0, 0, 0, 0, 0, 0, 0, 0};
-  localparam bit StubBanked[StubEntries] = '{0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 0, 0, 0, 0, 0};
-  localparam logic [StubEntries-1:0] OwnLink = 16'b0000_0000_0000_0111;
-  localparam logic [StubEntries-1:0] OwnReadout = 16'b0000_0000_1111_1000;
-  localparam logic [StubEntries-1:0] OwnJet = 16'b0000_0111_0000_0000;
-  localparam logic [StubEntries-1:0] OwnSpy = 16'b1111_1000_0000_0000;
+  localparam logic [StubEntries-1:0] StubCounter = 20'b0001_0000_0000_1100_0100;
+  localparam logic [StubEntries-1:0] StubBanked = 20'b1110_0000_0111_0000_0000;
+  localparam logic [StubEntries-1:0] OwnLink = 20'b0001_0000_0000_0000_0111;
+  localparam logic [StubEntries-1:0] OwnReadout = 20'b0000_0000_0000_1111_1000;
+  localparam logic [StubEntries-1:0] OwnJet = 20'b0000_0000_0111_0000_0000;
+  localparam logic [StubEntries-1:0] OwnSpy = 20'b0000_1111_1000_0000_0000;
+  localparam logic [StubEntries-1:0] OwnTowerCal = 20'b1110_0000_0000_0000_0000;
+
+  // Lane counter block, one 16-byte group per input lane
+  localparam int LaneCountersEnd = 'h100 + 16 * 27;
 
   // Access classes of the register map
   typedef enum int {
@@ -69,7 +81,7 @@ package tb_ctrl_pkg;
   } addr_info_t;
 
   function automatic bit in_banked(int unsigned a);
-    return (a >= 'h1000 && a <= 'h102C) || (a >= 'h1100 && a < 'h1100 + 4 * 28) ||
+    return (a >= 'h1000 && a <= 'h1038) || (a >= 'h1100 && a < 'h1100 + 4 * 28) ||
         (a >= 'h1200 && a < 'h1200 + 16 * 32) || (a >= 'h1400 && a < 'h1400 + 16 * 32);
   endfunction
 
@@ -125,13 +137,13 @@ package tb_ctrl_pkg;
         info.cls = ClsRw;
         info.ctrl_owned = 1;
       end
-      'h910, 'h920, 'h924, 'h928, 'h92C, 'h930, 'h934, 'h938: begin
+      'h910, 'h920, 'h924, 'h928, 'h92C, 'h930, 'h934, 'h938, 'h93C, 'h940: begin
         info.cls = ClsRo;
         info.ctrl_owned = 1;
       end
       default: ;
     endcase
-    if (a >= 'h100 && a < 'h100 + 16 * 24) info.cls = ClsCounter;
+    if (a >= 'h100 && a < LaneCountersEnd) info.cls = ClsCounter;
     if (in_banked(a)) info.cls = ClsBanked;
     if (a >= 'h3000 && in_banked(a - 'h2000)) begin
       info.cls = ClsMirror;

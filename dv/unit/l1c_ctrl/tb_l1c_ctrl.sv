@@ -96,6 +96,7 @@ module tb_l1c_ctrl;
   logic [CfgDataWidth-1:0] rdata_readout;
   logic [CfgDataWidth-1:0] rdata_jet;
   logic [CfgDataWidth-1:0] rdata_spy;
+  logic [CfgDataWidth-1:0] rdata_tower_cal;
 
   tb_ctrl_stub_unit #(
       .Own(OwnLink)
@@ -149,12 +150,26 @@ module tb_l1c_ctrl;
       .rdata_o(rdata_spy)
   );
 
+  tb_ctrl_stub_unit #(
+      .Own(OwnTowerCal)
+  ) u_stub_tower_cal (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .valid_i(cfg.valid),
+      .write_i(cfg.write),
+      .addr_i (cfg.addr),
+      .wdata_i(cfg.wdata),
+      .bank_i (cfg.bank),
+      .rdata_o(rdata_tower_cal)
+  );
+
   always_comb begin
     unit_rdata = '0;
     unit_rdata[CfgLinkRx] = rdata_link;
     unit_rdata[CfgReadout] = rdata_readout;
     unit_rdata[CfgJetFinder] = rdata_jet;
     unit_rdata[CfgSpy] = rdata_spy;
+    unit_rdata[CfgTowerCal] = rdata_tower_cal;
   end
 
   // Stub receiver and readout state
@@ -220,14 +235,16 @@ module tb_l1c_ctrl;
 
   // Rate counter model. Each edge is counted four edges later, when every source of it is known.
   localparam int RateLag = 4;
-  localparam int RateResults = 7;
+  localparam int RateResults = 9;
   localparam int RateJetWord = 0;
   localparam int RateEgammaWord = 6;
   localparam int RateTauWord = 12;
+  localparam int RateRejectedWord = 23;
 
   typedef struct {
     int t;
     int et[3];
+    int rejected[2];
   } rate_record_t;
 
   typedef struct {
@@ -290,9 +307,9 @@ module tb_l1c_ctrl;
   endfunction
 
   function automatic void rate_count(int index, int amount);
-    for (int step = 0; step < amount; step++) begin
-      if (rm_count[index] != 32'hFFFF_FFFF) rm_count[index]++;
-    end
+    longint unsigned total;
+    total = longint'(rm_count[index]) + longint'(amount);
+    rm_count[index] = total > 64'hFFFF_FFFF ? 32'hFFFF_FFFF : 32'(total);
   endfunction
 
   function automatic void rate_process(int label);
@@ -311,6 +328,8 @@ module tb_l1c_ctrl;
           threshold = rm_threshold[class_index] == 0 ? 1 : rm_threshold[class_index];
           if (rm_records[0].et[class_index] >= threshold) rate_count(class_index, 1);
         end
+        rate_count(7, rm_records[0].rejected[0]);
+        rate_count(8, rm_records[0].rejected[1]);
       end
       void'(rm_records.pop_front());
     end
@@ -611,6 +630,10 @@ module tb_l1c_ctrl;
                                  int'(record_word[RateJetWord][11:0]),
                                  int'(record_word[RateEgammaWord][11:0]),
                                  int'(record_word[RateTauWord][11:0])
+                             },
+                             '{
+                                 int'(record_word[RateRejectedWord][8:0]),
+                                 int'(record_word[RateRejectedWord][40:32])
                              }
                              });
       end
@@ -751,7 +774,7 @@ module tb_l1c_ctrl;
     if (info.ctrl_owned) begin
       case (info.target)
         16'h0000: value = 32'h4C31_4354;
-        16'h0004: value = 32'h0001_0000;
+        16'h0004: value = 32'h0001_0100;
         16'h0008: value = {31'b0, m_enable};
         16'h000C:
         value = {
@@ -775,7 +798,7 @@ module tb_l1c_ctrl;
         16'h0908: value = 32'(rm_register[2]);
         16'h090C: value = 32'(rm_register[3]);
         16'h0910: value = 32'(rm_intervals % 65536);
-        16'h0920, 16'h0924, 16'h0928, 16'h092C, 16'h0930, 16'h0934, 16'h0938:
+        16'h0920, 16'h0924, 16'h0928, 16'h092C, 16'h0930, 16'h0934, 16'h0938, 16'h093C, 16'h0940:
         value = rm_result[(info.target-16'h0920)/4];
         default: value = 'x;
       endcase
@@ -794,7 +817,7 @@ module tb_l1c_ctrl;
     if (info.run_locked && m_enable) return 1;
     if (info.window && (merged[2:0] < 1 || merged[2:0] > 5 || merged[6:4] >= merged[2:0])) return 1;
     if (info.orbit && merged[11:0] < 16) return 1;
-    if (info.spy_addr && (merged[5:1] > 23 || merged[9:6] > 9)) return 1;
+    if (info.spy_addr && (merged[5:1] > 26 || merged[9:6] > 9)) return 1;
     if (info.target == 16'h0030 && (merged[5:0] > 32 || merged[13:8] >= merged[5:0])) return 1;
     return 0;
   endfunction
@@ -982,15 +1005,21 @@ module tb_l1c_ctrl;
     end
     reg_read(16'h0130);
     reg_read(16'h027C);
+    reg_read(16'h0280);
+    reg_read(16'h02AC);
     reg_read(16'h1000);
     reg_read(16'h3000);
+    for (int addr = 'h1030; addr <= 'h1038; addr += 4) begin
+      reg_read(16'(addr));
+      reg_read(16'(addr + 'h2000));
+    end
     reg_read(16'h116C);
     reg_read(16'h15FC);
     reg_read(16'h35FC);
     reg_read(16'h1100);
     reg_read(16'h0003);
     for (int addr = 'h800; addr <= 'h810; addr += 4) reg_read(16'(addr));
-    for (int addr = 'h900; addr <= 'h938; addr += 4) begin
+    for (int addr = 'h900; addr <= 'h940; addr += 4) begin
       if (classify(16'(addr)).cls != ClsUnmapped) reg_read(16'(addr));
     end
     if (cfg.orbit_length != 12'd3564) fail("orbit length output");
@@ -1005,17 +1034,16 @@ module tb_l1c_ctrl;
         16'h005C,
         16'h0084,
         16'h00FC,
-        16'h0280,
+        16'h02B0,
         16'h07FC,
         16'h0814,
         16'h08FC,
         16'h0914,
         16'h091C,
-        16'h093C,
-        16'h0940,
+        16'h0944,
         16'h0ABC,
         16'h0FFC,
-        16'h1030,
+        16'h103C,
         16'h10FC,
         16'h1170,
         16'h11FC,
@@ -1023,7 +1051,7 @@ module tb_l1c_ctrl;
         16'h1FFC,
         16'h2000,
         16'h2FFC,
-        16'h3030,
+        16'h303C,
         16'h3170,
         16'h3600,
         16'h8000,
@@ -1047,7 +1075,9 @@ module tb_l1c_ctrl;
         16'h092C,
         16'h0930,
         16'h0934,
-        16'h0938
+        16'h0938,
+        16'h093C,
+        16'h0940
     };
     logic [31:0] windows[] = '{32'h00, 32'h06, 32'h07, 32'h11, 32'h33, 32'h45, 32'h05, 32'h13};
     $display("[%0d] access errors", cycle);
@@ -1058,6 +1088,8 @@ module tb_l1c_ctrl;
     foreach (read_only[i]) reg_write(read_only[i], 32'h0);
     reg_write(16'h3000, 32'h1);
     reg_write(16'h35FC, 32'h1, 4'h1);
+    reg_write(16'h3030, 32'h1);
+    reg_write(16'h3038, 32'h0000_0100, 4'b0010);
 
     // Orbit length limits and merging
     reg_write(16'h0014, 32'd15);
@@ -1107,6 +1139,9 @@ module tb_l1c_ctrl;
     reg_read(16'h0130);
     reg_write(16'h0130, 32'h1234_5678, 4'b0100);
     reg_read(16'h0130);
+    reg_read(16'h02AC);
+    reg_write(16'h02AC, 32'h0, 4'b0001);
+    reg_read(16'h02AC);
 
     // Pulse bits need their byte
     reg_write(16'h0008, 32'h0000_0006, 4'b0010);
@@ -1137,8 +1172,15 @@ module tb_l1c_ctrl;
     $display("[%0d] bank switch", cycle);
     reg_write(16'h1000, 32'h55);
     reg_write(16'h116C, 32'h0000_0300, 4'b0010);
+    reg_write(16'h1030, 32'hF0F0_000F);
+    reg_write(16'h1034, 32'h8000_0001);
+    reg_write(16'h1038, 32'h0000_1000, 4'b0010);
     reg_read(16'h1000);
     reg_read(16'h3000);
+    for (int addr = 'h1030; addr <= 'h1038; addr += 4) begin
+      reg_read(16'(addr));
+      reg_read(16'(addr + 'h2000));
+    end
     reg_read(16'h116C);
     reg_read(16'h316C);
     flip_delay = 40;
@@ -1175,6 +1217,11 @@ module tb_l1c_ctrl;
     reg_read(16'h1000);
     reg_read(16'h3000);
     reg_read(16'h316C);
+    reg_write(16'h1038, 32'h0000_0010, 4'b0001);
+    for (int addr = 'h1030; addr <= 'h1038; addr += 4) begin
+      reg_read(16'(addr));
+      reg_read(16'(addr + 'h2000));
+    end
 
     // Switch back to bank 0
     flip_cycle = -1;
@@ -1217,6 +1264,14 @@ module tb_l1c_ctrl;
     reg_write(16'h080C, 32'hFFFF_0000, 4'b1100);
     reg_read(16'h080C);
 
+    // The last lane, a timing lane, and the lanes above it
+    reg_write(16'h080C, 32'h0000_0275);
+    reg_read(16'h080C);
+    reg_write(16'h080C, 32'h0000_0036);
+    reg_write(16'h080C, 32'h0000_003F, 4'b0001);
+    reg_write(16'h080C, 32'h0000_0034, 4'b0001);
+    reg_read(16'h080C);
+
     // Data reads are refused while the spy buffer is busy, and never reach it
     spy_busy = 1'b1;
     reg_read(16'h0810);
@@ -1254,13 +1309,13 @@ module tb_l1c_ctrl;
     fc_wait();
     fc_run = 0;
     repeat (12) @(negedge clk);
-    for (int addr = 'h900; addr <= 'h938; addr += 4) begin
+    for (int addr = 'h900; addr <= 'h940; addr += 4) begin
       if (classify(16'(addr)).cls != ClsUnmapped) reg_read(16'(addr));
     end
     $display(
-        "[%0d] %s: %0d intervals, jet %0d egamma %0d tau %0d l1a %0d events %0d dropped %0d busy %0d",
+        "[%0d] %s: %0d intervals, jet %0d egamma %0d tau %0d l1a %0d events %0d dropped %0d busy %0d rejected ECAL %0d HCAL %0d",
         cycle, label, rm_intervals, rm_result[0], rm_result[1], rm_result[2], rm_result[3],
-        rm_result[4], rm_result[5], rm_result[6]);
+        rm_result[4], rm_result[5], rm_result[6], rm_result[7], rm_result[8]);
     fc_run = 1;
   endtask
 
