@@ -70,3 +70,13 @@ ifeq ($(DESIGN_NAME),l1c_readout_events)
   export CORE_UTILIZATION = 30
   export CORE_ASPECT_RATIO = 0.35
 endif
+
+# Spy buffer
+#
+# At the reduced geometry the buffer takes three macros side by side. The power grid could not
+# be built for them at 40% utilization (PDN-0179), so the die is sized at 30%.
+ifeq ($(DESIGN_NAME),l1c_spy)
+  ifeq ($(GEOMETRY),reduced)
+    export CORE_UTILIZATION = 30
+  endif
+endif

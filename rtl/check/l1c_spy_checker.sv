@@ -148,6 +148,15 @@ module l1c_spy_checker
   spy_read_refused :
   cover property (@(posedge clk_i) disable iff (!rst_ni) refused_read_i);
 
+  // Reads of the timing lanes, the last lane among them
+  spy_timing_lane_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      data_read_i && lane_i >= LaneIndexWidth'(TowerLanes));
+
+  spy_last_lane_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      data_read_i && lane_i == LaneIndexWidth'(InputLanes - 1));
+
   spy_refill_before_write :
   cover property (@(posedge clk_i) disable iff (!rst_ni) ram_read_i && write_pending_i && !forward_i);
 

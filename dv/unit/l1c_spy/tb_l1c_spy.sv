@@ -452,6 +452,20 @@ module tb_l1c_spy;
     cfg_read(RegSpyData);
   endtask
 
+  // Read both halves of every timing lane word of a crossing, each from its own position. The
+  // upper half of the last lane steps to lane 0 of the next beat, which is read too.
+  task automatic read_timing_lanes(int crossing);
+    for (int beat = 0; beat < Beats; beat++) begin
+      for (int lane = TowerLanes; lane < Lanes; lane++) begin
+        cfg_write(RegSpyAddr, {16'b0, make_position(crossing, beat, lane, 0)}, WriteToRead);
+        cfg_read(RegSpyData);
+        cfg_read(RegSpyData);
+      end
+      cfg_read(RegSpyData);
+      cfg_read(RegSpyAddr);
+    end
+  endtask
+
   // Read every stored word back to back from position 0
   task automatic read_all();
     cfg_write(RegSpyAddr, 32'h0, WriteToRead);
@@ -536,6 +550,12 @@ module tb_l1c_spy;
     show("frozen");
     read_all();
     show("full read back");
+
+    // Read the timing lanes of the first and the last crossing
+    $display("[%0d] timing lanes %0d to %0d", now_edge, TowerLanes, Lanes - 1);
+    read_timing_lanes(0);
+    read_timing_lanes(Crossings - 1);
+    show("timing lanes");
 
     // Read on every edge around the freeze
     $display("[%0d] reads around the freeze, %0d edges before to %0d after", now_edge, SweepBefore,
