@@ -2,6 +2,7 @@ l1c_recip_table.sv
 l1c_window_pkg.sv
 l1c_tower_cal_pkg.sv
 l1c_tower_cal_table.sv
+l1c_tower_cal_reject.sv
 l1c_tower_cal_columns.sv
 l1c_tower_cal.sv
 l1c_pileup.sv

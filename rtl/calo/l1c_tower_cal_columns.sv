@@ -6,17 +6,21 @@ module l1c_tower_cal_columns
 #(
     parameter int unsigned FirstColumn = 0
 ) (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
-    input  logic                                           cfg_valid_i,
-    input  logic                                           cfg_write_i,
-    input  address_t                                       cfg_addr_i,
-    input  word_t                                          cfg_wdata_i,
-    input  logic                                           cfg_bank_i,
-    output word_t                                          cfg_rdata_o,
-    input  logic                                           bank_i,
-    input  raw_tower_t [RowsPerGroup-1:0][PartColumns-1:0] raw_tower_i,
-    output cal_tower_t [RowsPerGroup-1:0][PartColumns-1:0] tower_o
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic                                              cfg_valid_i,
+    input  logic                                              cfg_write_i,
+    input  address_t                                          cfg_addr_i,
+    input  word_t                                             cfg_wdata_i,
+    input  logic                                              cfg_bank_i,
+    output word_t                                             cfg_rdata_o,
+    output word_t                                             reject_rdata_o,
+    input  logic                                              bank_i,
+    input  raw_tower_t    [RowsPerGroup-1:0][PartColumns-1:0] raw_tower_i,
+    input  tower_timing_t [RowsPerGroup-1:0][PartColumns-1:0] out_of_time_i,
+    input  logic          [RowsPerGroup-1:0]                  core_row_i,
+    output cal_tower_t    [RowsPerGroup-1:0][PartColumns-1:0] tower_o,
+    output beat_counts_t                                      counts_o
 );
 
   localparam int unsigned BankStages = 2;
@@ -42,6 +46,23 @@ module l1c_tower_cal_columns
       .cfg_bank_i (cfg_bank_i),
       .cfg_rdata_o(cfg_rdata_o),
       .table_o    (table_q)
+  );
+
+  // Rejection settings of the group's columns
+  reject_table_t [Banks-1:0] reject_table;
+
+  l1c_tower_cal_reject #(
+      .FirstColumn(FirstColumn)
+  ) u_reject (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cfg_valid_i(cfg_valid_i),
+      .cfg_write_i(cfg_write_i),
+      .cfg_addr_i (cfg_addr_i),
+      .cfg_wdata_i(cfg_wdata_i),
+      .cfg_bank_i (cfg_bank_i),
+      .cfg_rdata_o(reject_rdata_o),
+      .reject_o   (reject_table)
   );
 
   // Delay the bank in both polarities
@@ -95,12 +116,22 @@ module l1c_tower_cal_columns
   cal_t            [RowsPerGroup-1:0][PartColumns-1:0][Kinds-1:0] offset;
   cal_wide_t       [RowsPerGroup-1:0][PartColumns-1:0][Kinds-1:0] sum;
   cal_tower_t      [RowsPerGroup-1:0][PartColumns-1:0]            tower_q;
+  logic            [RowsPerGroup-1:0][PartColumns-1:0][Kinds-1:0] timing;
+  logic            [RowsPerGroup-1:0][PartColumns-1:0][Kinds-1:0] rejectable;
+  logic            [RowsPerGroup-1:0][PartColumns-1:0][Kinds-1:0] flagged_q;
+  logic            [RowsPerGroup-1:0][PartColumns-1:0][Kinds-1:0] reject_q;
+  logic            [RowsPerGroup-1:0][PartColumns-1:0][Kinds-1:0] flagged_late_q;
+  logic            [RowsPerGroup-1:0][PartColumns-1:0][Kinds-1:0] reject_late_q;
+  logic            [RowsPerGroup-1:0][PartColumns-1:0][Kinds-1:0] flagged_out_q;
+  logic            [RowsPerGroup-1:0][PartColumns-1:0][Kinds-1:0] rejected_q;
 
   always_comb begin
     for (int row = 0; row < RowsPerGroup; row++) begin
       for (int column = 0; column < PartColumns; column++) begin
         raw_value[row][column][KindEcal] = raw_tower_i[row][column].ecal;
         raw_value[row][column][KindHcal] = raw_tower_i[row][column].hcal;
+        timing[row][column][KindEcal] = out_of_time_i[row][column].ecal;
+        timing[row][column][KindHcal] = out_of_time_i[row][column].hcal;
       end
     end
   end
@@ -133,9 +164,27 @@ module l1c_tower_cal_columns
     end
   end
 
+  // Test the rejection beside the segment select
+  // A raw 255 is saturated and never rejected. A clamp is known only in stage 3, where it
+  // overrides the rejection.
+  always_comb begin
+    for (int row = 0; row < RowsPerGroup; row++) begin
+      for (int column = 0; column < PartColumns; column++) begin
+        for (int kind = 0; kind < Kinds; kind++) begin
+          rejectable[row][column][kind] = timing[row][column][kind] &&
+              reject_table[bank_i].mask[kind][column] &&
+              raw_value[row][column][kind] <= reject_table[bank_i].ceiling[kind] &&
+              raw_value[row][column][kind] != '1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     segment_q <= segment;
     delta_q   <= delta;
+    flagged_q <= timing;
+    reject_q  <= rejectable;
     for (int row = 0; row < RowsPerGroup; row++) begin
       for (int column = 0; column < PartColumns; column++) begin
         for (int kind = 0; kind < Kinds; kind++) begin
@@ -170,6 +219,8 @@ module l1c_tower_cal_columns
     end
     segment_late_q <= segment_q;
     raw_max_late_q <= raw_max_q;
+    flagged_late_q <= flagged_q;
+    reject_late_q  <= reject_q;
   end
 
   // Stage 3: offset add and clamp
@@ -189,15 +240,21 @@ module l1c_tower_cal_columns
     end
   end
 
-  function automatic cal_t clamp(cal_wide_t value);
-    return value[CalWidth] ? '1 : value[CalWidth-1:0];
+  // Clamp, or zero a rejected deposit
+  // The gate sits on the low bits only, so the carry still selects the clamp as before.
+  function automatic cal_t clamp(cal_wide_t value, logic reject);
+    return value[CalWidth] ? '1 : value[CalWidth-1:0] & {CalWidth{!reject}};
   endfunction
 
   always_ff @(posedge clk_i) begin
     for (int row = 0; row < RowsPerGroup; row++) begin
       for (int column = 0; column < PartColumns; column++) begin
-        tower_q[row][column].ecal <= clamp(sum[row][column][KindEcal]);
-        tower_q[row][column].hcal <= clamp(sum[row][column][KindHcal]);
+        tower_q[row][column].ecal <= clamp(
+            sum[row][column][KindEcal], reject_late_q[row][column][KindEcal]
+        );
+        tower_q[row][column].hcal <= clamp(
+            sum[row][column][KindHcal], reject_late_q[row][column][KindHcal]
+        );
         tower_q[row][column].ecal_sat <= raw_max_late_q[row][column][KindEcal] ||
             sum[row][column][KindEcal][CalWidth];
         tower_q[row][column].hcal_sat <= raw_max_late_q[row][column][KindHcal] ||
@@ -206,6 +263,42 @@ module l1c_tower_cal_columns
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    flagged_out_q <= flagged_late_q;
+    for (int row = 0; row < RowsPerGroup; row++) begin
+      for (int column = 0; column < PartColumns; column++) begin
+        for (int kind = 0; kind < Kinds; kind++) begin
+          rejected_q[row][column][kind] <=
+              reject_late_q[row][column][kind] && !sum[row][column][kind][CalWidth];
+        end
+      end
+    end
+  end
+
   assign tower_o = tower_q;
+
+  // Count the core deposits of the beat
+  beat_counts_t counts;
+  beat_counts_t counts_q;
+
+  always_comb begin
+    counts = '0;
+    for (int row = 0; row < RowsPerGroup; row++) begin
+      for (int column = 0; column < PartColumns; column++) begin
+        if (int'(FirstColumn) + column >= int'(CoreColumnFirst) && core_row_i[row]) begin
+          counts.flagged_ecal += beat_count_t'(flagged_out_q[row][column][KindEcal]);
+          counts.flagged_hcal += beat_count_t'(flagged_out_q[row][column][KindHcal]);
+          counts.rejected_ecal += beat_count_t'(rejected_q[row][column][KindEcal]);
+          counts.rejected_hcal += beat_count_t'(rejected_q[row][column][KindHcal]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    counts_q <= counts;
+  end
+
+  assign counts_o = counts_q;
 
 endmodule

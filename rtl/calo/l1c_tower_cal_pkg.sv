@@ -49,6 +49,31 @@ package l1c_tower_cal_pkg;
     word_t                          slopes;
   } cal_table_t;
 
+  // Out-of-time rejection registers
+  localparam address_t RejectEcalAddress = RegRejectEcal[CfgAddrWidth-1:WordLsb];
+  localparam address_t RejectHcalAddress = RegRejectHcal[CfgAddrWidth-1:WordLsb];
+  localparam address_t RejectCeilingAddress = RegRejectCeiling[CfgAddrWidth-1:WordLsb];
+
+  // Rejection settings of a column group in one bank
+  typedef struct packed {
+    logic [Kinds-1:0][PartColumns-1:0] mask;
+    logic [Kinds-1:0][RawWidth-1:0]    ceiling;
+  } reject_table_t;
+
+  localparam reject_table_t RejectReset = '{mask: '0, ceiling: '1};
+
+  // Timing counts of one beat
+  localparam int unsigned BeatCountWidth = $clog2(TowersPerBeat + 1);
+
+  typedef logic [BeatCountWidth-1:0] beat_count_t;
+
+  typedef struct packed {
+    beat_count_t rejected_hcal;
+    beat_count_t rejected_ecal;
+    beat_count_t flagged_hcal;
+    beat_count_t flagged_ecal;
+  } beat_counts_t;
+
   localparam cal_table_t CalIdentity = '{
       breakpoints: 24'hC0_8040,
       offsets_high: 32'h6000_4000,

@@ -13,6 +13,9 @@ module tb_l1c_calo;
   localparam int AddressedColumns = 32;
   localparam int MaxCount = 18;
   localparam int MaxErrorsShown = 30;
+  localparam int CountWindow = 16;
+  localparam int TimingStyles = 4;
+  localparam int CoreDeposits = CoreRows * CoreColumns;
 
   typedef struct packed {
     logic        write;
@@ -37,16 +40,18 @@ module tb_l1c_calo;
   l1c_raw_if raw_bus ();
   l1c_tower_if tower_bus ();
   l1c_rho_if rho_bus ();
+  l1c_timing_count_if count_bus ();
   logic [CfgDataWidth-1:0] cal_rdata;
   logic [CfgDataWidth-1:0] pileup_rdata;
 
   l1c_tower_cal u_cal (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .cfg        (cfg_bus),
-      .cfg_rdata_o(cal_rdata),
-      .raw        (raw_bus),
-      .tower      (tower_bus)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .cfg         (cfg_bus),
+      .cfg_rdata_o (cal_rdata),
+      .raw         (raw_bus),
+      .tower       (tower_bus),
+      .timing_count(count_bus)
   );
 
   l1c_pileup u_pileup (
@@ -63,6 +68,8 @@ module tb_l1c_calo;
   // Register model
   int cal_words[Banks][Kinds][Columns][Words];
   int threshold[Banks];
+  int reject_mask[Banks][Kinds];
+  int reject_ceiling[Banks][Kinds];
 
   int cycle = 0;
   int checks = 0;
@@ -78,6 +85,17 @@ module tb_l1c_calo;
   int rho_checked = 0;
   int reads_checked = 0;
   int segment_seen[4];
+  timing_counts_t expected_counts[int];
+  int last_beat_cycle[int];
+  int counts_checked = 0;
+  int rejected_seen = 0;
+  int kept_by_mask = 0;
+  int kept_by_ceiling = 0;
+  int kept_raw_max = 0;
+  int kept_clamp = 0;
+  int zero_ceiling_rejects = 0;
+  int full_ceiling_rejects = 0;
+  int all_core_flagged = 0;
 
   // Addresses that neither unit answers
   logic [15:0] unmapped_addresses[6] = '{
@@ -87,6 +105,13 @@ module tb_l1c_calo;
       RegBankedEnd,
       RegCalEcal + RegMirrorOffset,
       RegPileupThr + RegMirrorOffset
+  };
+
+  // Unmapped addresses next to the rejection registers
+  logic [15:0] unmapped_reject_addresses[3] = '{
+      RegRejectEcal - 16'h4,
+      RegRejectCeiling + 16'h4,
+      RegRejectEcal + RegMirrorOffset
   };
 
   task automatic fail(string message);
@@ -125,12 +150,46 @@ module tb_l1c_calo;
     return value;
   endfunction
 
-  function automatic cal_tower_t calibrate_tower(raw_tower_t raw, int bank, int column);
+  // Out-of-time rejection of one deposit, after its calibration
+  function automatic bit rejected(int raw, bit saturated, bit timing, int bank, int kind,
+                                  int column);
+    bit enabled;
+    enabled = (reject_mask[bank][kind] >> column) & 1;
+    if (!timing) return 0;
+    if (!enabled) begin
+      kept_by_mask++;
+      return 0;
+    end
+    if (raw > reject_ceiling[bank][kind]) begin
+      kept_by_ceiling++;
+      return 0;
+    end
+    if (raw == 255) begin
+      kept_raw_max++;
+      return 0;
+    end
+    if (saturated) begin
+      kept_clamp++;
+      return 0;
+    end
+    rejected_seen++;
+    if (reject_ceiling[bank][kind] == 0) zero_ceiling_rejects++;
+    if (reject_ceiling[bank][kind] == 255) full_ceiling_rejects++;
+    return 1;
+  endfunction
+
+  function automatic cal_tower_t calibrate_tower(raw_tower_t raw, tower_timing_t timing, int bank,
+                                                 int column, output bit [Kinds-1:0] zeroed);
     cal_tower_t result;
     bit saturated;
-    result.ecal = CalWidth'(calibrate(int'(raw.ecal), cal_words[bank][0][column], saturated));
+    int value;
+    value = calibrate(int'(raw.ecal), cal_words[bank][0][column], saturated);
+    zeroed[0] = rejected(int'(raw.ecal), saturated, timing.ecal, bank, 0, column);
+    result.ecal = zeroed[0] ? '0 : CalWidth'(value);
     result.ecal_sat = saturated;
-    result.hcal = CalWidth'(calibrate(int'(raw.hcal), cal_words[bank][1][column], saturated));
+    value = calibrate(int'(raw.hcal), cal_words[bank][1][column], saturated);
+    zeroed[1] = rejected(int'(raw.hcal), saturated, timing.hcal, bank, 1, column);
+    result.hcal = zeroed[1] ? '0 : CalWidth'(value);
     result.hcal_sat = saturated;
     return result;
   endfunction
@@ -140,6 +199,30 @@ module tb_l1c_calo;
     return 16'(int'(kind == 0 ? RegCalEcal : RegCalHcal) + 16 * column + 4 * word);
   endfunction
 
+  // Keep the mask bits of existing columns
+  function automatic int column_bits(logic [31:0] word);
+    return (Columns >= 32) ? int'(word) : int'(word & ((32'd1 << Columns) - 1));
+  endfunction
+
+  // Register model after reset
+  function automatic void reset_model();
+    for (int bank = 0; bank < Banks; bank++) begin
+      threshold[bank] = 6;
+      for (int kind = 0; kind < Kinds; kind++) begin
+        reject_mask[bank][kind] = 0;
+        reject_ceiling[bank][kind] = 255;
+        for (int column = 0; column < Columns; column++) begin
+          cal_words[bank][kind][column] = '{
+              32'h8080_8080,
+              32'h2000_0000,
+              32'h6000_4000,
+              32'h00C0_8040
+          };
+        end
+      end
+    end
+  endfunction
+
   function automatic int read_model(logic [15:0] addr, logic bank, output bit cal_hit,
                                     output bit pileup_hit);
     cal_hit = 0;
@@ -147,6 +230,18 @@ module tb_l1c_calo;
     if (addr[15:2] == RegPileupThr[15:2]) begin
       pileup_hit = 1;
       return threshold[bank];
+    end
+    if (addr[15:2] == RegRejectEcal[15:2]) begin
+      cal_hit = 1;
+      return reject_mask[bank][0];
+    end
+    if (addr[15:2] == RegRejectHcal[15:2]) begin
+      cal_hit = 1;
+      return reject_mask[bank][1];
+    end
+    if (addr[15:2] == RegRejectCeiling[15:2]) begin
+      cal_hit = 1;
+      return reject_ceiling[bank][0] | (reject_ceiling[bank][1] << 8);
     end
     for (int kind = 0; kind < Kinds; kind++) begin
       for (int column = 0; column < Columns; column++) begin
@@ -163,6 +258,12 @@ module tb_l1c_calo;
 
   function automatic void write_model(cfg_op_t op);
     if (op.addr[15:2] == RegPileupThr[15:2]) threshold[op.bank] = int'(op.wdata[7:0]);
+    if (op.addr[15:2] == RegRejectEcal[15:2]) reject_mask[op.bank][0] = column_bits(op.wdata);
+    if (op.addr[15:2] == RegRejectHcal[15:2]) reject_mask[op.bank][1] = column_bits(op.wdata);
+    if (op.addr[15:2] == RegRejectCeiling[15:2]) begin
+      reject_ceiling[op.bank][0] = int'(op.wdata[7:0]);
+      reject_ceiling[op.bank][1] = int'(op.wdata[15:8]);
+    end
     for (int kind = 0; kind < Kinds; kind++) begin
       for (int column = 0; column < Columns; column++) begin
         for (int word = 0; word < Words; word++) begin
@@ -234,6 +335,56 @@ module tb_l1c_calo;
       end
     end
 
+    checks++;
+    if (count_bus.valid === 1'b1) begin
+      int key;
+      key = int'(count_bus.serial);
+      if (!expected_counts.exists(key)) begin
+        fail($sformatf("timing counts for serial %0d, which has none due", key));
+      end else begin
+        counts_checked++;
+        checks++;
+        if (count_bus.counts !== expected_counts[key]) begin
+          fail($sformatf(
+               "serial %0d flagged %0d/%0d rejected %0d/%0d, expected %0d/%0d %0d/%0d",
+               key,
+               count_bus.counts.flagged_ecal,
+               count_bus.counts.flagged_hcal,
+               count_bus.counts.rejected_ecal,
+               count_bus.counts.rejected_hcal,
+               expected_counts[key].flagged_ecal,
+               expected_counts[key].flagged_hcal,
+               expected_counts[key].rejected_ecal,
+               expected_counts[key].rejected_hcal
+               ));
+        end
+        if (cycle - last_beat_cycle[key] <= CalLatency ||
+            cycle - last_beat_cycle[key] > CountWindow) begin
+          fail($sformatf(
+               "serial %0d timing counts %0d cycles after the last beat",
+               key,
+               cycle - last_beat_cycle[key]
+               ));
+        end
+        expected_counts.delete(key);
+      end
+    end else if (count_bus.valid !== 1'b0) begin
+      fail($sformatf("timing count valid is %b", count_bus.valid));
+    end
+    begin
+      int overdue[$];
+      foreach (last_beat_cycle[key]) begin
+        if (cycle - last_beat_cycle[key] > CountWindow) overdue.push_back(key);
+      end
+      foreach (overdue[index]) begin
+        if (expected_counts.exists(overdue[index])) begin
+          fail($sformatf("no timing counts for serial %0d", overdue[index]));
+          expected_counts.delete(overdue[index]);
+        end
+        last_beat_cycle.delete(overdue[index]);
+      end
+    end
+
     if (cycle >= 1) begin
       past = history[(cycle-1)%HistoryDepth];
       checks += 2;
@@ -257,18 +408,20 @@ module tb_l1c_calo;
 
   // Planned stimulus of one cycle
   class crossing_c;
-    raw_tower_t grid   [GridRows][Columns];
-    int         bank;
-    int         serial;
+    raw_tower_t    grid   [GridRows][Columns];
+    tower_timing_t timing [GridRows][Columns];
+    int            bank;
+    int            serial;
   endclass
 
   typedef struct {
-    bit                                         reset;
-    tag_t                                       tag;
-    raw_tower_t [RowsPerGroup-1:0][Columns-1:0] towers;
-    bit                                         has_op;
-    cfg_op_t                                    op;
-    crossing_c                                  crossing;
+    bit                                            reset;
+    tag_t                                          tag;
+    raw_tower_t [RowsPerGroup-1:0][Columns-1:0]    towers;
+    tower_timing_t [RowsPerGroup-1:0][Columns-1:0] timing;
+    bit                                            has_op;
+    cfg_op_t                                       op;
+    crossing_c                                     crossing;
   } item_t;
 
   item_t plan[$];
@@ -276,8 +429,10 @@ module tb_l1c_calo;
   int reset_cycle = 0;
   int crossings_executed = 0;
 
-  // Expected pileup of a crossing from the register model in force
-  function automatic void expect_pileup(crossing_c crossing);
+  // Expected pileup and timing counts of a crossing from the register model in force
+  function automatic void expect_crossing(crossing_c crossing);
+    timing_counts_t counts;
+    counts = '0;
     for (int column = 0; column < Columns; column++) begin
       longint sum;
       int count;
@@ -286,8 +441,16 @@ module tb_l1c_calo;
       for (int row = CoreRowFirst; row <= CoreRowLast; row++) begin
         cal_tower_t tower;
         int total;
-        tower = calibrate_tower(crossing.grid[row][column], crossing.bank, column);
+        bit [Kinds-1:0] zeroed;
+        tower = calibrate_tower(crossing.grid[row][column], crossing.timing[row][column],
+                                crossing.bank, column, zeroed);
         total = int'(tower.ecal) + int'(tower.hcal);
+        if (column >= CoreColumnFirst) begin
+          counts.flagged_ecal += timing_count_t'(crossing.timing[row][column].ecal);
+          counts.flagged_hcal += timing_count_t'(crossing.timing[row][column].hcal);
+          counts.rejected_ecal += timing_count_t'(zeroed[0]);
+          counts.rejected_hcal += timing_count_t'(zeroed[1]);
+        end
         if (total < threshold[crossing.bank] * 128) begin
           sum += total;
           count++;
@@ -302,6 +465,10 @@ module tb_l1c_calo;
         expected_rho[crossing.serial][column] = int'((sum * recip) >> 20);
       end
     end
+    if (counts.flagged_ecal == CoreDeposits && counts.flagged_hcal == CoreDeposits) begin
+      all_core_flagged++;
+    end
+    expected_counts[crossing.serial] = counts;
   endfunction
 
   // Execute the plan, one item a cycle: check, then drive
@@ -316,31 +483,29 @@ module tb_l1c_calo;
       rst_n = !item.reset;
       if (item.reset) begin
         reset_cycle = cycle;
-        for (int bank = 0; bank < Banks; bank++) begin
-          threshold[bank] = 6;
-          for (int kind = 0; kind < Kinds; kind++) begin
-            for (int column = 0; column < Columns; column++) begin
-              cal_words[bank][kind][column] = '{
-                  32'h8080_8080,
-                  32'h2000_0000,
-                  32'h6000_4000,
-                  32'h00C0_8040
-              };
-            end
-          end
-        end
+        reset_model();
       end
       if (item.crossing != null && item.tag.beat == 0) begin
-        expect_pileup(item.crossing);
+        expect_crossing(item.crossing);
         crossings_executed++;
+      end
+      if (item.crossing != null && item.tag.beat == BeatsPerCrossing - 1) begin
+        last_beat_cycle[item.crossing.serial] = cycle;
       end
       raw_bus.tag = item.tag;
       raw_bus.tower = item.towers;
+      raw_bus.out_of_time = item.timing;
       entry.tag = item.tag;
       for (int row = 0; row < RowsPerGroup; row++) begin
         for (int column = 0; column < Columns; column++) begin
-          entry.towers[row][column] =
-              calibrate_tower(item.towers[row][column], int'(item.tag.bank), column);
+          bit [Kinds-1:0] zeroed;
+          entry.towers[row][column] = calibrate_tower(
+              item.towers[row][column],
+              item.timing[row][column],
+              int'(item.tag.bank),
+              column,
+              zeroed
+          );
         end
       end
       entry.read = 0;
@@ -416,10 +581,24 @@ module tb_l1c_calo;
     return tower;
   endfunction
 
+  // Timing bits of one tower: none, sparse, half or every deposit flagged
+  function automatic tower_timing_t make_timing(int style);
+    tower_timing_t timing;
+    case (style)
+      0: timing = '0;
+      1: timing = '{hcal: $urandom_range(7) == 0, ecal: $urandom_range(7) == 0};
+      2: timing = tower_timing_t'($urandom);
+      default: timing = '1;
+    endcase
+    return timing;
+  endfunction
+
   function automatic void plan_crossing(int bank, int style);
     crossing_c crossing;
     item_t item;
+    int timing_style;
     crossing = new();
+    timing_style = int'($urandom_range(TimingStyles - 1));
     crossing.bank = bank;
     crossing.serial = planned_serial;
 
@@ -442,6 +621,7 @@ module tb_l1c_calo;
       for (int row = 0; row < GridRows; row++) begin
         crossing.grid[row][column] =
             make_raw(low[row] || (row < 4 && $urandom_range(1) == 0), style);
+        crossing.timing[row][column] = make_timing(timing_style);
       end
     end
 
@@ -456,8 +636,13 @@ module tb_l1c_calo;
       item.tag.aligned = 1'b1;
       for (int row = 0; row < RowsPerGroup; row++) begin
         for (int column = 0; column < Columns; column++) begin
-          if (beat == 0) item.towers[row][column] = raw_tower_t'($urandom);
-          else item.towers[row][column] = crossing.grid[RowsPerGroup*(beat-1)+row][column];
+          if (beat == 0) begin
+            item.towers[row][column] = raw_tower_t'($urandom);
+            item.timing[row][column] = tower_timing_t'($urandom);
+          end else begin
+            item.towers[row][column] = crossing.grid[RowsPerGroup*(beat-1)+row][column];
+            item.timing[row][column] = crossing.timing[RowsPerGroup*(beat-1)+row][column];
+          end
         end
       end
       add_item(item);
@@ -544,6 +729,33 @@ module tb_l1c_calo;
       end
     end
 
+    // Rejection masks and ceilings: none, every column or random, and ceilings of 0, 255 or random
+    for (int kind = 0; kind < Kinds; kind++) begin
+      op.write = 1'b1;
+      op.addr  = kind == 0 ? RegRejectEcal : RegRejectHcal;
+      case ($urandom_range(
+          3
+      ))
+        0: op.wdata = '0;
+        1: op.wdata = '1;
+        default: op.wdata = $urandom;
+      endcase
+      op.bank = bank[0];
+      cfg_queue.push_back(op);
+    end
+    op.addr  = RegRejectCeiling;
+    op.wdata = $urandom;
+    for (int kind = 0; kind < Kinds; kind++) begin
+      case ($urandom_range(
+          3
+      ))
+        0: op.wdata[8*kind+:8] = 8'h00;
+        1: op.wdata[8*kind+:8] = 8'hFF;
+        default: ;
+      endcase
+    end
+    cfg_queue.push_back(op);
+
     op.write = 1'b1;
     op.addr = RegPileupThr;
     op.wdata = (kind_of_table == 2) ?
@@ -571,6 +783,16 @@ module tb_l1c_calo;
       end
       op.addr = RegPileupThr;
       cfg_queue.push_back(op);
+      op.addr = RegRejectEcal;
+      cfg_queue.push_back(op);
+      op.addr = RegRejectHcal;
+      cfg_queue.push_back(op);
+      op.addr = RegRejectCeiling;
+      cfg_queue.push_back(op);
+      foreach (unmapped_reject_addresses[index]) begin
+        op.addr = unmapped_reject_addresses[index];
+        cfg_queue.push_back(op);
+      end
       foreach (unmapped_addresses[index]) begin
         op.addr = unmapped_addresses[index];
         cfg_queue.push_back(op);
@@ -590,22 +812,11 @@ module tb_l1c_calo;
     $display("tb_l1c_calo: %0d crossings per phase", crossings_per_phase);
 
     // Reset values in the model
-    for (int bank = 0; bank < Banks; bank++) begin
-      threshold[bank] = 6;
-      for (int kind = 0; kind < Kinds; kind++) begin
-        for (int column = 0; column < Columns; column++) begin
-          cal_words[bank][kind][column] = '{
-              32'h8080_8080,
-              32'h2000_0000,
-              32'h6000_4000,
-              32'h00C0_8040
-          };
-        end
-      end
-    end
+    reset_model();
 
     raw_bus.tag = '0;
     raw_bus.tower = '0;
+    raw_bus.out_of_time = '0;
     cfg_bus.valid = 1'b0;
     cfg_bus.write = 1'b0;
     cfg_bus.addr = '0;
@@ -638,12 +849,12 @@ module tb_l1c_calo;
     plan_crossings(crossings_per_phase, -1, -1);
 
     // Reset in the middle of traffic
-    plan_gap(RhoLatency + 1);
+    plan_gap(CountWindow + 1);
     plan_gap(3, 1);
     plan_gap(RhoLatency + 1);
     plan_read_back();
     plan_crossings(crossings_per_phase / 2, -1, 0);
-    plan_gap(RhoLatency + 2);
+    plan_gap(CountWindow + 2);
     watchdog_cycles = plan.size() + 100;
     $display("tb_l1c_calo: %0d cycles planned", plan.size());
     wait (plan.size() == 0);
@@ -662,8 +873,22 @@ module tb_l1c_calo;
       fail($sformatf("%0d rho results for %0d crossings", rho_checked, planned_serial));
     end
     if (reads_checked == 0) fail("no register read checked");
-    $display("tb_l1c_calo: %0d crossings, %0d rho, %0d reads, %0d clamps", planned_serial,
-             rho_checked, reads_checked, clamps_seen);
+    if (counts_checked != planned_serial) begin
+      fail($sformatf("%0d timing counts for %0d crossings", counts_checked, planned_serial));
+    end
+    if (rejected_seen == 0) fail("no rejected deposit");
+    if (kept_by_mask == 0) fail("no flagged deposit kept by its mask");
+    if (kept_by_ceiling == 0) fail("no flagged deposit kept by its ceiling");
+    if (kept_raw_max == 0) fail("no flagged raw 255 deposit kept");
+    if (kept_clamp == 0) fail("no flagged clamped deposit kept");
+    if (zero_ceiling_rejects == 0) fail("no rejection under a ceiling of 0");
+    if (full_ceiling_rejects == 0) fail("no rejection under a ceiling of 255");
+    if (all_core_flagged == 0) fail("no crossing with every core deposit flagged");
+    $display("tb_l1c_calo: %0d crossings, %0d rho, %0d timing counts, %0d reads, %0d clamps",
+             planned_serial, rho_checked, counts_checked, reads_checked, clamps_seen);
+    $display(
+        "tb_l1c_calo: %0d rejected, kept %0d by mask, %0d by ceiling, %0d at raw 255, %0d clamped",
+        rejected_seen, kept_by_mask, kept_by_ceiling, kept_raw_max, kept_clamp);
     $display("tb_l1c_calo: %0d passed, %0d failed", checks - errors, errors);
     if (errors == 0) begin
       $display("PASS");
