@@ -4,34 +4,41 @@ module l1c_tower_cal_checker
   import l1c_pkg::*;
   import l1c_tower_cal_pkg::*;
 (
-    input logic                                       clk_i,
-    input logic                                       rst_ni,
-    input tag_t                                       raw_tag_i,
-    input tag_t                                       tower_tag_i,
-    input logic                                       cfg_valid_i,
-    input logic                                       cfg_write_i,
-    input logic       [CfgDataWidth-1:0]              cfg_rdata_i,
-    input logic                                       stage_bank_i,
-    input logic                                       stage_valid_i,
-    input cal_tower_t [RowsPerGroup-1:0][Columns-1:0] tower_i
+    input logic                                           clk_i,
+    input logic                                           rst_ni,
+    input tag_t                                           raw_tag_i,
+    input tag_t                                           tower_tag_i,
+    input logic                                           cfg_valid_i,
+    input logic                                           cfg_write_i,
+    input logic           [CfgDataWidth-1:0]              cfg_rdata_i,
+    input logic                                           stage_bank_i,
+    input logic                                           stage_valid_i,
+    input cal_tower_t     [RowsPerGroup-1:0][Columns-1:0] tower_i,
+    input logic                                           count_valid_i,
+    input serial_t                                        count_serial_i,
+    input timing_counts_t                                 counts_i
 );
 
   localparam int unsigned Latency = 3;
+  localparam int unsigned CountLatency = $clog2(Parts) + 2;
+  localparam int unsigned WarmCycles = Latency + CountLatency;
+  localparam beat_t LastBeat = beat_t'(BeatsPerCrossing - 1);
+  localparam int unsigned CoreDeposits = CoreRows * CoreColumns;
 
   // Count cycles out of reset
-  logic [1:0] warm_q;
+  logic [3:0] warm_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       warm_q <= '0;
-    end else if (warm_q != 2'(Latency)) begin
-      warm_q <= warm_q + 2'd1;
+    end else if (warm_q != 4'(WarmCycles)) begin
+      warm_q <= warm_q + 4'd1;
     end
   end
 
   tag_delay :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      warm_q == 2'(Latency) |-> tower_tag_i == $past(
+      warm_q >= 4'(Latency) |-> tower_tag_i == $past(
       raw_tag_i, Latency
   ));
 
@@ -43,7 +50,8 @@ module l1c_tower_cal_checker
   for (genvar part = 0; part < Parts; part++) begin : g_part_bank
     for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
       assign part_bank_written[part][bank] =
-          |l1c_tower_cal.g_part[part].u_columns.u_table.write_q[bank];
+          |l1c_tower_cal.g_part[part].u_columns.u_table.write_q[bank] ||
+          |l1c_tower_cal.g_part[part].u_columns.u_reject.write_q[bank];
     end
   end
 
@@ -64,6 +72,67 @@ module l1c_tower_cal_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_rdata_i != '0 |-> $past(
       cfg_valid_i && !cfg_write_i
   ));
+
+  // A rejected deposit leaves as zero and is never saturated
+  logic [Parts-1:0][RowsPerGroup-1:0][PartColumns-1:0][Kinds-1:0] part_rejected;
+  logic [RowsPerGroup-1:0][Columns-1:0][Kinds-1:0] rejected;
+  logic rejected_not_zero;
+
+  for (genvar part = 0; part < Parts; part++) begin : g_part_rejected
+    assign part_rejected[part] = l1c_tower_cal.g_part[part].u_columns.rejected_q;
+  end
+
+  always_comb begin
+    rejected_not_zero = 1'b0;
+    for (int row = 0; row < int'(RowsPerGroup); row++) begin
+      for (int column = 0; column < int'(Columns); column++) begin
+        rejected[row][column] = part_rejected[column/PartColumns][row][column%PartColumns];
+        if (rejected[row][column][KindEcal]) begin
+          rejected_not_zero |= tower_i[row][column].ecal != '0 || tower_i[row][column].ecal_sat;
+        end
+        if (rejected[row][column][KindHcal]) begin
+          rejected_not_zero |= tower_i[row][column].hcal != '0 || tower_i[row][column].hcal_sat;
+        end
+      end
+    end
+  end
+
+  rejected_deposit_zero_and_unsaturated :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni, Latency
+  ) |-> !rejected_not_zero);
+
+  // Counts once per crossing, a fixed delay after its last beat
+  logic count_due;
+
+  assign count_due = tower_tag_i.valid && tower_tag_i.beat == LastBeat;
+
+  count_once_per_crossing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      warm_q == 4'(WarmCycles) |-> count_valid_i == $past(
+      count_due, CountLatency
+  ));
+
+  count_serial :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_valid_i |-> count_serial_i == $past(
+      tower_tag_i.serial, CountLatency
+  ));
+
+  count_within_core :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      count_valid_i |-> counts_i.flagged_ecal <= TimingCountWidth'(CoreDeposits) &&
+      counts_i.flagged_hcal <= TimingCountWidth'(CoreDeposits) &&
+      counts_i.rejected_ecal <= counts_i.flagged_ecal &&
+      counts_i.rejected_hcal <= counts_i.flagged_hcal);
+
+  deposit_rejected :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      count_valid_i && counts_i.rejected_ecal != '0 && counts_i.rejected_hcal != '0);
+
+  every_core_deposit_flagged :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      count_valid_i && counts_i.flagged_ecal == TimingCountWidth'(CoreDeposits) &&
+      counts_i.flagged_hcal == TimingCountWidth'(CoreDeposits));
 
   // Saturated towers, one and a whole beat
   localparam beat_t LastFullBeat = beat_t'(RowGroups - 1);
@@ -170,14 +239,17 @@ module l1c_tower_cal_checker
 endmodule
 
 bind l1c_tower_cal l1c_tower_cal_checker u_tower_cal_checker (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .raw_tag_i    (raw.tag),
-    .tower_tag_i  (tower.tag),
-    .cfg_valid_i  (cfg.valid),
-    .cfg_write_i  (cfg.write),
-    .cfg_rdata_i  (cfg_rdata_o),
-    .stage_bank_i (tag_q[0].bank),
-    .stage_valid_i(tag_q[0].valid),
-    .tower_i      (tower.tower)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .raw_tag_i     (raw.tag),
+    .tower_tag_i   (tower.tag),
+    .cfg_valid_i   (cfg.valid),
+    .cfg_write_i   (cfg.write),
+    .cfg_rdata_i   (cfg_rdata_o),
+    .stage_bank_i  (tag_q[0].bank),
+    .stage_valid_i (tag_q[0].valid),
+    .tower_i       (tower.tower),
+    .count_valid_i (timing_count.valid),
+    .count_serial_i(timing_count.serial),
+    .counts_i      (timing_count.counts)
 );
