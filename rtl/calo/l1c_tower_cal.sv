@@ -95,8 +95,8 @@ module l1c_tower_cal
   end
 
   // Sum the groups' counts in a register tree
-  // The groups are the leaves of a binary heap, so every group is the same number of registers
-  // from the root.
+  // The groups are the leaves of a binary heap. Their number must stay a power of two, so every
+  // group is the same number of registers from the root.
   beat_counts_t [2*Parts-1:1] node;
   beat_counts_t [  Parts-1:1] node_q;
 
