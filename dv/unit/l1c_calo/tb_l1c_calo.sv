@@ -428,6 +428,7 @@ module tb_l1c_calo;
   int planned_serial = 0;
   int reset_cycle = 0;
   int crossings_executed = 0;
+  int settings_phase = 0;
 
   // Expected pileup and timing counts of a crossing from the register model in force
   function automatic void expect_crossing(crossing_c crossing);
@@ -729,15 +730,15 @@ module tb_l1c_calo;
       end
     end
 
-    // Rejection masks and ceilings: none, every column or random, and ceilings of 0, 255 or random
+    // Rotate the rejection settings
+    // Each kind takes a ceiling of 0 under a full mask and a ceiling of 255 once in four
+    // writes, so every seed covers both ends.
     for (int kind = 0; kind < Kinds; kind++) begin
       op.write = 1'b1;
       op.addr  = kind == 0 ? RegRejectEcal : RegRejectHcal;
-      case ($urandom_range(
-          3
-      ))
-        0: op.wdata = '0;
-        1: op.wdata = '1;
+      case ((settings_phase + kind) % 4)
+        0: op.wdata = '1;
+        2: op.wdata = '0;
         default: op.wdata = $urandom;
       endcase
       op.bank = bank[0];
@@ -746,15 +747,14 @@ module tb_l1c_calo;
     op.addr  = RegRejectCeiling;
     op.wdata = $urandom;
     for (int kind = 0; kind < Kinds; kind++) begin
-      case ($urandom_range(
-          3
-      ))
+      case ((settings_phase + kind) % 4)
         0: op.wdata[8*kind+:8] = 8'h00;
         1: op.wdata[8*kind+:8] = 8'hFF;
         default: ;
       endcase
     end
     cfg_queue.push_back(op);
+    settings_phase++;
 
     op.write = 1'b1;
     op.addr = RegPileupThr;
