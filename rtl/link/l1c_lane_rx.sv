@@ -54,7 +54,9 @@ module l1c_lane_rx
   localparam int unsigned AddrWidth = $clog2(BufferDepth);
   localparam int unsigned RunWidth = $clog2(StaleCrossings + 1);
   localparam int unsigned PhaseWidth = $clog2(BeatsPerCrossing);
-  localparam bit LastRowAbsent = (LaneId / LanesPerRow) == RowsPerGroup - 1;
+  localparam int unsigned GroupRow = (LaneId < TowerLanes) ? LaneId / LanesPerRow :
+                                                            LaneId - TowerLanes;
+  localparam bit LastRowAbsent = GroupRow == RowsPerGroup - 1;
 
   localparam int unsigned HeaderHighLsb = HdrCrossingLsb + CrossingWidth;
 

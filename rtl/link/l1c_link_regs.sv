@@ -61,7 +61,7 @@ module l1c_link_regs
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      mask_o        <= '0;
+      mask_o        <= LaneMaskReset;
       lock_config_q <= LockConfigReset;
     end else if (write) begin
       if (word_addr == RegLaneMask) begin

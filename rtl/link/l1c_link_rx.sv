@@ -181,13 +181,24 @@ module l1c_link_rx
   );
 
   // Place lane words on the tower grid
-  raw_tower_t [RowsPerGroup-1:0][Columns-1:0] tower;
+  raw_tower_t    [RowsPerGroup-1:0][Columns-1:0] tower;
+  tower_timing_t [RowsPerGroup-1:0][Columns-1:0] out_of_time;
 
   always_comb begin
-    for (int unsigned lane = 0; lane < InputLanes; lane++) begin
+    for (int unsigned lane = 0; lane < TowerLanes; lane++) begin
       for (int unsigned index = 0; index < TowersPerWord; index++) begin
         tower[lane/LanesPerRow][TowersPerWord*(lane%LanesPerRow)+index] =
             lane_word[lane][$bits(raw_tower_t)*index+:$bits(raw_tower_t)];
+      end
+    end
+  end
+
+  // Place timing lane bits beside them, one row per lane
+  always_comb begin
+    for (int unsigned row = 0; row < TimingLanes; row++) begin
+      for (int unsigned column = 0; column < Columns; column++) begin
+        out_of_time[row][column] =
+            lane_word[TowerLanes+row][$bits(tower_timing_t)*column+:$bits(tower_timing_t)];
       end
     end
   end
@@ -202,7 +213,8 @@ module l1c_link_rx
   end
 
   always_ff @(posedge clk_i) begin
-    raw.tower <= tower;
+    raw.tower       <= tower;
+    raw.out_of_time <= out_of_time;
   end
 
   // Send the link status of the closed crossing with the next header beat

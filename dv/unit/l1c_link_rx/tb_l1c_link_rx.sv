@@ -5,9 +5,16 @@ module tb_l1c_link_rx;
 
   localparam int Lanes = InputLanes;
   localparam logic [Lanes-1:0] AllLanes = '1;
+
+  // Tower lanes, then the three timing lanes, which reset masked
+  localparam int TowerLaneCount = 3 * Columns / 4;
+  localparam int LaneColumns = Columns / 4;
+  localparam logic [Lanes-1:0] TowerLaneSet = Lanes'((64'd1 << TowerLaneCount) - 1);
+  localparam logic [Lanes-1:0] TimingLaneSet = AllLanes & ~TowerLaneSet;
+  localparam logic [63:0] TimingWordBits = (2 * Columns == 64) ? '1 : (64'd1 << (2 * Columns)) - 1;
   localparam int Orbit = 64;
   localparam int History = 256;
-  // The saturation of CNT_ALIGNMENT takes about 600,000 edges with the six lanes of the reduced
+  // The saturation of CNT_ALIGNMENT takes about 500,000 edges with the nine lanes of the reduced
   // geometry
   localparam int WatchdogEdges = 1000000;
   localparam int QuietEdges = 16;
@@ -132,8 +139,19 @@ module tb_l1c_link_rx;
     return z ^ (z >> 31);
   endfunction
 
+  // Row of its group that a lane carries
+  function automatic int group_row(int lane);
+    return (lane < TowerLaneCount) ? lane / LaneColumns : lane - TowerLaneCount;
+  endfunction
+
+  function automatic bit timing_lane(int lane);
+    return lane >= TowerLaneCount;
+  endfunction
+
+  // Send zero in word 9 of the tower lanes of row 26. The last timing lane sends a nonzero word
+  // there, which the receiver must drop.
   function automatic logic [63:0] payload(int lane, int frame, int word);
-    if (lane >= 2 * LanesPerRow && word == RowGroups) return '0;
+    if (group_row(lane) == 2 && word == RowGroups && !timing_lane(lane)) return '0;
     return mix({16'(seed), 16'(lane), 24'(frame), 8'(word)});
   endfunction
 
@@ -217,6 +235,7 @@ module tb_l1c_link_rx;
   int                  al_start;
   int                  al_search;
   int                  al_quiet;
+  bit                  al_wait_by_lock;
   int                  al_w0;
   int                  al_p;
   logic    [Lanes-1:0] al_set;
@@ -249,6 +268,7 @@ module tb_l1c_link_rx;
   int                  lane_run            [Lanes];
   bit                  sticky;
   int                  crossings_read;
+  longint              timing_bits_seen;
   int                  late_resumes;
 
   // Expected status sent with the current header beat
@@ -278,7 +298,7 @@ module tb_l1c_link_rx;
       for (int kind = 0; kind < 4; kind++) ev_lane[lane][kind].delete();
     end
     ev_alignment.delete();
-    m_mask = '0;
+    m_mask = TimingLaneSet;
     m_lock_config = LockConfigReset;
     al_state = AlWait;
     al_start = NoEdge;
@@ -611,9 +631,10 @@ module tb_l1c_link_rx;
         if (!mask_hist[port%History][lane] && !lane_locked(lane, port)) all_locked = 0;
       end
       if (all_locked || port - al_start >= 10 * timeout_hist[port%History]) begin
-        al_state  = AlSearch;
+        al_wait_by_lock = all_locked;
+        al_state = AlSearch;
         al_search = port;
-        al_quiet  = (arrivals != 0) ? 0 : 1;
+        al_quiet = (arrivals != 0) ? 0 : 1;
         $display("[%0d] model: lock wait from %0d ends at port edge %0d", at, al_start, port);
       end
     end
@@ -696,12 +717,21 @@ module tb_l1c_link_rx;
           if (hist_valid[lane][(sel_p[lane]+beat)%History]) begin
             expected = hist_data[lane][(sel_p[lane]+beat)%History];
           end
-          if (lane >= 2 * LanesPerRow && beat == RowGroups) expected = '0;
+          if (group_row(lane) == 2 && beat == RowGroups) expected = '0;
         end
-        for (int index = 0; index < TowersPerWord; index++) begin
-          seen[16*index+:16] = raw.tower[lane/LanesPerRow][TowersPerWord*(lane%LanesPerRow)+index];
+        seen = '0;
+        if (timing_lane(lane)) begin
+          for (int column = 0; column < Columns; column++) begin
+            seen[2*column]   = raw.out_of_time[group_row(lane)][column].ecal;
+            seen[2*column+1] = raw.out_of_time[group_row(lane)][column].hcal;
+          end
+          timing_bits_seen += $countones(seen);
+        end else begin
+          for (int index = 0; index < 4; index++) begin
+            seen[16*index+:16] = raw.tower[group_row(lane)][4*(lane%LaneColumns)+index];
+          end
         end
-        if (seen !== expected) begin
+        if (seen !== (timing_lane(lane) ? expected & TimingWordBits : expected)) begin
           fail($sformatf(
                "serial %0d beat %0d lane %0d word %016h, expected %016h",
                cur_serial,
@@ -1034,28 +1064,92 @@ module tb_l1c_link_rx;
     if (r0 != now_edge - 1) fail($sformatf("first access not at R0 (%0d, %0d)", r0, now_edge));
     reg_write(RegLockConfig, 32'h0028_0303);
     expect_reg(RegLockConfig, 32'h0028_0303, "LOCK_CONFIG");
-    expect_reg(RegLaneMask, 32'h0, "LANE_MASK");
+    expect_reg(RegLaneMask, 32'(TimingLaneSet), "LANE_MASK");
+    if (LaneMaskReset !== TimingLaneSet) fail("package LaneMaskReset is not the timing lanes");
     run(60);
     if (cur_r != r0 + 10 + 10 * cur_serial) fail("free-running timebase off R0 + 10 + 10 j");
 
-    // Skewed lanes, alignment
-    $display("== skewed lanes and first alignment");
+    // Skewed tower lanes, alignment with the timing links absent and masked from reset
+    $display("== skewed tower lanes, timing lanes absent, first alignment");
     skew_max = 0;
     for (int lane = 0; lane < Lanes; lane++) begin
       skew[lane] = $urandom_range(0, 16);
       if (skew[lane] > skew_max) skew_max = skew[lane];
     end
-    skew[$urandom_range(0, Lanes-1)] = 0;
-    skew[$urandom_range(0, Lanes-1)] = 16;
+    skew[$urandom_range(0, TowerLaneCount-1)] = 0;
+    skew[$urandom_range(0, TowerLaneCount-1)] = 16;
     base = now_edge + 37;
     lanes_start(base, skew);
+    for (int lane = TowerLaneCount; lane < Lanes; lane++) src_on[lane] = 0;
     wait_alignment(1, 12 * Orbit * 10);
+    if (!al_wait_by_lock) fail("model: lock wait ran to its timeout with the timing lanes absent");
     run(3 * Orbit * 10);
+    expect_phase();
+    expect_reg(RegLaneLocked, 32'(TowerLaneSet), "LANE_LOCKED");
+    expect_reg(RegLaneAligned, 32'(m_lane_aligned), "LANE_ALIGNED");
+    if (m_lane_aligned != TowerLaneSet) fail("model: not every tower lane aligned");
+    expect_counter(-1, 0, "CNT_ALIGNMENT");
+    if (ev_alignment.size() != 0) fail("model: absent timing lanes counted out of alignment");
+    if (sticky) fail("model: absent timing lanes raised realign_needed");
+    check_lane_counters();
+    for (int lane = TowerLaneCount; lane < Lanes; lane++) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        if (ev_lane[lane][kind].size() != 0) fail($sformatf("model: lane %0d counted", lane));
+      end
+      if (!exp_status_missing[lane]) fail($sformatf("model: lane %0d not missing", lane));
+    end
+
+    // Bring the timing lanes up at the largest skew, unmask them and resync
+    $display("== timing lanes unmasked, realigned at the largest skew");
+    for (int lane = 0; lane < Lanes; lane++) begin
+      skew[lane] = timing_lane(lane) ? 16 : $urandom_range(0, 16);
+    end
+    skew[$urandom_range(0, TowerLaneCount-1)] = 0;
+    base = now_edge + 25;
+    lanes_start(base, skew);
+    run(4 * 10);
+    reg_write(RegLaneMask, 32'h0);
+    expect_reg(RegLaneMask, 32'h0, "LANE_MASK");
+    drive_realign = 1;
+    step();
+    wait_alignment(align_count + 1, 6 * Orbit * 10);
+    run(2 * Orbit * 10);
     expect_phase();
     expect_reg(RegLaneLocked, 32'(AllLanes), "LANE_LOCKED");
     expect_reg(RegLaneAligned, 32'(m_lane_aligned), "LANE_ALIGNED");
     if (m_lane_aligned != AllLanes) fail("model: not every lane aligned");
     expect_counter(-1, 0, "CNT_ALIGNMENT");
+    check_lane_counters();
+    if (timing_bits_seen == 0) fail("no timing bit seen");
+    $display("[%0d] %0d timing bits seen", now_edge, timing_bits_seen);
+
+    // A timing lane with a CRC error keeps its bits, a masked or lost one reads as zero
+    $display("== timing lane CRC error, mask and loss");
+    lane_x = TowerLaneCount + $urandom_range(0, 2);
+    frame = frame_at(lane_x, now_edge) + 3;
+    src_bad_crc[lane_x] = frame;
+    run(8 * 10);
+    if (ev_lane[lane_x][KindCrc].size() != 1) fail("model: timing lane CRC error not seen");
+    expect_counter(lane_x, KindCrc, "LANE_CRC timing lane");
+    lane_x = TowerLaneCount + (lane_x - TowerLaneCount + 1) % 3;
+    while ((now_edge - cur_r) != 2) step();
+    reg_write(RegLaneMask, 32'(1 << lane_x));
+    run(2 * 10);
+    if (sel_p[lane_x] >= 0 || !exp_status_missing[lane_x]) fail("model: masked timing lane read");
+    run(4 * 10);
+    while ((now_edge - cur_r) != 2) step();
+    reg_write(RegLaneMask, 32'h0);
+    run(4 * 10);
+    if (sel_p[lane_x] < 0) fail("model: timing lane not read after the mask");
+    lane_x = TowerLaneCount + (lane_x - TowerLaneCount + 1) % 3;
+    frame = frame_at(lane_x, now_edge) + 2;
+    src_drop_from[lane_x] = header_edge(lane_x, frame) + 3;
+    src_drop_to[lane_x] = header_edge(lane_x, frame + 3);
+    run(8 * 10);
+    expect_counter(lane_x, KindLate, "LANE_LATE lost timing lane");
+    expect_counter(lane_x, KindCrc, "LANE_CRC lost timing lane");
+    if (ev_lane[lane_x][KindLate].size() == 0) fail("model: lost timing lane not late");
+    run(Orbit * 10);
     check_lane_counters();
 
     // Clear every lane counter
@@ -1260,13 +1354,24 @@ module tb_l1c_link_rx;
     drive_reset = 1;
     run(3);
     drive_reset = 0;
-    expect_reg(RegLaneMask, 32'h0, "LANE_MASK first cycle after reset");
+    expect_reg(RegLaneMask, 32'(TimingLaneSet), "LANE_MASK first cycle after reset");
     reg_write(RegLockConfig, 32'h0028_0101);
     wait_alignment(align_count + 1, 12 * Orbit * 10);
     run(3 * Orbit * 10);
     expect_phase();
     check_lane_counters();
     expect_reg(RegLaneAligned, 32'(m_lane_aligned), "LANE_ALIGNED after reset");
+    if (m_lane_aligned != TowerLaneSet) fail("model: timing lanes aligned while masked");
+
+    // Unmask the running timing lanes and resync
+    reg_write(RegLaneMask, 32'h0);
+    drive_realign = 1;
+    step();
+    wait_alignment(align_count + 1, 6 * Orbit * 10);
+    run(2 * Orbit * 10);
+    expect_phase();
+    expect_reg(RegLaneAligned, 32'(m_lane_aligned), "LANE_ALIGNED after unmasking");
+    if (m_lane_aligned != AllLanes) fail("model: not every lane aligned after unmasking");
 
     // With a loss setting of one the lane unlocks before its last frame is read
     $display("== lane lost in mid-frame, loss 1");
