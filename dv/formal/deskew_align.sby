@@ -1,9 +1,11 @@
 # Lane alignment: a window opens only 16 quiet cycles after any arrival, lanes within 16 cycles
-# of each other are all aligned, a larger skew leaves some lane out of alignment, and the first
-# aligned crossing k is read 2 + 10k edges after the latest arrival of the window
-# Size: 4 lanes and 6-bit crossing numbers. Each lane's crossing-zero header arrives at its own
-# offset of 0 to 31 cycles after the start of an orbit, offsets, lock and mask are held from the
-# start, and orbits start freely but at least 160 cycles apart.
+# of each other are all aligned, a larger skew leaves some lane out of alignment, the first
+# aligned crossing k is read 2 + 10k edges after the latest arrival of the window, and timing
+# lanes masked as at reset are neither aligned nor out of alignment
+# Size: one tower lane beside the three timing lanes, and 6-bit crossing numbers. Each lane's
+# crossing-zero header arrives at its own offset of 0 to 31 cycles after the start of an orbit,
+# offsets, lock and mask are held from the start, and orbits start freely but at least 160
+# cycles apart.
 # Unbounded: k-induction at depth 40, helped by invariants of the alignment state and of the
 # checker in the harness.
 

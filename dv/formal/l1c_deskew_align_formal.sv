@@ -120,6 +120,13 @@ module l1c_deskew_align_formal
        (u_timebase.lane_aligned | u_timebase.out_of_alignment) == lanes_in_use &&
        (u_timebase.lane_aligned & u_timebase.out_of_alignment) == '0));
 
+  // Timing lanes masked as at reset take no part in the result, so the tower lanes align and
+  // count as they would without them
+  timing_lanes_masked_left_out :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(published_q && (mask & LaneMaskReset) == LaneMaskReset) ||
+      ((u_timebase.lane_aligned | u_timebase.out_of_alignment) & LaneMaskReset) == '0);
+
   // Strengthen the induction with invariants of the alignment and of the checker
   search_quiet_is_real :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -11,11 +11,13 @@ kept=()
 
 case $set_name in
   timebase)
-    # Narrow the lanes, the crossing numbers and the reset orbit
-    edits=(-e 's/\(InputLanes = \)RowsPerGroup \* LanesPerRow;/\14;/'
+    # Narrow the tower lanes to one, beside the three timing lanes, and the crossing numbers and
+    # the reset orbit
+    edits=(-e 's/\(TowerLanes = \)RowsPerGroup \* LanesPerRow;/\11;/'
       -e 's/\(CrossingWidth = \)12;/\16;/'
       -e 's/\(OrbitLengthDefault = \)3564;/\150;/')
-    expected=('InputLanes = 4;' 'CrossingWidth = 6;' 'OrbitLengthDefault = 50;')
+    expected=('TowerLanes = 1;' 'InputLanes = TowerLanes + TimingLanes;' 'CrossingWidth = 6;'
+      'OrbitLengthDefault = 50;')
 
     # Shorten the fixed latency for the framer proofs
     latency=${2:-}

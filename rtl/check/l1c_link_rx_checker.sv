@@ -4,22 +4,25 @@ module l1c_link_rx_checker
   import l1c_pkg::*;
   import l1c_link_pkg::*;
 (
-    input logic                                                             clk_i,
-    input logic                                                             rst_ni,
-    input tag_t                                                             raw_tag,
-    input logic                                                             status_valid,
-    input serial_t                                                          status_serial,
-    input logic                                                             status_bank_flip,
-    input stamp_t                                                           stamp,
-    input logic    [InputLanes-1:0]                                         read_en,
-    input stamp_t  [InputLanes-1:0]                                         read_stamp,
-    input logic    [InputLanes-1:0]                                         zero_header,
-    input logic    [InputLanes-1:0]                                         locked,
-    input logic    [InputLanes-1:0]                                         mask,
-    input logic                                                             align_done,
-    input logic                                                             realign_needed,
-    input logic    [InputLanes-1:0]                                         out_of_alignment,
-    input logic    [InputLanes-1:0][LaneCounters-1:0][LaneCounterWidth-1:0] lane_count
+    input logic                                                              clk_i,
+    input logic                                                              rst_ni,
+    input tag_t                                                              raw_tag,
+    input logic                                                              read_valid,
+    input beat_t                                                             read_beat,
+    input logic    [InputLanes-1:0][LaneWordWidth-1:0]                       lane_word,
+    input logic                                                              status_valid,
+    input serial_t                                                           status_serial,
+    input logic                                                              status_bank_flip,
+    input stamp_t                                                            stamp,
+    input logic    [InputLanes-1:0]                                          read_en,
+    input stamp_t  [InputLanes-1:0]                                          read_stamp,
+    input logic    [InputLanes-1:0]                                          zero_header,
+    input logic    [InputLanes-1:0]                                          locked,
+    input logic    [InputLanes-1:0]                                          mask,
+    input logic                                                              align_done,
+    input logic                                                              realign_needed,
+    input logic    [InputLanes-1:0]                                          out_of_alignment,
+    input logic    [InputLanes-1:0][ LaneCounters-1:0][LaneCounterWidth-1:0] lane_count
 );
 
   localparam beat_t LastBeat = beat_t'(BeatsPerCrossing - 1);
@@ -125,6 +128,37 @@ module l1c_link_rx_checker
     else $error("link_rx: lane %0d reads a word of age %0d", lane, read_age);
   end
 
+  // A lane word reaches the tower grid and the timing bits only when its lane was read, so a
+  // missing, late, masked or unaligned lane gives zero
+  logic [InputLanes-1:0] read_en_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      read_en_q <= '0;
+    end else begin
+      read_en_q <= read_en;
+    end
+  end
+
+  for (genvar lane = 0; lane < InputLanes; lane++) begin : g_word
+    localparam int unsigned GroupRow = (lane < TowerLanes) ? lane / LanesPerRow : lane - TowerLanes;
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lane_word[lane] != '0 |-> read_en_q[lane])
+    else $error("link_rx: lane %0d word %h not read", lane, lane_word[lane]);
+
+    // Row 26 reads as zero
+    if (GroupRow == RowsPerGroup - 1) begin : g_last_row
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          read_valid && read_beat == beat_t'(RowGroups) |-> lane_word[lane] == '0)
+      else $error("link_rx: lane %0d word 9 %h not dropped", lane, lane_word[lane]);
+    end
+  end
+
+  timing_bits_received :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      read_valid && lane_word[InputLanes-1:TowerLanes] != '0);
+
   // Measure the spread of the crossing-zero headers of one orbit
   localparam int unsigned AgeWidth = $clog2(WindowEdges + 2);
 
@@ -207,6 +241,9 @@ bind l1c_link_rx l1c_link_rx_checker u_link_rx_checker (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .raw_tag         (raw.tag),
+    .read_valid      (read_tag.valid),
+    .read_beat       (read_tag.beat),
+    .lane_word       (lane_word),
     .status_valid    (status.valid),
     .status_serial   (status.serial),
     .status_bank_flip(status.bank_flip),
