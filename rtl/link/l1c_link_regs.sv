@@ -38,6 +38,7 @@ module l1c_link_regs
   localparam int unsigned GroupLanes = 8;
   localparam int unsigned Groups = (InputLanes + GroupLanes - 1) / GroupLanes;
   localparam int unsigned GroupCountWidth = $clog2(GroupLanes + 1);
+  localparam int unsigned TotalWidth = $clog2(InputLanes + 1);
   localparam logic [CfgAddrWidth-1:0] LaneCountersEnd =
       RegLaneCounters + CfgAddrWidth'(LaneCounterStride * InputLanes);
 
@@ -115,6 +116,7 @@ module l1c_link_regs
 
   assign out_of_alignment = (Groups * GroupLanes)'(out_of_alignment_i);
 
+  logic     [TotalWidth-1:0] group_total;
   logic     [CounterWidth:0] alignment_sum;
   counter_t                  alignment_count_q;
 
@@ -129,11 +131,13 @@ module l1c_link_regs
     end
   end
 
+  // Sum the groups narrow first, so the fourth group adds no wide adder to the path
   always_comb begin
-    alignment_sum = {1'b0, alignment_count_q};
+    group_total = '0;
     for (int unsigned group = 0; group < Groups; group++) begin
-      alignment_sum = alignment_sum + (CounterWidth + 1)'(group_count_q[group]);
+      group_total = group_total + TotalWidth'(group_count_q[group]);
     end
+    alignment_sum = {1'b0, alignment_count_q} + (CounterWidth + 1)'(group_total);
   end
 
   always_ff @(posedge clk_i) begin
