@@ -100,18 +100,14 @@ module l1c_top
 
   // Tower calibration
   l1c_tower_cal u_tower_cal (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .cfg        (cfg.unit),
-      .cfg_rdata_o(unit_rdata[CfgTowerCal]),
-      .raw        (raw.sink),
-      .tower      (towers.source)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg         (cfg.unit),
+      .cfg_rdata_o (unit_rdata[CfgTowerCal]),
+      .raw         (raw.sink),
+      .tower       (towers.source),
+      .timing_count(timing_count.source)
   );
-
-  // Send zero counts on the last raw beat until the calibration drives them
-  assign timing_count.valid  = raw.tag.valid && raw.tag.beat == beat_t'(BeatsPerCrossing - 1);
-  assign timing_count.serial = raw.tag.serial;
-  assign timing_count.counts = '0;
 
   // Pileup density
   l1c_pileup u_pileup (
