@@ -3,9 +3,11 @@ Cassis-L1CT interface specification
 
 Cassis-L1CT is a regional Level-1 calorimeter trigger processor. One chip sees a quarter of
 the calorimeter in φ and a half in η, plus a halo of neighbouring towers. It receives 832
-trigger towers every bunch crossing on 24 input lanes, finds jets, e/γ and τ candidates and
-partial energy sums, and sends the twelve highest objects of each class on three output lanes
-at a fixed latency. Accepted crossings are read out on an AXI4-Stream master.
+trigger towers every bunch crossing on 24 tower lanes, with an out-of-time bit for each ECAL and
+HCAL deposit on three timing lanes. It rejects the out-of-time deposits that you enable, finds
+jets, e/γ and τ candidates and partial energy sums, and sends the twelve highest objects of each
+class on three output lanes at a fixed latency. Accepted crossings are read out on an
+AXI4-Stream master.
 
 The block has one clock at 400 MHz and one synchronous active-low reset. A 25 ns bunch
 crossing is ten clock cycles, which is also the word rate of every lane. The trigger path has
@@ -38,16 +40,17 @@ All ports are synchronous to ``clk_i``.
      - Synchronous reset, active low
    * - ``rx_valid_i``
      - in
-     - 24
+     - 27
      - Input lane word valid, one bit per lane
    * - ``rx_ctrl_i``
      - in
-     - 24
+     - 27
      - Input lane control flag, set on header words (the 64b/66b sync header)
    * - ``rx_data_i``
      - in
-     - 24 × 64
-     - Input lane words, lane ``l`` in ``rx_data_i[l]``
+     - 27 × 64
+     - Input lane words, lane ``l`` in ``rx_data_i[l]``, tower lanes 0 to 23 and timing lanes 24
+       to 26
    * - ``tx_valid_o``
      - out
      - 3
@@ -153,12 +156,27 @@ Input lanes
 
 Every lane carries one ten-word frame per crossing, one 64-bit word per cycle. Word 0 is the
 header, marked by ``rx_ctrl_i``. Words 1 to 9 are payload words. Payload word ``k`` (1 to 9)
-carries row group ``g = k − 1``, that is rows ``3g`` to ``3g + 2``.
+carries row group ``g = k − 1``, that is rows ``3g`` to ``3g + 2``. Lanes 0 to 23 are tower
+lanes and carry the raw towers. Lanes 24 to 26 are timing lanes and carry one out-of-time bit
+per deposit, which the front end sets when the deposit's pulse peaked outside the crossing it
+was sent with.
 
-Lane ``l`` carries row ``3g + (l div 8)`` of each group, columns ``4 (l mod 8)`` to
-``4 (l mod 8) + 3``. Tower ``i`` of a payload word sits in bits ``16i + 15`` to ``16i`` and
-belongs to column ``4 (l mod 8) + i``. Lanes 16 to 23 carry row 26 in group 8, so their word 9
-must be zero and is ignored.
+.. list-table:: Payload word ``k = g + 1``
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Lane
+     - Content
+   * - tower lane ``l`` (0 to 23)
+     - row ``3g + (l div 8)``, columns ``4 (l mod 8)`` to ``4 (l mod 8) + 3``. Tower ``i`` sits
+       in bits ``16i + 15`` to ``16i`` and belongs to column ``4 (l mod 8) + i``
+   * - timing lane ``24 + t`` (``t`` = 0 to 2)
+     - row ``3g + t``, all 32 columns. Bit ``2c`` is the ECAL and bit ``2c + 1`` the HCAL
+       out-of-time bit of column ``c``
+
+Row 26 does not exist. Lanes 16 to 23 and lane 26 carry it in word 9, so that word must be zero
+on these lanes and is ignored, which means it reads as zero towers and zero bits. The header CRC
+still covers the word as it was sent.
 
 .. list-table:: Header word
    :header-rows: 1
@@ -168,7 +186,7 @@ must be zero and is ignored.
    * - 7:0
      - marker, 0xBC
    * - 15:8
-     - lane id (0 to 23 on input lanes, 0 to 2 on output lanes)
+     - lane id (0 to 26 on input lanes, 0 to 2 on output lanes)
    * - 27:16
      - crossing number
    * - 31:28
@@ -187,7 +205,9 @@ crossing-zero header.
 Lane receiver
 ~~~~~~~~~~~~~
 
-Each lane has a frame lock state machine.
+Each input lane has a frame lock state machine. Tower and timing lanes are received, checked,
+deskewed, masked and counted in the same way, so the rules of this section and the next ones
+apply to all 27 lanes.
 
 .. list-table::
    :header-rows: 1
@@ -260,7 +280,9 @@ stand after every write whose ``pready_o`` is sampled at ``e`` or earlier.
 3. The window covers the opening edge ``w0`` and the 16 edges after it. Every locked unmasked
    lane whose crossing-zero header arrives in ``[w0, w0 + 16]`` is aligned. The latest of these
    arrivals is ``P``. Other lanes that are locked and unmasked at ``w0 + 16`` are out of
-   alignment. They are counted in ``CNT_ALIGNMENT`` and cleared in ``LANE_ALIGNED``.
+   alignment. They are counted in ``CNT_ALIGNMENT`` and cleared in ``LANE_ALIGNED``. A masked
+   lane is neither aligned nor out of alignment, which after reset is the case of the three
+   timing lanes.
 4. The read timebase finishes the crossing it is reading, stays idle for less than one frame
    time, and then reads crossing ``k`` with its header beat leaving the receiver at edge
    ``P + 4 + 10k``, for the first ``k ≥ 0`` that allows this (see Read schedule).
@@ -375,6 +397,11 @@ stands after every write whose ``pready_o`` is sampled at ``B − 3`` or earlier
 first crossing whose header beat leaves at ``W + 3`` or later. The alignment takes ``LANE_MASK``
 at its own edges (see Alignment).
 
+On a timing lane the rows of the table apply to the out-of-time bits of its three rows. Where
+the table gives zero raw towers the bits read as zero, so no deposit of those rows is flagged or
+rejected. A timing lane with a CRC error is flagged and counted like a tower lane, and the bits
+that arrived are used.
+
 ``crc_error`` is never set together with ``missing``. A lane that relocks rejoins by itself as
 soon as its frames are on time. When an unmasked lane is missing for 16 consecutive crossings
 after alignment, ``STATUS.realign_needed`` is set until the next alignment, because only a
@@ -397,6 +424,32 @@ holds for ``CNT_L1A``, ``CNT_REFUSED``, ``CNT_FC_SINGLE``, ``CNT_FC_DOUBLE``, ``
 the edge of a counting strobe therefore clears that count, and a read set up at that edge
 returns it. ``CNT_DROPPED`` is the exception. The readout finds the descriptor queue full at the
 third edge after the strobe of the accept, and the drop is counted at that edge.
+
+Timing lanes after reset
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``LANE_MASK`` resets to 0x07000000, with the three timing lanes masked. A system whose timing
+links are not running therefore aligns, counts and flags its tower lanes exactly as a block
+without timing lanes would. The timing lanes read as missing, so their missing bits in the link
+quality word (51, 53 and 55) are set, no deposit carries an out-of-time bit and nothing is
+rejected. A masked lane never raises ``STATUS.realign_needed`` and counts no late crossing, and an
+absent link leaves its lane in hunt, so none of the lane's counters moves.
+
+Once the timing links run, bring the lanes in as follows:
+
+1. Clear bits 26:24 of ``LANE_MASK``, keeping the tower lane bits as they are.
+2. Write ``CONTROL.resync``. The realignment waits for the timing lanes to lock and aligns them
+   with the tower lanes.
+3. Wait until ``STATUS.resync_active`` is clear, then check that bits 26:24 of
+   ``LANE_LOCKED`` and ``LANE_ALIGNED`` are set.
+4. Write the rejection settings into the shadow bank and request a bank switch (see Banks).
+
+You must unmask before the resync. The alignment that ran with the timing lanes masked placed the
+read timebase on the tower lanes alone. An unmasked timing lane whose frames are on time is read
+without a resync, but one that arrives after the latest tower lane is missing on every crossing,
+is counted late and raises ``STATUS.realign_needed`` after 16 crossings. Unmask a timing lane only
+while its link runs, for the same reason. An unmasked lane that never locks makes every lock wait
+last the whole ``LOCK_CONFIG.timeout``.
 
 
 Fast commands
@@ -501,11 +554,63 @@ bits of the 0.5 GeV LSB. ``v`` has the same format. A result above 0xFFFF is cla
 A raw value of 255 or a clamp sets the tower's ECAL or HCAL saturation flag. The tower total
 is ``T = E + H`` (17 bits), saturated when either flag is set.
 
+Out-of-time rejection
+~~~~~~~~~~~~~~~~~~~~~
+
+The ECAL and HCAL deposits of a tower are judged apart, so a tower can lose one part and keep
+the other. A deposit in chip column ``c`` is rejected when all of these hold, with the settings
+of the crossing's bank:
+
+* its out-of-time bit is set,
+* bit ``c`` of ``REJECT_ECAL`` (ECAL) or ``REJECT_HCAL`` (HCAL) is set,
+* its raw value is at or below its kind's ceiling in ``REJECT_CEILING``,
+* its saturation flag is clear.
+
+A rejected deposit has a calibrated value of 0 and keeps its saturation flag, which is clear. A
+saturated deposit is never rejected, because its pulse timing is not reliable and a saturated
+tower must always reach the objects and sums. Rejection applies to every tower of the grid, halo
+included. Every later stage, from the pileup density to the energy sums, takes ``E``, ``H`` and
+``T`` after rejection. The spy buffer stores the lane words as they arrived. With the reset
+values of the registers, which enable no column, nothing is rejected.
+
+The calibration counts four numbers for each crossing, over the core deposits only (rows 4 to
+21, columns 4 to 31). A deposit of the halo is rejected like any other but is not counted.
+
+.. list-table:: Out-of-time counts of a crossing
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Count
+     - Core deposits counted
+     - Record bits
+   * - flagged ECAL
+     - ECAL deposits with the out-of-time bit set, whatever the masks, ceiling and saturation
+     - word 22, 8:0
+   * - flagged HCAL
+     - the same for HCAL
+     - word 22, 40:32
+   * - rejected ECAL
+     - ECAL deposits rejected
+     - word 23, 8:0
+   * - rejected HCAL
+     - HCAL deposits rejected
+     - word 23, 40:32
+
+A rejected deposit is counted whatever its calibrated value was, so a raw 0 with an offset of 0
+counts as well. Each count is 9 bits wide and never saturates, because the core holds 504 towers.
+A crossing read with ``aligned`` clear has counts of 0, because every lane reads as missing.
+The counts go into the crossing record (see Latency ring) and the rate counters, and not on the
+output lanes.
+
 Pileup density
 ~~~~~~~~~~~~~~
 
-For every chip column ``c``, the towers of core rows 4 to 21 with ``T < PILEUP_THR × 128``
-are summed (``S``, 20 bits) and counted (``n``, 0 to 18). The density is
+For every chip column ``c``, the towers of core rows 4 to 21 whose ``T`` after rejection is below
+``PILEUP_THR × 128`` are summed (``S``, 20 bits) and counted (``n``, 0 to 18). A rejected deposit
+adds 0, so it can bring its tower below the threshold. With the identity calibration and
+``PILEUP_THR`` of 6, for example, a tower of ECAL raw 20, rejected, and HCAL raw 4 has
+``T = 512`` and takes part, while without rejection its ``T`` of 3,072 would leave it out. The
+density is
 
    ``ρ_c = (S × R[n]) >> 20``,  ``R[n] = floor(2^22 / n + 1/2)`` for ``n ≥ 1``,  ``ρ_c = 0`` for ``n = 0``
 
@@ -740,17 +845,24 @@ first header after reset carries zero in the CRC field.
    * - Bits
      - Field
    * - ``2l``
-     - lane ``l`` missing
+     - tower lane ``l`` (0 to 23) missing
    * - ``2l + 1``
-     - lane ``l`` CRC error
+     - tower lane ``l`` CRC error
    * - 48
      - aligned
    * - 49
      - realign needed
    * - 50
      - configuration bank used by the crossing
-   * - 63:51
+   * - ``51 + 2t``
+     - timing lane ``24 + t`` (``t`` = 0 to 2) missing
+   * - ``52 + 2t``
+     - timing lane ``24 + t`` CRC error
+   * - 63:57
      - zero
+
+A masked lane shows as missing, so bits 51, 53 and 55 are set after reset, while ``LANE_MASK``
+holds its reset value.
 
 ``tx_valid_o`` is set on every word of a frame. It is clear in reset, before the first frame
 after reset, and during the idle gap at alignment, which is shorter than one frame.
@@ -760,14 +872,15 @@ every unit together and drops the crossings in flight. A frame cut by reset is n
 the next frame is that of the first crossing read after reset. Every crossing that the read
 timebase reads after reset passes whole through every unit, so no frame lacks an input, before
 the first alignment and after it alike. The framer itself, driven at its own ports as in its
-unit testbench, sends an input that never arrived for a crossing as zero words, and a missing
-link status as a link quality word that carries only the bank. A class without candidates in a
+unit testbench, sends an input that never arrived for a crossing as zero words, a missing
+link status as a link quality word that carries only the bank, and missing out-of-time counts
+as zero record words 22 and 23. A class without candidates in a
 crossing is sent as twelve zero object words, and a crossing without a contributing tower or jet
 has sums of zero with clear flags.
 
 A crossing read with ``aligned`` clear (see Alignment) still gets a full frame at its slot, with
 its crossing number and serial in the header and the CRC of the previous frame. Words 1 to 8 are
-zero. Its link quality word has every lane missing and no CRC error, aligned clear, the realign
+zero. Its link quality word has all 27 lanes missing and no CRC error, aligned clear, the realign
 needed bit as described under Link status, and the bank. After a resync these frames run from
 the first header sent at ``A + 41`` or later up to the frame of crossing ``k``, which is the
 first with aligned set and follows the idle gap. A cancelled switch adds more of them.
@@ -786,7 +899,7 @@ counted from the last payload word of the latest aligned lane.
      - Edge
    * - receiver, beat ``b`` of crossing ``n`` leaves (beat 0 is the header beat)
      - ``X_n − 5 + b``
-   * - tower calibration, beat ``b`` leaves
+   * - tower calibration and out-of-time rejection, beat ``b`` leaves
      - ``X_n − 2 + b``
    * - pileup ρ leaves
      - ``X_n + 8``
@@ -806,6 +919,9 @@ counted from the last payload word of the latest aligned lane.
      - ``X_n + 48`` at the latest
 
 The link status of crossing ``n`` leaves the receiver with the header beat of crossing ``n + 1``.
+The out-of-time bits of row group ``g`` leave the receiver on the same beat as the towers of that
+group, and rejection takes no stage of its own, so every lane and every setting of the rejection
+registers gives the same ``L``.
 
 
 Readout
@@ -836,8 +952,11 @@ crossing's record is written at the edge at which word 9 of its output frames is
      - word 9 (link quality)
    * - 21
      - crossing number in bits 11:0, serial in bits 31:16, zero elsewhere
-   * - 22, 23
-     - zero
+   * - 22
+     - out-of-time deposits flagged, ECAL in bits 8:0, HCAL in bits 40:32, zero elsewhere (see
+       Out-of-time rejection)
+   * - 23
+     - deposits rejected, ECAL in bits 8:0, HCAL in bits 40:32, zero elsewhere
 
 Accept windows
 ~~~~~~~~~~~~~~
@@ -867,7 +986,9 @@ Events
 Accepts are queued in a 32-entry descriptor queue, copied into a 16-event derandomizer, and
 sent on the AXI4-Stream master in accept order. An event is one header beat followed by six
 beats per record, oldest crossing first. ``m_axis_tlast_o`` marks the last beat. Beat ``j`` of a
-record carries record words ``4j`` to ``4j + 3``, word ``4j`` in bits 63:0.
+record carries record words ``4j`` to ``4j + 3``, word ``4j`` in bits 63:0. Beat 5 therefore
+carries the link quality word, the crossing number and serial, the flagged counts in bits 191:128
+and the rejected counts in bits 255:192.
 
 .. list-table:: Event header beat
    :header-rows: 1
@@ -887,7 +1008,7 @@ record carries record words ``4j`` to ``4j + 3``, word ``4j`` in bits 63:0.
    * - 59
      - no data
    * - 60
-     - a record of the window has a lane CRC error
+     - a record of the window has a CRC error on a tower or timing lane
    * - 63:61
      - zero
    * - 95:64
@@ -938,7 +1059,8 @@ Every event is sent in exactly one of two forms:
 
 * With data, one record per crossing of the window, each equal to the record written for that
   crossing (words 0 to 20 are the frame sent for that crossing, word 21 its crossing number and
-  serial). The CRC flag is set when one of these records has a lane CRC error.
+  serial, words 22 and 23 its out-of-time counts). The CRC flag is set when one of these records
+  has a CRC error on any of the 27 lanes.
 * Without data, the header beat alone with the no-data flag set and the CRC flag clear.
   ``CNT_NODATA`` increments at the edge at which this beat is taken.
 
@@ -1097,9 +1219,10 @@ whose ``pready_o`` is sampled at ``f + 2``.
 Banks
 ~~~~~
 
-Thresholds, calibration tables, jet scales and sum masks (addresses 0x1000 to 0x15FF) exist in
-two banks. Every crossing uses one bank from start to end. APB writes and reads at these
-addresses reach the shadow bank. The same offsets plus 0x2000 read the active bank.
+Thresholds, calibration tables, jet scales, sum masks and rejection settings (addresses 0x1000
+to 0x15FF) exist in two banks. Every crossing uses one bank from start to end. APB writes and
+reads at these addresses reach the shadow bank. The same offsets plus 0x2000 read the active
+bank, for example 0x3030 to 0x3038 for the rejection settings.
 
 A write of 1 to ``BANK_SWITCH.request`` sets ``BANK_SWITCH.pending``. At the next crossing 0
 of the read timebase the active bank flips, and 64 cycles later, when the last crossing of the
@@ -1133,7 +1256,7 @@ Register map
    * - 0x0004
      - ``VERSION``
      - RO
-     - 0x00010000
+     - 0x00010100
      -
    * - 0x0008
      - ``CONTROL``
@@ -1165,8 +1288,8 @@ Register map
    * - 0x001C
      - ``LANE_MASK``
      - RW
-     - 0
-     - 23:0 lane masked by configuration
+     - 0x07000000
+     - 26:0 lane masked by configuration, timing lanes 24 to 26 masked at reset
    * - 0x0020
      - ``LOCK_CONFIG``
      - RW
@@ -1211,12 +1334,12 @@ Register map
      - ``LANE_LOCKED``
      - RO
      - 0
-     - 23:0 lane locked
+     - 26:0 lane locked
    * - 0x0050
      - ``LANE_ALIGNED``
      - RO
      - 0
-     - 23:0 lane inside the last alignment window
+     - 26:0 lane inside the last alignment window
    * - 0x0060
      - ``CNT_L1A``
      - counter
@@ -1262,7 +1385,7 @@ Register map
      - counter
      - 0
      - lanes out of alignment
-   * - 0x0100 + 16 l
+   * - 0x0100 + 16 l, ``l`` = 0 to 26
      - ``LANE_CRC[l]``
      - counter
      - 0
@@ -1342,6 +1465,21 @@ Register map
      - banked
      - 0x0FFFFFFF
      - 27:0, one bit per core column
+   * - 0x1030
+     - ``REJECT_ECAL``
+     - banked
+     - 0
+     - 31:0, ECAL rejection enabled in chip column ``c`` (0 to 31) by bit ``c``
+   * - 0x1034
+     - ``REJECT_HCAL``
+     - banked
+     - 0
+     - 31:0, HCAL rejection enabled in chip column ``c`` by bit ``c``
+   * - 0x1038
+     - ``REJECT_CEILING``
+     - banked
+     - 0xFFFF
+     - 7:0 ECAL ceiling and 15:8 HCAL ceiling in raw ET, 31:16 read as zero
    * - 0x1100 + 4 j
      - ``JET_SCALE[j]``
      - banked
@@ -1385,13 +1523,14 @@ Spy buffer
 ~~~~~~~~~~
 
 The spy buffer keeps the input lane words of 64 consecutive crossings of the read timebase, as
-the receiver reads them: for each crossing the header beat and the nine payload beats of all 24
-lanes. A lane that reads as missing in a crossing is stored as ten zero words, so every crossing
-read with ``aligned`` clear is stored as zeros on all lanes. After a resync that starts at ``A``
-the last crossing stored as read before it is the one whose header beat leaves the receiver at
-``A + 3`` or earlier. A lane with a CRC
-error is stored as read, with payload words that were not received as zero. Word 9 of lanes 16
-to 23, which would carry row 26, is stored as zero.
+the receiver reads them: for each crossing the header beat and the nine payload beats of all 27
+lanes, timing lanes included, in 640 × 1728 bits. A lane that reads as missing in a crossing is
+stored as ten zero words, so every crossing read with ``aligned`` clear is stored as zeros on all
+lanes. After a resync that starts at ``A`` the last crossing stored as read before it is the one
+whose header beat leaves the receiver at ``A + 3`` or earlier. A lane with a CRC error is stored
+as read, with payload words that were not received as zero. Word 9 of lanes 16 to 23 and 26,
+which would carry row 26, is stored as zero. Timing lane words are stored as they arrived,
+before any rejection.
 
 A write of 1 to ``SPY_CONTROL.arm`` arms the buffer. With ``SPY_CONTROL.at_crossing`` clear the
 capture starts at the next crossing whose header beat the receiver reads. With it set the capture
@@ -1407,7 +1546,8 @@ read returns the word that the last capture stored at ``SPY_ADDR``, so you can r
 
 Stored words are read through ``SPY_DATA``, 32 bits at a time, at the position held in
 ``SPY_ADDR``. Each read of ``SPY_DATA`` advances ``SPY_ADDR`` to the next half word, then the next
-lane, then the next beat, then the next crossing, and from crossing 63 back to crossing 0.
+lane up to lane 26, then the next beat, then the next crossing, and from crossing 63 back to
+crossing 0.
 
 .. list-table:: Spy registers
    :header-rows: 1
@@ -1437,7 +1577,7 @@ lane, then the next beat, then the next crossing, and from crossing 63 back to c
      - ``SPY_ADDR``
      - RW
      - 0
-     - 0 upper half, 5:1 lane (0 to 23), 9:6 beat (0 is the header), 15:10 crossing index
+     - 0 upper half, 5:1 lane (0 to 26), 9:6 beat (0 is the header), 15:10 crossing index
        (0 to 63)
    * - 0x0810
      - ``SPY_DATA``
@@ -1452,7 +1592,7 @@ lane, then the next beat, then the next crossing, and from crossing 63 back to c
      - Outcome
    * - read of ``SPY_DATA`` while armed or capturing
      - PSLVERR, ``SPY_ADDR`` unchanged
-   * - write of ``SPY_ADDR`` with a lane above 23 or a beat above 9
+   * - write of ``SPY_ADDR`` with a lane above 26 or a beat above 9
      - PSLVERR, no effect
    * - arm while armed or capturing
      - the capture restarts and waits for its start again, the words already captured are lost
@@ -1521,6 +1661,10 @@ Before the first interval ends the results read as zero.
    * - ``RATE_BUSY``
      - cycles with ``busy_o`` set
      - every edge at which ``busy_o`` is set
+   * - ``RATE_REJECT_ECAL``, ``RATE_REJECT_HCAL``
+     - rejected ECAL or HCAL deposits, adding the crossing's count from record word 23 (bits 8:0
+       or 40:32)
+     - word 9 of the crossing's output frame is sent
 
 .. list-table:: Rate registers
    :header-rows: 1
@@ -1559,6 +1703,16 @@ Before the first interval ends the results read as zero.
    * - 0x0920 to 0x0938
      - ``RATE_JET``, ``RATE_EGAMMA``, ``RATE_TAU``, ``RATE_L1A``, ``RATE_EVENTS``,
        ``RATE_DROPPED``, ``RATE_BUSY``
+     - RO
+     - 0
+     - 31:0 result of the last whole interval, saturating at 0xFFFFFFFF
+   * - 0x093C
+     - ``RATE_REJECT_ECAL``
+     - RO
+     - 0
+     - 31:0 result of the last whole interval, saturating at 0xFFFFFFFF
+   * - 0x0940
+     - ``RATE_REJECT_HCAL``
      - RO
      - 0
      - 31:0 result of the last whole interval, saturating at 0xFFFFFFFF
@@ -1648,3 +1802,20 @@ Requests that meet
      - a request whose ``pready_o`` is sampled at that edge or later starts a new switch
    * - register read set up at the edge at which the active bank flips
      - ``STATUS``, ``BANK_SWITCH`` and the mirror show the new active bank
+   * - ``REJECT_ECAL``, ``REJECT_HCAL`` or ``REJECT_CEILING`` written around a bank switch
+     - a write accepted before the request is in the bank that becomes active at the flip. From
+       the request until pending clears every write returns PSLVERR and has no effect, so no write
+       meets the flip. Each crossing is rejected and counted with the masks and ceilings of its
+       own bank, never a mix of the two
+   * - timing lane masked mid-orbit
+     - from the crossing given for a ``LANE_MASK`` change its rows' out-of-time bits read as zero,
+       so nothing in those rows is flagged or rejected, and its missing bit in the link quality
+       word is set. The mask counts no late crossing and raises no ``STATUS.realign_needed``, and
+       the other lanes and the alignment are unaffected
+   * - timing lane unmasked mid-orbit
+     - its bits are used from the same crossing whenever its frames are on time. Otherwise it is
+       missing and counted late (see Timing lanes after reset)
+   * - timing lane lost inside a frame
+     - the crossing is flagged as a CRC error and the bits that arrived are used, with the words
+       not received as zero. Later crossings read the lane as missing and count it late while it
+       is unmasked
