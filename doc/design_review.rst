@@ -6,7 +6,10 @@ worked concrete cases through it and reported only faults they could show. A sec
 the plan against the requirements added cases 11 to 14. Case 15 records edges of the
 specification that were moved after the design was built, cases 16 to 21 and 23 readout faults
 found after it was built, and case 22 a rule of the specification that the block never
-followed. The table keeps each failing case, its
+followed. The tower timing change (timing lanes and out-of-time rejection) was reviewed in the
+same way before its design work, by a reviewer who had no part in it and was given the
+requirements, the plan and the specification. Its findings are cases T1 to T3. The table keeps
+each failing case, its
 severity, the fix, and the test or run that covers it. Test names are ``make`` targets or test
 names in ``make test``.
 
@@ -286,4 +289,37 @@ names in ``make test``.
        every edge of the test), at both geometries, and ``pending_busy_younger`` at the top
        (``busy_o`` equal to the model on every edge, so it must rise when a younger window
        reaches 384 serials behind while the older one waiting is still short of it).
-
+   * - T1
+     - The timing links are not running and rejection is off, as at reset, with the timing
+       lanes unmasked. Every reset and resync waits the whole lock timeout for lanes 24 to 26
+       and can miss the next crossing zero. Afterwards the three lanes are late on every
+       crossing, so their late counters saturate, ``CNT_ALIGNMENT`` grows by three at every
+       alignment, and realign needed stays set in every frame, which hides a real request from
+       a tower lane.
+     - missed requirement
+     - ``LANE_MASK`` resets to 0x07000000, with the timing lanes masked, and software unmasks
+       them and resyncs once their links run. A masked timing lane shows as missing in the link
+       quality word like any masked lane. Zero there would have kept the reset frame of a block
+       without timing lanes, but one rule for every lane was kept.
+     - Every top-level test that does not unmask the timing lanes, with ``LANE_MASK`` at its
+       reset value and the counters, ``STATUS`` and the link quality word compared with the
+       model. ``timing_join`` unmasks the timing lanes after reset and aligns them on a resync,
+       and ``timing_join_late`` does the same with the timing lanes at the largest skew.
+   * - T2
+     - The spy buffer of 640 × 1536 bits in 18 macros has no room for the timing lanes. With
+       27 lanes of 64 bits a beat is 1728 bits, 6.75 macros wide, and the spare rows cannot take
+       the timing words, because they share a write cycle with the bottom macro row.
+     - minor
+     - The buffer is 640 × 1728 bits in 21 macros, and ``SPY_ADDR`` takes lanes 0 to 26.
+     - ``spy_timing``, which captures timing lane words and reads them back up to lane 26, the
+       last lane address.
+   * - T3
+     - An ECAL deposit of raw 20 is rejected and the HCAL deposit of raw 40 kept, so ``T`` is
+       5,120, above the default pileup threshold of 768. The plan counted the tower in ``n``,
+       the rule of the specification left it out, and ρ differed (``S / 17`` against
+       ``S / 18``).
+     - model mismatch
+     - The pileup rule is stated once, in the Pileup density section. A core tower takes part
+       when its ``T`` after rejection is below the threshold.
+     - ``oot_rho``, out-of-time pileup in which rejected deposits move towers across the
+       pileup threshold, with every frame compared with the model.
