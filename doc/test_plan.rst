@@ -2,7 +2,7 @@ Test plan
 =========
 
 Cassis-L1CT is verified in simulation against one C reference model, which was written from
-the specification. The top-level testbench drives the 24 lane PHY models, the fast-command
+the specification. The top-level testbench drives the 27 lane PHY models, the fast-command
 source, the APB driver and a randomly ready AXI sink, and it checks every output frame and
 every readout event against the model over DPI, together with the fixed latency on every
 crossing and the three invariants of the requirements. The hardest units also have testbenches
@@ -244,6 +244,58 @@ Features and targets
        ``rate_setting_written_at_stray_close``, ``ctrl_counter_saturated``,
        ``ctrl_counter_cleared_at_saturation``, ``lane_counter_saturated``,
        ``lane_counter_cleared_at_saturation``
+   * - Timing lanes 24 to 26 with the lock, deskew, masking, link status and counters of the
+       tower lanes, and ``LANE_MASK`` at its reset value leaving the tests without timing links
+       as they were
+     - ``l1c_link_rx`` (tower lanes aligned with the timing links absent and masked from reset,
+       then the timing lanes unmasked and realigned at the largest skew, their bits checked beside
+       the towers, a nonzero word 9 on lane 26 dropped, the bits kept on a CRC error and zero on a
+       masked or lost timing lane). Every top-level test without timing links keeps the three
+       lanes silent and masked and compares the counters, ``STATUS`` and the link quality word
+       with the model. ``timing_join`` (tower lanes at up to 8 edges of skew and timing lanes at
+       16, unmasked and joined by ``CONTROL.resync`` 150 crossings after the accepts start),
+       ``timing_join_late`` (the same with the tower lanes at no skew, the largest spread),
+       ``timing_lane_lost``, ``timing_crc_readout``
+     - ``timing_lanes_masked_at_reset``, ``timing_lanes_joined_on_resync``,
+       ``timing_lanes_joined_behind_towers``, ``timing_bits_received``
+   * - Out-of-time rejection by mask, ceiling and saturation, ECAL and HCAL apart, halo included
+     - ``l1c_calo`` (timing bits on no, some, half or every deposit, masks on no column, every
+       column or random columns, ceilings of 0, 255 or random values, at both geometries),
+       ``oot`` (``cfg/oot.cfg``, every column at ceilings of 16), ``reject_one_column``,
+       ``reject_ceiling0``, ``reject_ceiling255``, ``saturated_timing``. Every frame and event is
+       compared with the model
+     - ``flagged_deposits_kept``, ``every_flagged_deposit_rejected``,
+       ``part_of_flagged_deposits_rejected``, ``ecal_and_hcal_rejected``,
+       ``saturated_flagged_none_rejected``
+   * - Rejection settings in both banks, their mirrors, and the switch at crossing zero
+     - ``l1c_ctrl`` (``REJECT_ECAL``, ``REJECT_HCAL`` and ``REJECT_CEILING`` with byte strobes,
+       their mirrors read and refused as write targets, the holes after them), ``l1c_calo``,
+       ``reject_switch``
+     - ``rejection_enabled_by_switch``, ``bank_switch_with_accepts_in_flight``
+   * - Pileup density from the towers after rejection
+     - ``l1c_calo`` (every ρ compared with the testbench's own evaluation), ``oot_rho``
+     - ``pileup_moved_by_rejection``
+   * - Out-of-time counts in record words 22 and 23 and in stream beat 5
+     - ``l1c_calo`` (the four counts of every crossing), ``l1c_out_framer`` (the timing lane bits
+       51 to 56 of the link quality word, counts at the top of their range, and withheld counts
+       and crossings read with aligned clear sent as zero words), ``l1c_readout`` (count words
+       carried through the ring and the derandomizer, and an event CRC flag set by a timing
+       lane), ``oot``,
+       ``timing_crc_readout``. Every top-level test with timing links also checks that no count
+       word has bits outside 8:0 and 40:32, that no rejected count exceeds its flagged count or a
+       flagged count 504, and that a record read with no timing lane has counts of zero
+     - ``ecal_and_hcal_rejected``
+   * - ``RATE_REJECT_ECAL`` and ``RATE_REJECT_HCAL``
+     - ``l1c_ctrl`` (sums of record word 23 over each interval, saturating), ``rates_reject``
+       (results read after every interval, compared with the model)
+     - ``rate_reject_result_read``, ``rate_rejected_ecal_counted``, ``rate_rejected_hcal_counted``
+   * - Spy buffer of 27 lanes
+     - ``l1c_spy`` (both halves of every timing lane word of the first and last crossing, and the
+       step from the upper half of lane 26 to lane 0 of the next beat), ``spy_timing``
+     - ``spy_timing_lane26_read_back``, ``spy_timing_lane_read``, ``spy_last_lane_read``
+   * - Out-of-time pileup at length
+     - ``make run SCENE=oot N=20000 SEED=11`` outside CI, ``oot`` in CI
+     - none, every frame and event is compared with the model
 
 The invariants of the requirements are checked in every top-level test. The frame checker
 expects exactly one output frame per crossing with that crossing's number. The scoreboard
@@ -485,6 +537,34 @@ Corner cases
        it
      - ``row26_filled``
      - none, every frame is compared with the model
+   * - Every tower saturated with both out-of-time bits set, rejection enabled on every column
+       at ceilings of 255 and ``EG_HOE`` of 255. Every record read with the timing lanes present
+       must count 504 flagged ECAL and HCAL deposits and none rejected
+     - ``saturated_timing``
+     - ``saturated_flagged_none_rejected``, ``every_tower_of_beat_saturated``
+   * - Rejection ceilings at both ends of their field, on every column. At 0 only raw 0 deposits
+       can be rejected, and some flagged deposits must be kept. At 255 every unsaturated flagged
+       deposit is rejected, and some record must have all its flagged deposits rejected
+     - ``reject_ceiling0``, ``reject_ceiling255``
+     - ``flagged_deposits_kept``, ``every_flagged_deposit_rejected``
+   * - Rejection enabled in chip column 10 only, at ceilings of 16, so that flagged deposits of
+       the other columns are kept
+     - ``reject_one_column``
+     - ``part_of_flagged_deposits_rejected``
+   * - Rejection switched on at crossing zero with accepts in flight. The active bank rejects
+       nothing and the other enables every column at ceilings of 16. Eight accepts three
+       crossings apart arrive up to the flip, and eight more read windows across it
+     - ``reject_switch``
+     - ``rejection_enabled_by_switch``, ``bank_switch_with_accepts_in_flight``
+   * - A timing lane lost and masked mid-orbit while the others sit at maximum skew. Lane 25 is
+       cut inside crossing 100 of a 200-crossing orbit, which an accept reads, and masked 30
+       crossings later, with every lane at 16 edges of skew
+     - ``timing_lane_lost``
+     - ``timing_lane_lost_unmasked``, ``timing_lane_lost_masked``
+   * - A CRC error on a timing lane in a crossing that an L1 accept reads out (four payload bits
+       of lane 24 flipped, each in a crossing that an accept reads)
+     - ``timing_crc_readout``
+     - ``timing_crc_error_read_out``, ``crc_error_in_event``
 
 
 Error cases
@@ -507,6 +587,9 @@ Error cases
    * - CRC mismatch, or frame unverified because header ``n + 1`` never came
      - ``links``, ``l1c_link_rx``, ``spy_faults``
      - ``lane_crc_error_counted``, ``crc_error_in_event``
+   * - Timing lane missing, late, masked or with a CRC error
+     - ``l1c_link_rx``, ``timing_lane_lost``, ``timing_crc_readout``
+     - ``timing_lane_lost_unmasked``, ``timing_lane_lost_masked``, ``timing_crc_error_read_out``
    * - Fast-command single and double errors
      - ``commands``, ``l1c_ctrl``
      - ``fc_single_error_corrected``, ``fc_unknown_code_ignored``
@@ -857,13 +940,27 @@ case and the cover points that show the case was reached.
      - Busy from the ring lifetime watches only the oldest window not yet copied
      - ``l1c_readout``, ``pending_busy_younger``
      - ``busy_rise_at_younger_window``
+   * - T1
+     - Unmasked timing lanes without links change the alignment, counters and status
+     - every top-level test without timing links, ``timing_join``, ``timing_join_late``,
+       ``l1c_link_rx``
+     - ``timing_lanes_masked_at_reset``, ``timing_lanes_joined_on_resync``,
+       ``timing_lanes_joined_behind_towers``
+   * - T2
+     - The spy buffer has no room for the timing lanes
+     - ``l1c_spy``, ``spy_timing``
+     - ``spy_timing_lane26_read_back``, ``spy_last_lane_read``
+   * - T3
+     - ρ counts a tower whose ``T`` after rejection is at or above the pileup threshold
+     - ``oot_rho``, ``l1c_calo``
+     - ``pileup_moved_by_rejection``
 
 
 Cover points
 ------------
 
 Every cover point is a ``cover property`` in a bound checker or in the top-level testbench, and
-its label is the name that the report prints. Counts are summed over every instance of the checker (24 lane receivers, two
+its label is the name that the report prints. Counts are summed over every instance of the checker (27 lane receivers, two
 merge sorters) and over every test. The points whose checker is ``tb_l1c_top`` belong to the
 top-level testbench. They fire on what its own evaluation of the inputs predicted and the ports
 then showed, so they confirm a case at the ports rather than a condition inside a unit.
@@ -906,6 +1003,9 @@ then showed, so they confirm a case at the ports rather than a condition inside 
    * - ``lane_counter_saturated``, ``lane_counter_cleared_at_saturation``
      - ``l1c_link_rx_checker``
      - a lane counter reaches 0xFFFF, and a write clears it from there
+   * - ``timing_bits_received``
+     - ``l1c_link_rx_checker``
+     - a beat read by the receiver carries a timing lane word with a bit set
    * - ``tower_saturated``, ``every_tower_of_beat_saturated``
      - ``l1c_tower_cal_checker``
      - a calibrated tower carries a saturation flag, and every tower of a full beat does
@@ -1238,6 +1338,13 @@ then showed, so they confirm a case at the ports rather than a condition inside 
    * - ``rate_interval_closed``
      - ``l1c_ctrl_checker``
      - a rate interval ends
+   * - ``rate_rejected_ecal_counted``, ``rate_rejected_hcal_counted``
+     - ``l1c_ctrl_checker``
+     - a rate interval ends with rejected ECAL or HCAL deposits counted
+   * - ``rate_reject_result_read``
+     - ``tb_l1c_top``
+     - a read of ``RATE_REJECT_ECAL`` or ``RATE_REJECT_HCAL`` returns a value above zero that
+       equals the model's
    * - ``rate_setting_written_before_close``, ``rate_setting_written_at_close``,
        ``rate_setting_written_after_close``
      - ``tb_l1c_top``
@@ -1272,6 +1379,13 @@ then showed, so they confirm a case at the ports rather than a condition inside 
    * - ``spy_read_refused``
      - ``l1c_spy_checker``
      - a ``SPY_DATA`` read is refused while the buffer is busy
+   * - ``spy_timing_lane_read``, ``spy_last_lane_read``
+     - ``l1c_spy_checker``
+     - ``SPY_DATA`` is read at a timing lane, or at lane 26
+   * - ``spy_timing_lane26_read_back``
+     - ``tb_l1c_top``
+     - a ``SPY_DATA`` read of a payload word of lane 26 returns the word the testbench expects,
+       with bits set
    * - ``spy_read_refused_while_settling``
      - ``l1c_spy_checker``
      - a ``SPY_DATA`` read is refused in the cycle after the last word is stored, while the read
@@ -1286,6 +1400,45 @@ then showed, so they confirm a case at the ports rather than a condition inside 
    * - ``spy_reset_while_capturing``
      - ``l1c_spy_checker``
      - reset is asserted during a capture
+   * - ``timing_lanes_masked_at_reset``
+     - ``tb_l1c_top``
+     - an aligned frame equal to the model's shows the three timing lanes missing while
+       ``LANE_MASK`` holds them masked as at reset
+   * - ``timing_lanes_joined_on_resync``
+     - ``tb_l1c_top``
+     - an aligned frame equal to the model's, sent after the write that unmasked the timing
+       lanes, shows all three present
+   * - ``timing_lanes_joined_behind_towers``
+     - ``tb_l1c_top``
+     - the same, with the timing lanes at more skew than every tower lane
+   * - ``timing_lane_lost_unmasked``, ``timing_lane_lost_masked``
+     - ``tb_l1c_top``
+     - an aligned frame equal to the model's shows a cut timing lane missing, more than 60 edges
+       after the cut, before the write that masks it or more than 60 edges after that write
+   * - ``timing_crc_error_read_out``
+     - ``tb_l1c_top``
+     - an event equal to the model's carries a record with the CRC error bit of the corrupted
+       timing lane
+   * - ``flagged_deposits_kept``, ``every_flagged_deposit_rejected``,
+       ``part_of_flagged_deposits_rejected``
+     - ``tb_l1c_top``
+     - a record of an event equal to the model's has flagged deposits, and none, every one or
+       only some of them rejected
+   * - ``ecal_and_hcal_rejected``
+     - ``tb_l1c_top``
+     - a record of an event equal to the model's has both ECAL and HCAL deposits rejected
+   * - ``saturated_flagged_none_rejected``
+     - ``tb_l1c_top``
+     - with every timing bit set, a record of an event equal to the model's, read with the
+       timing lanes present, counts 504 flagged ECAL and HCAL deposits and none rejected
+   * - ``rejection_enabled_by_switch``
+     - ``tb_l1c_top``
+     - an event equal to the model's holds a record with flagged deposits and none rejected,
+       followed by a record of the other bank with deposits rejected
+   * - ``pileup_moved_by_rejection``
+     - ``tb_l1c_top``
+     - a frame equal to the model's belongs to a crossing in which, by the model, rejection
+       moved a core tower across the pileup threshold
 
 
 Cover point waivers
@@ -1376,7 +1529,8 @@ Results
 -------
 
 The figures below come from one ``.ci/run`` of commit 6bfdf3f on a clean clone, the run that
-also gives the project's measured results.
+also gives the project's measured results. That commit predates the timing lanes and out-of-time
+rejection, so their tests and cover points are not in these figures.
 
 .. list-table::
    :header-rows: 1
