@@ -303,8 +303,9 @@ names in ``make test``.
        without timing lanes, but one rule for every lane was kept.
      - Every top-level test that does not unmask the timing lanes, with ``LANE_MASK`` at its
        reset value and the counters, ``STATUS`` and the link quality word compared with the
-       model. ``timing_join`` unmasks the timing lanes after reset and aligns them on a resync,
-       and ``timing_join_late`` does the same with the timing lanes at the largest skew.
+       model. ``timing_join`` unmasks the timing lanes, at 16 edges of skew, once traffic runs
+       and aligns them on a resync. ``timing_join_late`` does the same with the tower lanes at
+       no skew, so that the timing lanes arrive the full 16 edges behind them.
    * - T2
      - The spy buffer of 640 × 1536 bits in 18 macros has no room for the timing lanes. With
        27 lanes of 64 bits a beat is 1728 bits, 6.75 macros wide, and the spare rows cannot take
@@ -321,5 +322,6 @@ names in ``make test``.
      - model mismatch
      - The pileup rule is stated once, in the Pileup density section. A core tower takes part
        when its ``T`` after rejection is below the threshold.
-     - ``oot_rho``, out-of-time pileup in which rejected deposits move towers across the
-       pileup threshold, with every frame compared with the model.
+     - ``oot_rho``, out-of-time pileup with ``PILEUP_THR`` of 10 and both ceilings at 32, so
+       that rejected deposits move towers across the threshold. Every frame is compared with the
+       model, and the test fails unless such a crossing occurs.
