@@ -69,7 +69,8 @@ Features and targets
        ``lock_verify_to_locked``, ``lock_verify_to_hunt``, ``lock_locked_to_hunt``,
        ``lane_header_error``
    * - Deskew up to 16 cycles and alignment to crossing zero
-     - ``l1c_link_rx``, ``links`` (``SKEW=16``), ``jet_skew0`` (``SKEW=0``)
+     - ``l1c_link_rx``, ``links`` (``SKEW=16``), ``jet_skew0`` (``SKEW=0``), ``oot`` (all 27
+       lanes unmasked and without skew)
      - ``skew_zero``, ``skew_sixteen``, ``alignment_done``, ``lane_out_of_alignment``
    * - Edges of the lock wait, of a realignment and of a new orbit length
      - ``l1c_link_rx`` (the wait ending 16 and 15 edges before a crossing-zero header on a
@@ -265,7 +266,7 @@ Features and targets
        ``reject_ceiling0``, ``reject_ceiling255``, ``saturated_timing``. Every frame and event is
        compared with the model
      - ``flagged_deposits_kept``, ``every_flagged_deposit_rejected``,
-       ``part_of_flagged_deposits_rejected``, ``ecal_and_hcal_rejected``,
+       ``part_of_flagged_deposits_rejected``, ``ecal_and_hcal_rejected``, ``deposit_rejected``,
        ``saturated_flagged_none_rejected``
    * - Rejection settings in both banks, their mirrors, and the switch at crossing zero
      - ``l1c_ctrl`` (``REJECT_ECAL``, ``REJECT_HCAL`` and ``REJECT_CEILING`` with byte strobes,
@@ -541,7 +542,8 @@ Corner cases
        at ceilings of 255 and ``EG_HOE`` of 255. Every record read with the timing lanes present
        must count 504 flagged ECAL and HCAL deposits and none rejected
      - ``saturated_timing``
-     - ``saturated_flagged_none_rejected``, ``every_tower_of_beat_saturated``
+     - ``saturated_flagged_none_rejected``, ``every_core_deposit_flagged``,
+       ``every_tower_of_beat_saturated``
    * - Rejection ceilings at both ends of their field, on every column. At 0 only raw 0 deposits
        can be rejected, and some flagged deposits must be kept. At 255 every unsaturated flagged
        deposit is rejected, and some record must have all its flagged deposits rejected
@@ -990,7 +992,7 @@ then showed, so they confirm a case at the ports rather than a condition inside 
      - a lane that lost its lock becomes masked before it relocks
    * - ``skew_zero``
      - ``l1c_link_rx_checker``
-     - the crossing-zero headers of all 24 lanes, locked and unmasked, arrive on one edge
+     - the crossing-zero headers of all 27 lanes, locked and unmasked, arrive on one edge
    * - ``skew_sixteen``
      - ``l1c_link_rx_checker``
      - the last crossing-zero header of an orbit arrives 16 edges after the first
@@ -1009,6 +1011,12 @@ then showed, so they confirm a case at the ports rather than a condition inside 
    * - ``tower_saturated``, ``every_tower_of_beat_saturated``
      - ``l1c_tower_cal_checker``
      - a calibrated tower carries a saturation flag, and every tower of a full beat does
+   * - ``deposit_rejected``
+     - ``l1c_tower_cal_checker``
+     - the counts of a crossing have both ECAL and HCAL deposits rejected
+   * - ``every_core_deposit_flagged``
+     - ``l1c_tower_cal_checker``
+     - the counts of a crossing have every core ECAL and HCAL deposit flagged
    * - ``plateau_across_phi_edge``, ``plateau_across_eta_edge``
      - ``l1c_tower_cal_checker``
      - a core tower and a touching halo tower have equal T of at least 5 GeV, across the φ edge
