@@ -284,7 +284,9 @@ Features and targets
        lane), ``oot``,
        ``timing_crc_readout``. Every top-level test with timing links also checks that no count
        word has bits outside 8:0 and 40:32, that no rejected count exceeds its flagged count or a
-       flagged count 504, and that a record read with no timing lane has counts of zero
+       flagged count 504, and that a record read with no timing lane has counts of zero. In
+       ``oot`` and ``oot_rho`` the model's counts of every aligned crossing whose timing lanes
+       arrived whole are also compared with the testbench's own count from the lane words
      - ``ecal_and_hcal_rejected``
    * - ``RATE_REJECT_ECAL`` and ``RATE_REJECT_HCAL``
      - ``l1c_ctrl`` (sums of record word 23 over each interval, saturating), ``rates_reject``
@@ -1445,8 +1447,9 @@ then showed, so they confirm a case at the ports rather than a condition inside 
        followed by a record of the other bank with deposits rejected
    * - ``pileup_moved_by_rejection``
      - ``tb_l1c_top``
-     - a frame equal to the model's belongs to a crossing in which, by the model, rejection
-       moved a core tower across the pileup threshold
+     - an aligned frame equal to the model's belongs to a crossing in which the testbench's own
+       evaluation of the lane words finds a core tower that rejection moves across the pileup
+       threshold
 
 
 Cover point waivers
