@@ -271,7 +271,8 @@ Features and targets
    * - Rejection settings in both banks, their mirrors, and the switch at crossing zero
      - ``l1c_ctrl`` (``REJECT_ECAL``, ``REJECT_HCAL`` and ``REJECT_CEILING`` with byte strobes,
        their mirrors read and refused as write targets, the holes after them), ``l1c_calo``,
-       ``reject_switch``
+       ``registers`` (byte strobes on the three registers, bits 31:16 of ``REJECT_CEILING`` read
+       as zero, the active-bank mirrors, and the hole at 0x103C and its mirror), ``reject_switch``
      - ``rejection_enabled_by_switch``, ``bank_switch_with_accepts_in_flight``
    * - Pileup density from the towers after rejection
      - ``l1c_calo`` (every ρ compared with the testbench's own evaluation), ``oot_rho``
