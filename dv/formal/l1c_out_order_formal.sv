@@ -51,6 +51,7 @@ module l1c_out_order_formal
   end
 
   assign raw.tower = '0;
+  assign raw.out_of_time = '0;
 
   // Objects, sums and status stay idle, the frame order does not depend on them
   l1c_obj_if jets ();
@@ -59,6 +60,7 @@ module l1c_out_order_formal
   l1c_sums_if sums ();
   l1c_link_status_if status ();
   l1c_record_if record ();
+  l1c_timing_count_if counts ();
 
   assign jets.valid = 1'b0;
   assign jets.serial = '0;
@@ -80,20 +82,24 @@ module l1c_out_order_formal
   assign status.realign_needed = 1'b0;
   assign status.bank = 1'b0;
   assign status.bank_flip = 1'b0;
+  assign counts.valid = 1'b0;
+  assign counts.serial = '0;
+  assign counts.counts = '0;
 
   l1c_out_framer u_out_framer (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .timing    (raw.timing),
-      .jets      (jets.sink),
-      .egamma    (egamma.sink),
-      .tau       (tau.sink),
-      .sums      (sums.sink),
-      .status    (status.framer),
-      .tx_valid_o(tx_valid),
-      .tx_ctrl_o (tx_ctrl),
-      .tx_data_o (tx_data),
-      .record    (record.source)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .timing      (raw.timing),
+      .jets        (jets.sink),
+      .egamma      (egamma.sink),
+      .tau         (tau.sink),
+      .sums        (sums.sink),
+      .status      (status.framer),
+      .timing_count(counts.framer),
+      .tx_valid_o  (tx_valid),
+      .tx_ctrl_o   (tx_ctrl),
+      .tx_data_o   (tx_data),
+      .record      (record.source)
   );
 
   // Note an alignment whose first frame has not reached the lanes yet
