@@ -112,6 +112,7 @@ RUN_ARGS := +SCENE=$(SCENE) +SEED=$(SEED) \
 	$(if $(CRC_ERR),+CRC_ERR=$(CRC_ERR)) $(if $(L1A_MEAN),+L1A_MEAN=$(L1A_MEAN)) \
 	$(if $(BURST),+BURST=$(BURST)) $(if $(WINDOW),+WINDOW=$(WINDOW)) \
 	$(if $(SINK_READY),+SINK_READY=$(SINK_READY)) \
+	$(if $(OOT_MEAN),+OOT_MEAN=$(OOT_MEAN)) $(if $(REJECT),+REJECT=$(REJECT)) \
 	$(if $(VERBOSE),+VERBOSE=$(VERBOSE)) $(ARGS)
 
 .PHONY: help run sim model lint elab unit test test-model test-unit test-top coverage mutants clean FORCE

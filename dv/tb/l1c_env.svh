@@ -52,6 +52,19 @@ class l1c_env extends l1c_env_base;
     end
     lanes[shuffle[0]].skew = 0;
     lanes[shuffle[1]].skew = cfg.skew;
+    if (cfg.skew_all >= 0) for (int l = 0; l < l1c_lanes::Towers; l++) lanes[l].skew = cfg.skew_all;
+
+    // Timing lanes, silent unless the test sends them, with skews of their own stream so that
+    // the tower lanes keep theirs
+    timing_rng = new(longint'(cfg.seed) * 6151 + 29);
+    for (int l = l1c_lanes::Towers; l < l1c_lanes::All; l++) begin
+      lanes[l] = new(l, store);
+      lanes[l].start_edge = LaneStart;
+      lanes[l].silent = !cfg.timing;
+      if (cfg.timing)
+        lanes[l].skew = cfg.timing_skew >= 0 ? cfg.timing_skew :
+            cfg.skew > 0 ? timing_rng.below(cfg.skew + 1) : 0;
+    end
 
     // Give the lock wait cases a lane on every phase of the crossing
     if (cfg.scene == "lock_wait") for (int l = 0; l < 24; l++) lanes[l].skew = l % (cfg.skew + 1);
@@ -61,6 +74,7 @@ class l1c_env extends l1c_env_base;
     fc.start_edge = LaneStart;
     // Keep the strobes five edges away from the read beats, which the model fixes edges to
     fc.offset = (cfg.skew + 9) % 10;
+    if (cfg.timing || cfg.skew_all >= 0) fc.offset = strobe_offset();
     begin
       int offset;
       if ($value$plusargs("FC_OFFSET=%d", offset)) fc.offset = offset % 10;
@@ -75,14 +89,15 @@ class l1c_env extends l1c_env_base;
     sb.lanes = lanes;
     sums_ref = new(cfg, store);
     sums_ref.load(list_addr, list_data);
-    sums_ref.enabled = cfg.scene != "reconfig";
+    sums_ref.enabled = cfg.scene != "reconfig" && !cfg.timing;
     spy = new(cfg, store, apb);
     spy.lanes = lanes;
     spy.fc = fc;
     spy.active = cfg.scene == "spy";
     spy.mid_reset = $test$plusargs("MIDRESET=1");
     rates = new(cfg, apb, sb);
-    rates.active = cfg.scene == "rates" || $test$plusargs("RATE_CASE=");
+    rates.active = cfg.scene == "rates" || $test$plusargs("RATE_CASE=") ||
+        $test$plusargs("TIMING_CASE=rates");
     rates.mid_reset = $test$plusargs("MIDRESET=1");
     rates.plan(fc, sink, lanes, store, g_l1a_on);
     readout = new(cfg);
@@ -118,7 +133,7 @@ class l1c_env extends l1c_env_base;
     sb.quadrant = region_quadrant;
     sb.eta_side = region_side;
     sb.seed_threshold = seed_threshold;
-    sb.seed_check = identity_cal && cfg.scene != "reconfig";
+    sb.seed_check = identity_cal && cfg.scene != "reconfig" && !cfg.timing;
     $display("[tb] region quadrant %0d side %0d, seed check %s", region_quadrant, region_side,
              sb.seed_check ? "on" : "off");
 
@@ -284,6 +299,20 @@ class l1c_env extends l1c_env_base;
     end
     if (cfg.scene == "reset") g_reset = g_zero + 800;
 
+    // Timing lane events and the bank switch of the rejection tests
+    timing = new(cfg, apb, sb, fc, store);
+    timing.lanes = lanes;
+    sb.timing_counts_wanted = timing.case_name == "rho" || timing.case_name == "oot";
+    begin
+      longint done_index;
+      timing.plan(g_l1a_on, l1a_latency, done_index);
+      if (done_index > g_resync_done) g_resync_done = done_index;
+    end
+    if (timing.g_switch >= 0) begin
+      g_switch.push_back(timing.g_switch);
+      switch_files.push_back(cfg.switch_file);
+    end
+
     // BC0 a hundred crossings after the lanes' crossing zero, so that the local crossing counter
     // is above the shortest orbit length at the take edge of an alignment
     if (cfg.scene == "orbit_take") begin
@@ -356,6 +385,28 @@ class l1c_env extends l1c_env_base;
     end
   endfunction
 
+  // Strobe phase between the read beats before and after the timing lanes join. The strobes sit
+  // on the phase of the latest lane's skew + 9, as with the tower lanes alone.
+  function int strobe_offset();
+    int towers;
+    int joined;
+    int d;
+    towers = 0;
+    joined = 0;
+    for (int l = 0; l < l1c_lanes::Towers; l++) if (lanes[l].skew > towers) towers = lanes[l].skew;
+    joined = towers;
+    if (cfg.timing)
+      for (int l = l1c_lanes::Towers; l < l1c_lanes::All; l++)
+      if (lanes[l].skew > joined) joined = lanes[l].skew;
+    if (cfg.timing && !cfg.unmask_timing && config_lane_mask >= 0 &&
+        (config_lane_mask & 'h0700_0000) == 0)
+      towers = joined;
+    if (!cfg.timing || (!cfg.unmask_timing && towers != joined)) joined = towers;
+    d = ((joined - towers) % 10 + 10) % 10;
+    if (d > 5) d -= 10;
+    return ((towers + 9 + d / 2) % 10 + 10) % 10;
+  endfunction
+
   // Place the first crossing zero of the earliest lane zero_after_wait edges after the end of the
   // lock wait that follows reset, which is the header edge that locks the last lane
   function void place_zero_after_wait();
@@ -390,6 +441,7 @@ class l1c_env extends l1c_env_base;
     if ((e - LaneStart - cfg.skew) % 10 != 0) return;
     g = tx_index(e);
     regs.crossing(g);
+    timing.crossing(g, e);
 
     // Accepts run once the ring holds the crossings they read
     if (g == g_l1a_on) begin
@@ -954,6 +1006,7 @@ class l1c_env extends l1c_env_base;
     spy.frame(sb.capture_edge, sb.expected_crossing, sb.expected_serial, g, link);
     if (link[48] && link[47:0] == 0)
       sums_ref.check(sb.expected_serial, region_quadrant, g, sb.expected_words);
+    timing.frame(sb.capture_edge);
   endfunction
 
   function bit unit_tests_done();
@@ -1080,10 +1133,10 @@ class l1c_env extends l1c_env_base;
 
   // Drive every input for the next edge
   function void drive(longint next);
-    bit [23:0] valid;
-    bit [23:0] ctrl;
-    bit [23:0][63:0] data;
-    for (int l = 0; l < 24; l++) begin
+    bit [l1c_lanes::All-1:0] valid;
+    bit [l1c_lanes::All-1:0] ctrl;
+    bit [l1c_lanes::All-1:0][63:0] data;
+    for (int l = 0; l < l1c_lanes::All; l++) begin
       lanes[l].step(next);
       valid[l] = lanes[l].valid;
       ctrl[l]  = lanes[l].ctrl;
@@ -1119,6 +1172,10 @@ class l1c_env extends l1c_env_base;
     lock_wait.cover_bits = '0;
     vif.tb_cover_enable <= enable_edges.cover_bits;
     enable_edges.cover_bits = '0;
+    vif.tb_cover_timing <= timing.cover_bits | {2'b00, rates.cover_reject, spy.last_lane_cover, 12'h000};
+    timing.cover_bits = '0;
+    rates.cover_reject = 0;
+    spy.last_lane_cover = 0;
   endfunction
 
   task run();
@@ -1183,6 +1240,7 @@ class l1c_env extends l1c_env_base;
       end else begin
         if (e == r0) begin
           l1c_model_reset(r0);
+          sb.lane_mask = 'h0700_0000;
           rates.reset(r0);
           readout.reset();
           sb.reset();
@@ -1224,6 +1282,7 @@ class l1c_env extends l1c_env_base;
           int failures_before;
           failures_before = sb.failures();
           sb.check_event(e, sink.event_q);
+          timing.event_done(sink.event_q, sb.failures() == failures_before);
           readout.event_done(e, sink.event_q[0], sb.last_forms);
           pending.event_done(e, sink.event_q[0], sb.last_forms, sb.failures() == failures_before);
           last_event_edge = e;
@@ -1337,6 +1396,8 @@ class l1c_env extends l1c_env_base;
     switches.summary();
     lock_wait.summary();
     enable_edges.summary();
+    timing.summary();
+    if (cfg.scene == "oot") l1c_model_study_report();
     $display(
         "[tb] accepts sent %0d, accepted %0d (while busy %0d), refused %0d, events %0d, dropped %0d",
         fc.sent_l1a, fc_ref.accepted, fc_ref.accepted_busy, fc_ref.refused, sb.events,
@@ -1369,6 +1430,11 @@ class l1c_env extends l1c_env_base;
     total += counter_scene_errors();
     total += busy_level_errors_at_end();
     total += readout.require_errors();
+    total += timing.require_errors(spy.last_lane_words, rates.reject_nonzero);
+    if (l1c_tb_stubs_used() > 0) begin
+      total++;
+      $display("[tb] ERROR: the model lacks the timing lane calls this test needs");
+    end
     total += pending.require_errors();
     if (cfg.scene == "restart") begin
       $display("[tb] restart scene: first aligned frame at edge %0d, resyncs at %0d and %0d",

@@ -5,7 +5,7 @@ class l1c_env_base;
   l1c_tb_cfg cfg;
   l1c_rng rng;
   l1c_tower_store store;
-  l1c_lane_phy lanes[24];
+  l1c_lane_phy lanes[l1c_lanes::All];
   l1c_fc_source fc;
   l1c_fc_ref fc_ref;
   l1c_apb_driver apb;
@@ -21,6 +21,8 @@ class l1c_env_base;
   l1c_switch_test switches;
   l1c_lock_wait_test lock_wait;
   l1c_enable_test enable_edges;
+  l1c_timing_test timing;
+  l1c_rng timing_rng;
 
   // Time and reset
   longint e = 0;
@@ -40,6 +42,7 @@ class l1c_env_base;
   int seed_threshold = 10;
   int busy_levels = 'h1820;
   bit identity_cal = 1;
+  int config_lane_mask = -1;
   int identity[4] = '{32'h8080_8080, 32'h2000_0000, 32'h6000_4000, 32'h00C0_8040};
   longint g_zero;
 
@@ -254,6 +257,14 @@ class l1c_env_base;
         ) < 0) begin
       $fatal(1, "[tb] FAIL: model init failed for %s scene %s", cfg.config_file, model_scene());
     end
+    if (cfg.oot_mean >= 0 || cfg.reject >= 0) begin
+      l1c_model_set_oot(cfg.oot_mean >= 0 ? cfg.oot_mean : 100, cfg.reject >= 0 ? cfg.reject : 1);
+      $display("[tb] model out-of-time mean %0d%%, rejection %0d", cfg.oot_mean, cfg.reject);
+    end
+    if (cfg.timing_fill) begin
+      l1c_model_fill_timing(1);
+      $display("[tb] every timing bit set");
+    end
     if ($test$plusargs("ROW26=1")) begin
       l1c_model_fill_row26(1);
       $display("[tb] word 9 of lanes 16 to 23 carries a non-zero pattern");
@@ -273,6 +284,7 @@ class l1c_env_base;
         region_side = (data >> 2) & 1;
       end
       if (addr == 'h1000) seed_threshold = data & 'hFF;
+      if (addr == 'h001C) config_lane_mask = data;
       if (addr == 'h0030) busy_levels = data & 'h3F3F;
       if (addr >= 'h1200 && addr < 'h1600 && data != identity[(addr>>2)&3]) identity_cal = 0;
     end
@@ -284,6 +296,7 @@ class l1c_env_base;
     l1c_apb_txn txn;
     int control;
     control = 1;
+    l1c_lanes::timing_masked = 'h0700_0000;
     pending.first_writes();
     txn = new(1, 'h0014, cfg.orbit, "orbit");
     apb.push(txn);
@@ -291,6 +304,14 @@ class l1c_env_base;
       if (list_addr[i] == 'h0014) continue;
       if (list_addr[i] == 'h0008) begin
         control = list_data[i];
+        continue;
+      end
+
+      // Keep the timing lanes masked unless they send from the start
+      if (list_addr[i] == 'h001C) begin
+        if (cfg.timing && !cfg.unmask_timing) l1c_lanes::timing_masked = list_data[i] & 'h0700_0000;
+        txn = new(1, 'h001C, l1c_lanes::lane_mask(list_data[i]), "config");
+        apb.push(txn);
         continue;
       end
       txn = new(1, list_addr[i], list_data[i], "config");
@@ -366,7 +387,7 @@ class l1c_env_base;
         if (!txn.slverr) begin
           if (txn.addr == 'h0008 && txn.strb[0]) fc_ref.readout_enable = txn.data[0];
           if (txn.addr == 'h0024 && txn.strb[0]) fc_ref.relearn = txn.data & 'hF;
-          if (txn.addr == 'h001C) sb.lane_mask = longint'(txn.data) & 'hFF_FFFF;
+          if (txn.addr == 'h001C) sb.lane_mask = longint'(txn.data) & 'h7FF_FFFF;
           if (txn.addr == 'h0010) begin
             region_quadrant = txn.data & 3;
             region_side = (txn.data >> 2) & 1;
@@ -613,7 +634,7 @@ class l1c_env_base;
     l1c_apb_txn txn;
     int counters[$];
     counters = '{'h0060, 'h0064, 'h0068, 'h006C, 'h0070, 'h0074, 'h0078, 'h007C, 'h0080};
-    for (int l = 0; l < 24; l++)
+    for (int l = 0; l < l1c_lanes::All; l++)
     for (int k = 0; k < 4; k++) counters.push_back('h0100 + 16 * l + 4 * k);
     txn = new(0, 'h000C, 0, "status");
     apb.push(txn);
@@ -773,7 +794,7 @@ class l1c_env_base;
     return sb.failures() + reset_errors + apb_errors + apb.protocol_errors + sink.protocol_errors +
         counter_errors + status_errors + run_errors + int'(watchdog_fired) + sums_ref.errors +
         spy.errors + rates.errors + strobes.errors + regs.errors + switches.errors + lock_wait.errors +
-        enable_edges.errors +
+        enable_edges.errors + timing.errors +
         busy_errors +
         fc_ref.model_errors + readout.errors + pending.errors;
   endfunction

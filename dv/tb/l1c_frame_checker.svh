@@ -20,7 +20,7 @@ typedef enum int {
 class l1c_frame_checker;
   l1c_tb_cfg cfg;
   l1c_tower_store store;
-  l1c_lane_phy lanes[24];
+  l1c_lane_phy lanes[l1c_lanes::All];
 
   // Field groups
   string group_name[GroupCount];
@@ -32,6 +32,12 @@ class l1c_frame_checker;
   longint expected_edge;
   int expected_crossing;
   int expected_serial;
+
+  // Out-of-time counts of the expected frame's crossing: flagged ECAL, HCAL, rejected ECAL, HCAL
+  bit timing_counts_wanted = 0;
+  bit counts_known = 0;
+  int expected_counts[4];
+  int rho_moved = 0;
   bit [63:0] expected_words[3][10];
   bit residual_valid[2][12];
   real residual_fixed[2][12];
@@ -71,7 +77,7 @@ class l1c_frame_checker;
   int latency_bad = 0;
   int latency_count = 0;
   int aligned_skew = 0;
-  longint lane_mask = 0;
+  longint lane_mask = 'h0700_0000;
 
   // Seeds
   bit seed_check = 0;
@@ -270,13 +276,16 @@ class l1c_frame_checker;
       residual_fixed[c][i]  = fixed_et;
       residual_double[c][i] = double_et;
     end
+    if (timing_counts_wanted)
+      counts_known = l1c_model_frame_counts(expected_counts[0], expected_counts[1],
+                                            expected_counts[2], expected_counts[3], rho_moved) == 1;
   endfunction
 
   // Latest aligned lane: healthy at alignment and not masked
   function void find_aligned_skew(longint header_edge);
     aligned_skew = -1;
-    for (int l = 0; l < 24; l++) begin
-      if (lanes[l].crossing_offset != 0 || lane_mask[l]) continue;
+    for (int l = 0; l < l1c_lanes::All; l++) begin
+      if (lanes[l].silent || lanes[l].crossing_offset != 0 || lane_mask[l]) continue;
       if (lanes[l].first_edge >= 0 && lanes[l].first_edge > header_edge - 250) continue;
       if (lanes[l].loss_edge >= 0 && lanes[l].loss_edge < header_edge - 60 &&
           (lanes[l].return_edge < 0 || lanes[l].return_edge > header_edge - 250))

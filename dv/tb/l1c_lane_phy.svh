@@ -7,6 +7,7 @@ class l1c_lane_phy;
   // Timing and faults of the lane
   longint start_edge = 0;
   int skew = 0;
+  bit silent = 0;
   longint first_edge = -1;
   longint loss_edge = -1;
   longint return_edge = -1;
@@ -34,7 +35,7 @@ class l1c_lane_phy;
   endfunction
 
   function bit sending(longint e);
-    if (e < start_edge + skew) return 0;
+    if (silent || e < start_edge + skew) return 0;
     if (first_edge >= 0 && e < first_edge) return 0;
     if (loss_edge >= 0 && e >= loss_edge && (return_edge < 0 || e < return_edge)) return 0;
     return 1;

@@ -42,7 +42,7 @@ class l1c_lock_wait_test;
   l1c_apb_driver apb;
   l1c_tower_store store;
   l1c_scoreboard sb;
-  l1c_lane_phy lanes[24];
+  l1c_lane_phy lanes[l1c_lanes::All];
 
   bit active = 0;
   bit finished = 0;
@@ -82,7 +82,7 @@ class l1c_lock_wait_test;
   endfunction
 
   // Crossing zeros 12 to 20 edges after the end of the wait, for each way the wait ends
-  function void plan(l1c_lane_phy lanes[24], longint lane_start, int orbit, int verify, int lock_low,
+  function void plan(l1c_lane_phy lanes[l1c_lanes::All], longint lane_start, int orbit, int verify, int lock_low,
                      longint first);
     this.lanes = lanes;
     this.lane_start = lane_start;

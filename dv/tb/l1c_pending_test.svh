@@ -622,7 +622,7 @@ class l1c_pending_test;
       end
       1:
       if (change_txn.done_edge > 0 && write_on_strobe(e)) begin
-        write('h001C, 'hFF_FFFF, "region mask");
+        write('h001C, l1c_lanes::lane_mask('hFF_FFFF), "region mask");
         step_state = 2;
       end
       2:
@@ -635,7 +635,7 @@ class l1c_pending_test;
       end
       3:
       if (settled(e) && write_on_strobe(e)) begin
-        write('h001C, 0, "region mask");
+        write('h001C, l1c_lanes::lane_mask(0), "region mask");
         step_state = 4;
       end
       4:

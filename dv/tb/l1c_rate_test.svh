@@ -126,7 +126,7 @@ class l1c_rate_test;
   string test_case = "";
   l1c_fc_source fc;
   l1c_axi_sink sink;
-  l1c_lane_phy lanes[24];
+  l1c_lane_phy lanes[l1c_lanes::All];
   l1c_tower_store store;
   longint g_start = 0;
   longint lane_start = 0;
@@ -197,6 +197,11 @@ class l1c_rate_test;
 
   // Testbench cover events for the next edge
   bit [3:0] cover_bits = '0;
+
+  // Results of rejected deposits, read and not zero
+  int reject_reads = 0;
+  int reject_nonzero = 0;
+  bit cover_reject = 0;
 
   function new(l1c_tb_cfg cfg, l1c_apb_driver apb, l1c_frame_checker sb);
     this.cfg = cfg;
@@ -401,7 +406,7 @@ class l1c_rate_test;
       end
       return;
     end
-    if (!(a inside {'h0900, 'h0904, 'h0908, 'h090C, 'h0910}) && !is_result(a)) begin
+    if (!(a inside {'h0900, 'h0904, 'h0908, 'h090C, 'h0910, 'h093C, 'h0940}) && !is_result(a)) begin
       if (!txn.slverr || txn.rdata != 0)
         fail(txn.done_edge, $sformatf(
              "read 0x%04x = 0x%08x pslverr %0d, expected PSLVERR", a, txn.rdata, txn.slverr));
@@ -418,6 +423,19 @@ class l1c_rate_test;
       if (txn.rdata != txn.model_data)
         fail(txn.done_edge, $sformatf("read 0x%04x (%s) = 0x%08x, model 0x%08x", a, txn.origin,
                                       txn.rdata, txn.model_data));
+    end
+
+    // Rejected deposits come from the record words, which only the model follows
+    if (a == 'h093C || a == 'h0940) begin
+      if (!txn.data_known) fail(txn.done_edge, $sformatf("read 0x%04x (%s) not predicted", a, txn.origin));
+      else begin
+        reject_reads++;
+        if (txn.rdata != 0 && txn.rdata == txn.model_data) begin
+          reject_nonzero++;
+          cover_reject = 1;
+        end
+      end
+      return;
     end
     case (a)
       'h0900: expect_read(txn, interval_register);
@@ -510,6 +528,8 @@ class l1c_rate_test;
   function void push_results(string origin);
     push(0, 'h0910, 0, origin);
     for (int a = 'h0920; a <= 'h0938; a += 4) push(0, a, 0, origin);
+    push(0, 'h093C, 0, origin);
+    push(0, 'h0940, 0, origin);
     push(0, 'h0900, 0, origin);
     push(0, 'h0904, 0, origin);
     push(0, 'h0908, 0, origin);
@@ -542,7 +562,7 @@ class l1c_rate_test;
         push(1, 'h0924, 1, "read-only");
         push(1, 'h0938, 1, "read-only");
         push(0, 'h0914, 0, "unmapped");
-        push(0, 'h093C, 0, "unmapped");
+        push(0, 'h0944, 0, "unmapped");
         step_index = 1;
       end
       1: begin
@@ -607,10 +627,13 @@ class l1c_rate_test;
     $display(
         "[rate] intervals %0d, result reads %0d, register transfers %0d, reads compared with the model %0d, errors %0d%s",
         intervals.size() - 1, reads.size(), register_checks, model_checked, errors, suffix);
+    if (reject_reads > 0)
+      $display("[rate] rejected deposit results read %0d, not zero and equal to the model %0d",
+               reject_reads, reject_nonzero);
   endfunction
 
   // Take the environment's sources and plan the case given by +RATE_CASE=
-  function void plan(l1c_fc_source fc, l1c_axi_sink sink, l1c_lane_phy lanes[24],
+  function void plan(l1c_fc_source fc, l1c_axi_sink sink, l1c_lane_phy lanes[l1c_lanes::All],
                      l1c_tower_store store, longint g_start);
     this.fc = fc;
     this.sink = sink;

@@ -36,7 +36,7 @@ class l1c_spy_test;
   l1c_tb_cfg cfg;
   l1c_tower_store store;
   l1c_apb_driver apb;
-  l1c_lane_phy lanes[24];
+  l1c_lane_phy lanes[l1c_lanes::All];
   l1c_fc_source fc;
   l1c_rng rng;
   int orbit;
@@ -48,6 +48,11 @@ class l1c_spy_test;
   bit address_known = 1;
   int spy_state = 0;
   bit [23:0] mask_now = 0;
+
+  // Timing lane words read back
+  int timing_words = 0;
+  int last_lane_words = 0;
+  bit last_lane_cover = 0;
 
   // Crossings read, oldest first
   l1c_read_crossing reads_q[$];
@@ -82,8 +87,8 @@ class l1c_spy_test;
   // Readback
   bit have_capture = 0;
   l1c_read_crossing captured[64];
-  bit [63:0] captured_words[64][10][24];
-  bit captured_known[64][10][24];
+  bit [63:0] captured_words[64][10][l1c_lanes::All];
+  bit captured_known[64][10][l1c_lanes::All];
   int word_errors = 0;
   int words_checked = 0;
   int zero_words = 0;
@@ -192,7 +197,7 @@ class l1c_spy_test;
     end
 
     // Zero row 26, which does not exist
-    if (lane >= 16 && beat == 9) word = '0;
+    if (l1c_lanes::row26(lane, beat)) word = '0;
     return word;
   endfunction
 
@@ -204,7 +209,7 @@ class l1c_spy_test;
   // Word the receiver read for lane l, beat b of a crossing
   function bit [63:0] read_word(l1c_read_crossing read, int lane, int beat, output bit known);
     known = 1;
-    if (!read.link[48] || read.link[2*lane]) return '0;
+    if (!read.link[48] || read.link[l1c_lanes::missing_bit(lane)]) return '0;
     if (read.g < 0) begin
       known = 0;
       return '0;
@@ -249,7 +254,7 @@ class l1c_spy_test;
       half = 0;
       lane++;
     end
-    if (lane == 24) begin
+    if (lane == l1c_lanes::All) begin
       lane = 0;
       beat++;
     end
@@ -284,7 +289,7 @@ class l1c_spy_test;
     if (txn.write) begin
       bit expect_error;
       expect_error = a == 'h0808 || a == 'h0810;
-      if (a == 'h080C && (((txn.data >> 1) & 'h1F) > 23 || ((txn.data >> 6) & 'hF) > 9))
+      if (a == 'h080C && (((txn.data >> 1) & 'h1F) > l1c_lanes::All - 1 || ((txn.data >> 6) & 'hF) > 9))
         expect_error = 1;
       if (txn.slverr != expect_error)
         fail(txn.done_edge, $sformatf(
@@ -406,6 +411,15 @@ class l1c_spy_test;
         words_checked++;
         if (want == 0) zero_words++;
         if (near_resync(captured[(address >> 10) & 'h3F])) resync_words++;
+
+        // Count the timing lane words, and those of the last lane that carry bits
+        if (((address >> 1) & 'h1F) >= l1c_lanes::Towers && ((address >> 6) & 'hF) > 0) begin
+          timing_words++;
+          if (((address >> 1) & 'h1F) == l1c_lanes::All - 1 && want != 0 && txn.rdata == want) begin
+            last_lane_words++;
+            last_lane_cover = 1;
+          end
+        end
         if (txn.rdata != want) begin
           word_errors++;
           if (word_errors <= 10)
@@ -461,7 +475,7 @@ class l1c_spy_test;
     for (int i = 0; i < 64; i++) begin
       captured[i] = reads_q[first+i];
       for (int beat = 0; beat < 10; beat++)
-      for (int lane = 0; lane < 24; lane++) begin
+      for (int lane = 0; lane < l1c_lanes::All; lane++) begin
         captured_words[i][beat][lane] =
             read_word(captured[i], lane, beat, captured_known[i][beat][lane]);
       end
@@ -486,13 +500,16 @@ class l1c_spy_test;
                         armed_edge, captured[0].beat));
 
     push(1, 'h080C, 0, "readback");
-    for (int i = 0; i < 64 * 10 * 24 * 2; i++) push(0, 'h0810, 0, "readback");
+    for (int i = 0; i < 64 * 10 * l1c_lanes::All * 2; i++) push(0, 'h0810, 0, "readback");
     push(0, 'h080C, 0, "wrap");
     push(0, 'h0810, 0, "wrap");
     push(1, 'h080C, spy_address(37, 9, 23, 1), "position");
     push(0, 'h0810, 0, "position");
     push(0, 'h080C, 0, "position");
-    push(1, 'h080C, spy_address(63, 9, 23, 1), "last");
+    push(1, 'h080C, spy_address(37, 4, l1c_lanes::All - 1, 0), "last lane");
+    push(0, 'h0810, 0, "position");
+    push(0, 'h080C, 0, "position");
+    push(1, 'h080C, spy_address(63, 9, l1c_lanes::All - 1, 1), "last");
     push(0, 'h0810, 0, "last");
     push(0, 'h080C, 0, "last");
     push(0, 'h0808, 0, "after readback");
@@ -554,7 +571,7 @@ class l1c_spy_test;
 
   function void push_mask(bit [23:0] mask, string origin);
     mask_now = mask;
-    push(1, 'h001C, int'(mask), origin);
+    push(1, 'h001C, l1c_lanes::lane_mask(mask), origin);
   endfunction
 
   // Lanes that do not set the latency
@@ -866,13 +883,13 @@ class l1c_spy_test;
     case (case_name)
       "mask": begin
         if (action == 0 && e >= arm_edge + 100) begin
-          mask_txn[0] = push_kept(1, 'h001C, int'(mask_now | (24'(1) << switch_lane)), "mask");
+          mask_txn[0] = push_kept(1, 'h001C, l1c_lanes::lane_mask(mask_now | (24'(1) << switch_lane)), "mask");
           mask_now |= 24'(1) << switch_lane;
           $display("[spy] edge %0d: lane %0d masked while capturing", e, switch_lane);
           action = 1;
           action_edge = e;
         end else if (action == 1 && e >= action_edge + 200) begin
-          mask_txn[1] = push_kept(1, 'h001C, int'(24'(1) << switch_lane), "mask");
+          mask_txn[1] = push_kept(1, 'h001C, l1c_lanes::lane_mask(24'(1) << switch_lane), "mask");
           mask_now = 24'(1) << switch_lane;
           $display("[spy] edge %0d: lane %0d unmasked while capturing", e, mask_lane);
           step_index = StepWaitFreeze;
@@ -924,7 +941,7 @@ class l1c_spy_test;
         $display("[spy] edge %0d: idle checks, address checks, lane %0d masked%s", e, mask_lane,
                  case_name == "" ? "" : $sformatf(", case %s", case_name));
         push_register_reads("idle");
-        push(1, 'h080C, spy_address(5, 3, 24, 0), "lane 24");
+        push(1, 'h080C, spy_address(5, 3, l1c_lanes::All, 0), "lane 27");
         push(1, 'h080C, spy_address(5, 10, 7, 0), "beat 10");
         push(0, 'h080C, 0, "after refused writes");
         push(1, 'h080C, spy_address(5, 3, 7, 1), "position");
@@ -1051,5 +1068,8 @@ class l1c_spy_test;
         "[spy] captures %0d, words checked %0d (%0d zero), word errors %0d, register transfers %0d, errors %0d%s",
         captures, words_checked, zero_words, word_errors, register_checks, errors,
         suffix);
+    if (active && cfg.timing)
+      $display("[spy] timing lane payload words checked %0d, lane 26 words with bits set %0d",
+               timing_words, last_lane_words);
   endfunction
 endclass

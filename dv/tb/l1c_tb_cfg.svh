@@ -27,6 +27,17 @@ class l1c_tb_cfg;
   longint unsigned watchdog = 0;
   string require = "";
 
+  // Timing lanes and rejection
+  bit timing = 0;
+  int timing_skew = -1;
+  int skew_all = -1;
+  int crc_lane = -1;
+  bit unmask_timing = 0;
+  bit timing_fill = 0;
+  string switch_file = "";
+  int oot_mean = -1;
+  int reject = -1;
+
   function void load();
     void'($value$plusargs("SCENE=%s", scene));
     void'($value$plusargs("TEST=%s", test_name));
@@ -52,6 +63,18 @@ class l1c_tb_cfg;
     busy_check = $test$plusargs("BUSY_CHECK=1");
     void'($value$plusargs("WATCHDOG=%d", watchdog));
     void'($value$plusargs("REQUIRE=%s", require));
+    if ($test$plusargs("OOT=1")) scene = "oot";
+    timing = $test$plusargs("TIMING=1") || scene == "oot";
+    void'($value$plusargs("TIMING_SKEW=%d", timing_skew));
+    void'($value$plusargs("SKEW_ALL=%d", skew_all));
+    void'($value$plusargs("CRC_LANE=%d", crc_lane));
+    unmask_timing = $test$plusargs("UNMASK_TIMING=1");
+    timing_fill = $test$plusargs("TIMING_FILL=1");
+    void'($value$plusargs("SWITCH_FILE=%s", switch_file));
+    void'($value$plusargs("OOT_MEAN=%d", oot_mean));
+    void'($value$plusargs("REJECT=%d", reject));
+    if (timing_skew > 16) timing_skew = 16;
+    if (skew_all > 16) skew_all = 16;
     if (test_name == "") test_name = scene;
     if (skew < 0) skew = 0;
     if (skew > 16) skew = 16;
@@ -66,6 +89,7 @@ class l1c_tb_cfg;
     // Pick the scene's own orbit length, configuration and length of run
     orbit_set = $test$plusargs("ORBIT=");
     if (!$test$plusargs("CONFIG=") && scene == "saturated") config_file = "cfg/saturated.cfg";
+    if (!$test$plusargs("CONFIG=") && scene == "oot") config_file = "cfg/oot.cfg";
     if (crossings == 0) begin
       case (scene)
         "jet", "egamma", "tau", "plateau": crossings = 300;
@@ -88,6 +112,13 @@ class l1c_tb_cfg;
              et, skew, drop_lane, crc_errors);
     $display("[tb] l1a_mean %0d burst %0d window %0d pre %0d sink_ready %0d%%", l1a_mean, burst,
              window, pre, sink_ready);
+    if (timing)
+      $display(
+          "[tb] timing lanes send, skew %0d, tower skew %0d, CRC lane %0d, unmask after reset %0d, every bit set %0d",
+          timing_skew, skew_all, crc_lane, unmask_timing, timing_fill);
+    if (switch_file != "") $display("[tb] bank switch to %s at crossing zero", switch_file);
+    if (oot_mean >= 0 || reject >= 0)
+      $display("[tb] out-of-time mean %0d%%, rejection %0d", oot_mean, reject);
     if (require != "") $display("[tb] required by the test: %s", require);
   endfunction
 endclass

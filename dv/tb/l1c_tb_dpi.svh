@@ -174,3 +174,19 @@ import "DPI-C" function int l1c_model_fc_decode(
   input  int word,
   output int command
 );
+
+// Timing lanes and out-of-time rejection
+import "DPI-C" function void l1c_model_set_oot(
+  input int mean_percent,
+  input int reject
+);
+import "DPI-C" function void l1c_model_fill_timing(input int on);
+import "DPI-C" function int l1c_model_frame_counts(
+  output int flagged_ecal,
+  output int flagged_hcal,
+  output int rejected_ecal,
+  output int rejected_hcal,
+  output int rho_moved
+);
+import "DPI-C" function void l1c_model_study_report();
+import "DPI-C" function int l1c_tb_stubs_used();

@@ -36,4 +36,5 @@ interface l1c_tb_if;
   logic [            15:0]                    tb_cover_edges;
   logic [             3:0]                    tb_cover_busy;
   logic [            27:0]                    tb_cover_enable;
+  logic [            15:0]                    tb_cover_timing;
 endinterface

@@ -24,6 +24,7 @@ package l1c_tb_pkg;
   `include "l1c_switch_test.svh"
   `include "l1c_lock_wait_test.svh"
   `include "l1c_enable_test.svh"
+  `include "l1c_timing_test.svh"
   `include "l1c_env_base.svh"
   `include "l1c_env.svh"
 endpackage

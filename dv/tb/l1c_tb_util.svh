@@ -111,3 +111,29 @@ class l1c_fc_code;
     cmd = {w[6], w[5], w[4], w[2]};
   endfunction
 endclass
+
+// Lane numbering of the timing lanes and their place in the link quality word
+class l1c_lanes;
+  localparam int Towers = 24;
+  localparam int All = 27;
+
+  // Timing lane bits that every LANE_MASK write of the testbench carries
+  static int unsigned timing_masked = 32'h0700_0000;
+
+  static function int lane_mask(int unsigned towers);
+    return int'((towers & 32'h00FF_FFFF) | timing_masked);
+  endfunction
+
+  static function int missing_bit(int lane);
+    return lane < Towers ? 2 * lane : 51 + 2 * (lane - Towers);
+  endfunction
+
+  static function int crc_bit(int lane);
+    return missing_bit(lane) + 1;
+  endfunction
+
+  // Payload word 9 of the lanes of row 26, which does not exist
+  static function bit row26(int lane, int beat);
+    return beat == 9 && ((lane >= 16 && lane < Towers) || lane == All - 1);
+  endfunction
+endclass

@@ -205,6 +205,38 @@ module tb_l1c_top;
   status_aligned_read_at_its_edge :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_edges[11]);
 
+  // Cover points of the timing lanes and out-of-time rejection
+  timing_lanes_masked_at_reset :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_timing[0]);
+  timing_lanes_joined_on_resync :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_timing[1]);
+  timing_lanes_joined_behind_towers :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_timing[2]);
+  timing_lane_lost_unmasked :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_timing[3]);
+  timing_lane_lost_masked :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_timing[4]);
+  timing_crc_error_read_out :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_timing[5]);
+  saturated_flagged_none_rejected :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_timing[6]);
+  rejection_enabled_by_switch :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_timing[7]);
+  flagged_deposits_kept :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_timing[8]);
+  every_flagged_deposit_rejected :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_timing[9]);
+  part_of_flagged_deposits_rejected :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_timing[10]);
+  pileup_moved_by_rejection :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_timing[11]);
+  spy_timing_lane26_read_back :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_timing[12]);
+  rate_reject_result_read :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_timing[13]);
+  ecal_and_hcal_rejected :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_timing[14]);
+
   initial begin
     l1c_tb_cfg cfg;
     l1c_env env;
