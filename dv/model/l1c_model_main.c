@@ -8,6 +8,10 @@
 
 static int failures;
 
+/* Link quality bits of the timing lanes when masked, as after reset */
+#define TIMING_MISSING (1ull << 51 | 1ull << 53 | 1ull << 55)
+#define ALL_MISSING (0x555555555555ull | TIMING_MISSING)
+
 static void check(int condition, const char *what) {
   printf("  %-64s %s\n", what, condition ? "ok" : "FAIL");
   if (!condition) failures++;
@@ -39,24 +43,51 @@ static void dump_result(long long seq, const l1c_result *r) {
   print_sum(" MEx", r->sum_word[2], 1);
   print_sum(" MEy", r->sum_word[3], 1);
   printf("   (0.5 GeV units)\n");
+  printf("  timing  flagged ECAL %d HCAL %d, rejected ECAL %d HCAL %d\n", r->flagged[0], r->flagged[1],
+         r->rejected[0], r->rejected[1]);
 }
 
-static int run_dump(const char *cfg, const l1c_scene *scene, int count) {
+static int load_run_params(const char *cfg, int reject, l1c_params *params) {
   l1c_config config;
-  if (l1c_config_load(cfg, &config)) return 1;
+  if (l1c_config_load(cfg, &config)) return -1;
+  l1c_params_from_bank(config.bank, params);
+  if (!reject) params->reject_mask[0] = params->reject_mask[1] = 0;
+  return 0;
+}
+
+static int run_dump(const char *cfg, const l1c_scene *scene, int count, int reject) {
   l1c_params params;
-  l1c_params_from_bank(config.bank, &params);
+  if (load_run_params(cfg, reject, &params)) return 1;
   static l1c_global_grid grid;
+  static l1c_timing_grid timing_grid;
   static uint16_t raw[L1C_ROWS][L1C_COLS];
+  static uint8_t timing[L1C_ROWS][L1C_COLS];
   static l1c_result result;
   printf("scene %s seed %llu quadrant %d side %d config %s\n", l1c_scene_name(scene->scene),
          (unsigned long long)scene->seed, scene->quadrant, scene->side, cfg);
   for (int seq = 0; seq < count; seq++) {
-    l1c_scene_draw(scene, (uint64_t)seq, grid);
+    l1c_scene_draw_timing(scene, (uint64_t)seq, grid, timing_grid, NULL);
     l1c_chip_view(grid, scene->quadrant, scene->side, raw);
-    l1c_evaluate(&params, scene->quadrant, scene->side, raw, &result);
+    l1c_chip_timing(timing_grid, scene->quadrant, scene->side, timing);
+    l1c_evaluate_timing(&params, scene->quadrant, scene->side, raw, timing, &result);
     dump_result(seq, &result);
   }
+  return 0;
+}
+
+static int run_study(const char *cfg, const l1c_scene *scene, int count) {
+  l1c_params params;
+  if (load_run_params(cfg, 1, &params)) return 1;
+  static l1c_study study;
+  memset(&study, 0, sizeof(study));
+  printf("scene %s seed %llu quadrant %d side %d config %s out-of-time mean %d%%\n",
+         l1c_scene_name(scene->scene), (unsigned long long)scene->seed, scene->quadrant, scene->side,
+         cfg, scene->oot_mean);
+  for (int seq = 0; seq < count; seq++) {
+    l1c_study_crossing(&study, &params, scene, (uint64_t)seq);
+    if ((seq + 1) % 5000 == 0) printf("  %d crossings\n", seq + 1);
+  }
+  l1c_study_print(&study, stdout);
   return 0;
 }
 
@@ -177,7 +208,7 @@ static void test_saturated(const char *cfg) {
   static l1c_global_grid grid;
   static seed_list lists[3];
   static l1c_result chip;
-  l1c_scene scene = {L1C_SCENE_SATURATED, 1, -1, -1, -1, 0, 0};
+  l1c_scene scene = {L1C_SCENE_SATURATED, 1, -1, -1, -1, 0, 0, 0};
   l1c_scene_draw(&scene, 0, grid);
   chip_seeds(&params, grid, lists, &chip);
   const char *names[3] = {"jet", "e/gamma", "tau"};
@@ -225,7 +256,7 @@ static void test_plateaus(const char *cfg) {
   int all_global = 1, all_single = 1, all_apart = 1;
   for (int r = 0; r < 5; r++)
     for (int variant = 0; variant < 8; variant++) {
-      l1c_scene scene = {L1C_SCENE_PLATEAU, 1, -1, -1, -1, regions[r][0], regions[r][1]};
+      l1c_scene scene = {L1C_SCENE_PLATEAU, 1, -1, -1, -1, regions[r][0], regions[r][1], 0};
       l1c_scene_draw(&scene, (uint64_t)variant, grid);
       chip_seeds(&params, grid, lists, NULL);
       if (!seeds_match_global(&params, grid, lists)) all_global = 0;
@@ -262,7 +293,7 @@ static void test_ties(const char *cfg) {
   static l1c_result result;
   int all_global = 1, all_apart = 1, dropped = 0, kept = 0;
   for (int seq = 0; seq < 64; seq++) {
-    l1c_scene scene = {L1C_SCENE_TIES, 5, -1, -1, -1, 0, 0};
+    l1c_scene scene = {L1C_SCENE_TIES, 5, -1, -1, -1, 0, 0, 0};
     l1c_scene_draw(&scene, (uint64_t)seq, grid);
     chip_seeds(&params, grid, lists, NULL);
     if (!seeds_match_global(&params, grid, lists)) all_global = 0;
@@ -317,7 +348,7 @@ static void test_residuals(const char *cfg) {
   static l1c_global_grid grid;
   static uint16_t raw[L1C_ROWS][L1C_COLS];
   static l1c_result result;
-  l1c_scene scene = {L1C_SCENE_PILEUP, 11, -1, -1, -1, 1, 1};
+  l1c_scene scene = {L1C_SCENE_PILEUP, 11, -1, -1, -1, 1, 1, 0};
   long objects[2] = {0, 0}, within[2] = {0, 0};
   double worst[2] = {0, 0};
   int clashes = 0, close_jets = 0;
@@ -374,7 +405,7 @@ static int start_model(const char *cfg, const char *scene, long long seed, int q
 
 /* Pipeline test through the DPI functions with ideal and damaged lanes */
 typedef struct {
-  int skew[L1C_LANES];
+  int skew[L1C_TOWER_LANES];
   int drop_lane, drop_from, drop_to;
   int flip_lane, flip_seq;
   int cut_lane, cut_seq;
@@ -393,7 +424,7 @@ static void test_pipeline(const char *cfg) {
   lane_plan plan;
   memset(&plan, 0, sizeof(plan));
   uint64_t state = 99;
-  for (int l = 0; l < L1C_LANES; l++) plan.skew[l] = (int)(l1c_splitmix64(&state) % 17);
+  for (int l = 0; l < L1C_TOWER_LANES; l++) plan.skew[l] = (int)(l1c_splitmix64(&state) % 17);
   plan.skew[5] = 0;
   plan.skew[9] = 16;
   plan.drop_lane = 7;
@@ -412,7 +443,7 @@ static void test_pipeline(const char *cfg) {
   static uint16_t raw[L1C_ROWS][L1C_COLS];
   static l1c_global_grid grid;
   static l1c_result expected;
-  l1c_scene scene = {L1C_SCENE_PILEUP, 7, -1, -1, -1, 2, 0};
+  l1c_scene scene = {L1C_SCENE_PILEUP, 7, -1, -1, -1, 2, 0, 0};
   int frames = 0, aligned_frames = 0, edge_errors = 0, content_errors = 0, status_errors = 0;
   int last_crossing = -1, order_errors = 0, bank_one = 0;
   long long made = -1;
@@ -429,7 +460,7 @@ static void test_pipeline(const char *cfg) {
         l1c_model_make_crossing(s, (int)((s + start) % orbit));
         made = s;
       }
-      for (int l = 0; l < L1C_LANES; l++) {
+      for (int l = 0; l < L1C_TOWER_LANES; l++) {
         if (base + 10 * s + plan.skew[l] != edge) continue;
         if (l == plan.drop_lane && s >= plan.drop_from && s <= plan.drop_to) continue;
         int mask = 0x3FF, flip_word = -1, flip_bit = -1;
@@ -475,12 +506,12 @@ static void test_pipeline(const char *cfg) {
       long long s = ((crossing - start) % orbit + orbit) % orbit;
       while (s + orbit < crossings && base + 10 * (s + orbit) < frame_edge - 60) s += orbit;
       int latest = 0;
-      for (int l = 0; l < L1C_LANES; l++)
+      for (int l = 0; l < L1C_TOWER_LANES; l++)
         if (plan.skew[l] > latest) latest = plan.skew[l];
       if (frame_edge != base + 10 * s + latest + 41) edge_errors++;
 
       /* Expected link status */
-      uint64_t expected_status = 1ull << 48 | (status & (1ull << 50));
+      uint64_t expected_status = 1ull << 48 | TIMING_MISSING | (status & (1ull << 50));
       int damaged = 0;
       if (s >= plan.drop_from && s <= plan.drop_to + relock) {
         expected_status |= 1ull << (2 * plan.drop_lane);
@@ -579,7 +610,7 @@ static void send_crossing(long long edge, long long base, int crossings, int sta
     *made = seq;
     l1c_model_make_crossing(seq, (int)((seq + start) % orbit));
   }
-  for (int l = 0; l < L1C_LANES; l++)
+  for (int l = 0; l < L1C_TOWER_LANES; l++)
     l1c_model_lane_frame(seq, l, edge, 0x3FF, 1, (int)((seq + start) % orbit), -1, -1);
 }
 
@@ -597,9 +628,9 @@ static void test_alignment(const char *cfg) {
   const reg_write setup[] = {{0x0014, orbit}, {0x0028, latency}, {0x002C, 0x13}, {0x0008, 1}};
   int apb_errors = start_model(cfg, "readout", 3, 1, 1, r0, setup, 4);
   if (apb_errors < 0) return;
-  int skew[L1C_LANES];
+  int skew[L1C_TOWER_LANES];
   uint64_t state = 5;
-  for (int l = 0; l < L1C_LANES; l++) skew[l] = (int)(l1c_splitmix64(&state) % 13);
+  for (int l = 0; l < L1C_TOWER_LANES; l++) skew[l] = (int)(l1c_splitmix64(&state) % 13);
   skew[9] = 12;
   skew[2] = 0;
   int refused_write = l1c_model_apb_write(r0 + 14, 0x0014, 100, 0xF);
@@ -621,7 +652,7 @@ static void test_alignment(const char *cfg) {
   for (int s = (int)((resync_edge - base) / 10); s < crossings && resync_w0 < 0; s++) {
     if ((s + start) % orbit) continue;
     long long first = -1;
-    for (int l = 0; l < L1C_LANES; l++) {
+    for (int l = 0; l < L1C_TOWER_LANES; l++) {
       long long arrival = base + 10LL * s + skew[l] + (s >= shift_seq ? 3 : 0);
       if (first < 0 || arrival < first) first = arrival;
     }
@@ -636,7 +667,7 @@ static void test_alignment(const char *cfg) {
         made++;
         l1c_model_make_crossing(made, (int)((made + start) % orbit));
       }
-      for (int l = 0; l < L1C_LANES; l++)
+      for (int l = 0; l < L1C_TOWER_LANES; l++)
         if (base + 10 * s + skew[l] + (s >= shift_seq ? 3 : 0) == edge)
           l1c_model_lane_frame(s, l, edge, 0x3FF, 1, (int)((s + start) % orbit), -1, -1);
     }
@@ -685,7 +716,7 @@ static void test_alignment(const char *cfg) {
     /* Sample the late counts around the realignment */
     if (edge == resync_edge + 20 || edge == resync_w0 + 24) {
       int late = 0;
-      for (int l = 0; l < L1C_LANES; l++) late += l1c_model_counter(0x010C + 16 * l);
+      for (int l = 0; l < L1C_TOWER_LANES; l++) late += l1c_model_counter(0x010C + 16 * l);
       if (edge == resync_edge + 20) late_before = late;
       else late_after = late;
     }
@@ -758,7 +789,7 @@ static void test_alignment(const char *cfg) {
     /* Realignment after the resync */
     long long beat = f->edge - 37;
     if (beat >= resync_start + 4 && beat < realigned_beat) {
-      int empty = (status & ~(3ull << 49)) == 0x555555555555ull;
+      int empty = (status & ~(3ull << 49)) == ALL_MISSING;
       for (int lane = 0; lane < 3; lane++)
         for (int w = 1; w <= 8; w++)
           if (f->words[lane][w]) empty = 0;
@@ -774,7 +805,7 @@ static void test_alignment(const char *cfg) {
 
     if (!((status >> 48) & 1)) {
       if (first_aligned < 0 && (f->edge != r0 + 47 + 10LL * i || f->crossing != i % 3564 ||
-          (status & ~(1ull << 50)) != 0x555555555555ull || f->words[0][1] || f->words[0][7]))
+          (status & ~(1ull << 50)) != ALL_MISSING || f->words[0][1] || f->words[0][7]))
         pre_good = 0;
     } else if (first_aligned < 0) {
       first_aligned = i;
@@ -842,7 +873,7 @@ static void test_cancel_case(const char *cfg, int mode) {
     if ((edge - base) % 10 == 0) {
       long long seq = (edge - base) / 10;
       for (; made <= seq; made++) l1c_model_make_crossing(made, (made + start) % orbit);
-      for (int l = 0; l < L1C_LANES; l++)
+      for (int l = 0; l < L1C_TOWER_LANES; l++)
         l1c_model_lane_frame(seq, l, edge, 0x3FF, 1, (int)((seq + start) % orbit), -1, -1);
     }
     if (edge == cancel_edge && mode != CANCEL_BEFORE_BEAT) l1c_model_resync(edge);
@@ -1277,7 +1308,7 @@ static void test_counters(const char *cfg) {
   const long long r0 = 100, base = 200;
 
   /* Keep the block unaligned so that only lane 0 counts */
-  int errors = start_model(cfg, "links", 1, 0, 0, r0, &(reg_write){0x001C, 0xFFFFFF}, 1);
+  int errors = start_model(cfg, "links", 1, 0, 0, r0, &(reg_write){0x001C, 0x7FFFFFF}, 1);
   if (errors < 0) return;
 
   /* Refused accepts */
@@ -1334,7 +1365,7 @@ static void test_lock_wait_case(const char *cfg, int after_end) {
     if ((edge - base) % 10 == 0 && edge >= base) {
       long long seq = (edge - base) / 10;
       for (; made < seq; made++) l1c_model_make_crossing(made + 1, (int)((made + 1 + start) % orbit));
-      for (int l = 0; l < L1C_LANES; l++)
+      for (int l = 0; l < L1C_TOWER_LANES; l++)
         if (l != 5 || edge < realign - 100)
           l1c_model_lane_frame(seq, l, edge, 0x3FF, 1, (int)((seq + start) % orbit), -1, -1);
     }
@@ -1419,18 +1450,410 @@ static void test_rates(const char *cfg) {
         "an accept at the closing edge counts in the closing interval");
 }
 
+/* Rejection rule, counts and pileup on hand-built towers */
+static uint16_t tower(int ecal, int hcal) { return (uint16_t)(ecal | hcal << 8); }
+
+static void test_rejection(const char *cfg) {
+  printf("rejection\n");
+  l1c_params params;
+  if (load_params(cfg, &params)) return;
+  static uint16_t raw[L1C_ROWS][L1C_COLS];
+  static uint8_t timing[L1C_ROWS][L1C_COLS];
+  static l1c_result result, plain;
+  memset(raw, 0, sizeof(raw));
+  memset(timing, 0, sizeof(timing));
+  params.reject_mask[0] = params.reject_mask[1] = 0xFFFFFFFFu & ~(1u << 20);
+  params.ceiling[0] = 16;
+  params.ceiling[1] = 32;
+
+  /* Put single deposits two rows apart in one column each, so no two share a window */
+  raw[6][8] = tower(16, 0), timing[6][8] = L1C_TIMING_ECAL;    /* at the ceiling, rejected */
+  raw[6][12] = tower(17, 0), timing[6][12] = L1C_TIMING_ECAL;  /* above it, kept */
+  raw[6][20] = tower(10, 0), timing[6][20] = L1C_TIMING_ECAL;  /* column not enabled, kept */
+  raw[6][24] = tower(20, 30), timing[6][24] = L1C_TIMING_ECAL | L1C_TIMING_HCAL; /* HCAL only */
+  raw[12][8] = tower(12, 40), timing[12][8] = L1C_TIMING_ECAL; /* ECAL only */
+  raw[12][16] = tower(0, 20), timing[12][16] = 0;              /* no bit, kept */
+  raw[2][16] = tower(9, 9), timing[2][16] = L1C_TIMING_ECAL | L1C_TIMING_HCAL; /* halo row */
+  l1c_evaluate_timing(&params, 0, 1, raw, timing, &result);
+  l1c_evaluate(&params, 0, 1, raw, &plain);
+  printf("    flagged %d/%d rejected %d/%d\n", result.flagged[0], result.flagged[1], result.rejected[0],
+         result.rejected[1]);
+  check(result.flagged[0] == 5 && result.flagged[1] == 1 && result.rejected[0] == 2 &&
+            result.rejected[1] == 1,
+        "core deposits flagged and rejected, halo left out of the counts");
+  check(plain.flagged[0] == 0 && plain.rejected[0] == 0, "no timing bits, nothing flagged");
+
+  /* A saturated deposit stays, by raw 255 or by a clamp */
+  memset(raw, 0, sizeof(raw));
+  memset(timing, 0, sizeof(timing));
+  params.ceiling[0] = params.ceiling[1] = 255;
+  raw[8][10] = tower(255, 0), timing[8][10] = L1C_TIMING_ECAL;
+  params.cal[1][14][0] = 0xFFFFFFFFu;
+  params.cal[1][14][1] = 0xFFFFu;
+  params.cal[1][14][2] = 0;
+  params.cal[1][14][3] = 0x00FFFFFFu;
+  raw[14][14] = tower(0, 200), timing[14][14] = L1C_TIMING_HCAL;
+  raw[16][22] = tower(254, 0), timing[16][22] = L1C_TIMING_ECAL;
+  l1c_evaluate_timing(&params, 0, 1, raw, timing, &result);
+  check(result.flagged[0] == 2 && result.flagged[1] == 1 && result.rejected[0] == 1 &&
+            result.rejected[1] == 0,
+        "raw 255 and a clamped deposit are never rejected, raw 254 is");
+  check(result.sum_word[0] >> 31, "saturated deposits keep their flag in the sums");
+
+  /* Pileup from the towers after rejection: one column of 18 core towers */
+  load_params(cfg, &params);
+  params.reject_mask[0] = params.reject_mask[1] = 0xFFFFFFFFu;
+  params.ceiling[0] = params.ceiling[1] = 32;
+  memset(raw, 0, sizeof(raw));
+  memset(timing, 0, sizeof(timing));
+  int col = 20;
+  for (int r = L1C_CORE_ROW0; r < L1C_CORE_ROW0 + L1C_CORE_ROWS; r++) raw[r][col] = tower(2, 1);
+  raw[5][col] = tower(20, 40), timing[5][col] = L1C_TIMING_ECAL;  /* T 5120 stays above 768 */
+  raw[9][col] = tower(10, 0), timing[9][col] = L1C_TIMING_ECAL;   /* drops below, takes part */
+  raw[13][col] = tower(5, 3), timing[13][col] = L1C_TIMING_HCAL;
+  l1c_evaluate_timing(&params, 0, 1, raw, timing, &result);
+  int64_t sum = 15 * 3 * 128 + 0 + 5 * 128, count = 17;
+  int64_t reciprocal = (((int64_t)1 << 23) + count) / (2 * count);
+  printf("    rho %lld expected %lld\n", (long long)result.rho[col], (long long)((sum * reciprocal) >> 20));
+  check(result.rho[col] == (sum * reciprocal) >> 20,
+        "rho from the towers after rejection, a rejected deposit moves its tower across the threshold");
+}
+
+/* The oot scene against the pileup scene */
+static void test_oot_scene(const char *cfg) {
+  printf("out-of-time scene\n");
+  static l1c_global_grid grid, in_time, pileup;
+  static l1c_timing_grid timing;
+  l1c_scene oot = {L1C_SCENE_OOT, 11, -1, -1, -1, 1, 0, L1C_OOT_MEAN_DEFAULT};
+  l1c_scene plain = {L1C_SCENE_PILEUP, 11, -1, -1, -1, 1, 0, 0};
+  int same = 1, bits_right = 1, zero_same = 1;
+  long flagged = 0, towers = 0;
+  for (int seq = 0; seq < 50; seq++) {
+    l1c_scene_draw_timing(&oot, (uint64_t)seq, grid, timing, in_time);
+    l1c_scene_draw(&plain, (uint64_t)seq, pileup);
+    if (memcmp(in_time, pileup, sizeof(pileup))) same = 0;
+    for (int p = 0; p < L1C_GLOBAL_PHI; p++)
+      for (int e = 0; e < L1C_GLOBAL_ETA; e++)
+        for (int kind = 0; kind < 2; kind++) {
+          int total = kind ? grid[p][e] >> 8 : grid[p][e] & 0xFF;
+          int part = kind ? in_time[p][e] >> 8 : in_time[p][e] & 0xFF;
+          int bit = (timing[p][e] >> kind) & 1;
+          if (total < 255 && bit != (total - part > part)) bits_right = 0;
+          flagged += bit;
+          towers++;
+        }
+  }
+  oot.oot_mean = 0;
+  for (int seq = 0; seq < 10; seq++) {
+    l1c_scene_draw_timing(&oot, (uint64_t)seq, grid, timing, NULL);
+    l1c_scene_draw(&plain, (uint64_t)seq, pileup);
+    if (memcmp(grid, pileup, sizeof(pileup))) zero_same = 0;
+    for (int p = 0; p < L1C_GLOBAL_PHI; p++)
+      for (int e = 0; e < L1C_GLOBAL_ETA; e++)
+        if (timing[p][e]) zero_same = 0;
+  }
+  printf("    %ld of %ld deposits flagged\n", flagged, towers);
+  check(same, "in-time towers equal the pileup scene of the same seed");
+  check(bits_right && flagged > 0, "a bit is set where the out-of-time part exceeds the in-time part");
+  check(zero_same, "an out-of-time mean of 0 gives the pileup scene without bits");
+
+  /* Residual target and study on the scene, with rejection on and off */
+  l1c_params params;
+  if (load_params(cfg, &params)) return;
+  static l1c_study study;
+  memset(&study, 0, sizeof(study));
+  oot.oot_mean = L1C_OOT_MEAN_DEFAULT;
+  oot.quadrant = 1;
+  oot.side = 1;
+  for (int seq = 0; seq < 2000; seq++) l1c_study_crossing(&study, &params, &oot, (uint64_t)seq);
+  l1c_study_print(&study, stdout);
+  for (int on = 0; on < 2; on++)
+    for (int cls = 0; cls < 2; cls++) {
+      char text[80];
+      snprintf(text, sizeof(text), "%s within max(1 LSB, 1%%) of double, rejection %s",
+               cls ? "e/gamma" : "jets", on ? "on" : "off");
+      check(study.residual_objects[on][cls] > (cls ? 200 : 500) &&
+                study.residual_within[on][cls] >= 0.995 * study.residual_objects[on][cls],
+            text);
+    }
+  check(study.residual_worst[1][1] <= 0.5 && study.residual_worst[0][1] <= 0.5,
+        "e/gamma residual at most half an LSB with rejection");
+  check(study.excess[1][0] / study.matched[1][0] < study.excess[0][0] / study.matched[0][0] &&
+            study.excess[1][1] / study.matched[1][1] < study.excess[0][1] / study.matched[0][1],
+        "rejection lowers the mean excess of jets and e/gamma over the in-time truth");
+}
+
+/* Registers of the timing lanes and the rejection */
+static void test_timing_registers(const char *cfg) {
+  printf("timing registers\n");
+  const long long r0 = 100;
+  if (start_model(cfg, "pileup", 1, 0, 0, r0, NULL, 0)) return;
+  int data = 0, error = 0, good = 1;
+  l1c_model_apb_read(r0 + 1, 0x001C, &data, &error);
+  check(data == 0x07000000 && !error, "LANE_MASK resets with the timing lanes masked");
+  l1c_model_apb_read(r0 + 4, 0x0004, &data, &error);
+  check(data == 0x00010100, "VERSION 0x00010100");
+  const int reset[3][2] = {{0x1030, 0}, {0x1034, 0}, {0x1038, 0xFFFF}};
+  for (int i = 0; i < 3; i++) {
+    l1c_model_apb_read(r0 + 7, reset[i][0], &data, &error);
+    good = good && data == reset[i][1] && !error;
+    l1c_model_apb_read(r0 + 7, reset[i][0] + 0x2000, &data, &error);
+    good = good && data == reset[i][1] && !error;
+  }
+  check(good, "REJECT_ECAL, REJECT_HCAL and REJECT_CEILING reset, with their mirrors");
+  int errors = l1c_model_apb_write(r0 + 10, 0x1038, (int)0xFFFF1234u, 0xF);
+  errors += l1c_model_apb_write(r0 + 13, 0x1030, (int)0x80000001u, 0xF);
+  errors += l1c_model_apb_write(r0 + 16, 0x001C, -1, 0xF);
+  int ceiling = 0, ceiling_mirror = 0, mask = 0, mask_mirror = 0, lanes = 0;
+  l1c_model_apb_read(r0 + 19, 0x1038, &ceiling, &error);
+  l1c_model_apb_read(r0 + 19, 0x3038, &ceiling_mirror, &error);
+  l1c_model_apb_read(r0 + 19, 0x1030, &mask, &error);
+  l1c_model_apb_read(r0 + 19, 0x3030, &mask_mirror, &error);
+  l1c_model_apb_read(r0 + 19, 0x001C, &lanes, &error);
+  check(errors == 0 && ceiling == 0x1234 && ceiling_mirror == 0xFFFF && mask == (int)0x80000001u &&
+            mask_mirror == 0,
+        "rejection writes reach the shadow bank, 31:16 of REJECT_CEILING read zero");
+  check(lanes == 0x07FFFFFF, "LANE_MASK holds 27 bits");
+  check(l1c_model_counter(0x02AC) == 0 && l1c_model_counter(0x02B0) == -1,
+        "lane counters end with lane 26 at 0x02AC");
+  check(l1c_model_rate_read(r0 + 22, 0x093C, &data) == 1 && data == 0 &&
+            l1c_model_rate_read(r0 + 22, 0x0940, &data) == 1 && data == 0,
+        "RATE_REJECT_ECAL and RATE_REJECT_HCAL predicted, zero after reset");
+
+  /* Knobs: reject 0 clears the masks of the APB list, the ceilings stay */
+  int cleared = l1c_model_init("cfg/oot.cfg", "oot", 1, -1, -1, -1, -1, -1) == 0 &&
+                l1c_model_oot_knobs(50, 0) == 0 && l1c_model_oot_knobs(50, 2) < 0;
+  int writes = 0;
+  for (int i = 0; i < l1c_model_apb_count(); i++) {
+    int addr, value;
+    l1c_model_apb_get(i, &addr, &value);
+    int want = addr == 0x1038 ? 0x1010 : 0;
+    if (addr == 0x1030 || addr == 0x1034 || addr == 0x1038 || addr == 0x001C) {
+      writes++;
+      if (value != want) cleared = 0;
+    }
+  }
+  check(cleared && writes == 4, "--reject 0 writes zero rejection masks, a bad knob is refused");
+}
+
+/* Timing lanes through the DPI functions: frames, link status, counts, rates */
+static void expected_timing(const l1c_scene *scene, long long s, uint16_t raw[L1C_ROWS][L1C_COLS],
+                            uint8_t timing[L1C_ROWS][L1C_COLS]) {
+  static l1c_global_grid grid;
+  static l1c_timing_grid timing_grid;
+  l1c_scene_draw_timing(scene, (uint64_t)s, grid, timing_grid, NULL);
+  l1c_chip_view(grid, scene->quadrant, scene->side, raw);
+  l1c_chip_timing(timing_grid, scene->quadrant, scene->side, timing);
+}
+
+static void test_timing_lanes(const char *cfg, int unmasked) {
+  printf("timing lanes, %s\n", cfg);
+  const long long r0 = 1000, base = 1200;
+  if (start_model(cfg, "oot", 5, 1, 1, r0, NULL, 0)) return;
+  l1c_config config;
+  l1c_config_load(cfg, &config);
+  l1c_params params;
+  l1c_params_from_bank(config.bank, &params);
+  int orbit = (int)config.global[L1C_G_ORBIT];
+  int relock = (int)(config.global[L1C_G_LOCK] & 0xF) - 1;
+  l1c_scene scene = {L1C_SCENE_OOT, 5, -1, -1, -1, 1, 1, L1C_OOT_MEAN_DEFAULT};
+
+  /* Lane words against the scene */
+  static uint16_t raw[L1C_ROWS][L1C_COLS];
+  static uint8_t timing[L1C_ROWS][L1C_COLS];
+  l1c_model_make_crossing(0, orbit - 150);
+  expected_timing(&scene, 0, raw, timing);
+  int words_good = 1;
+  for (int t = 0; t < L1C_TIMING_LANES; t++)
+    for (int g = 0; g < 9; g++) {
+      uint64_t want = 0;
+      int row = 3 * g + t;
+      for (int c = 0; c < L1C_COLS && row < L1C_ROWS; c++) want |= (uint64_t)timing[row][c] << (2 * c);
+      if ((uint64_t)l1c_model_lane_word(0, L1C_TOWER_LANES + t, g + 1) != want) words_good = 0;
+    }
+  uint64_t header = (uint64_t)l1c_model_lane_word(0, 26, 0);
+  check(words_good && ((header >> 8) & 0xFF) == 26, "timing lane words: row 3g + t, ECAL bit 2c, HCAL 2c + 1");
+
+  const int crossings = 600, start = orbit - 150, drop_lane = 25, drop_from = 300, drop_to = 303;
+  const int flip_lane = 26, flip_seq = 320, flip_word = 3, flip_bit = 10;
+  int skew[L1C_LANES];
+  uint64_t state = 41;
+  for (int l = 0; l < L1C_LANES; l++) skew[l] = (int)(l1c_splitmix64(&state) % 17);
+  skew[0] = skew[26] = 16;
+  int apb_index = 0, apb_errors = 0;
+  long long next_apb = r0 + 2, made = 0;
+  int frames = 0, aligned = 0, checked = 0, status_errors = 0, content_errors = 0, count_errors = 0;
+  int latency = (int)config.global[L1C_G_L1A_LATENCY], event_good = 0;
+  static uint64_t count_words[600][2];
+  long long rejected_sum[2] = {0, 0}, flagged_total = 0, end = base + 10LL * crossings + 200;
+  static l1c_result expected;
+  for (long long edge = r0; edge < end; edge++) {
+    long long seq = (edge - base) / 10;
+    for (long long s = seq - 2; s <= seq; s++) {
+      if (s < 0 || s >= crossings) continue;
+      if (s > made) {
+        made = s;
+        l1c_model_make_crossing(s, (int)((s + start) % orbit));
+      }
+      for (int l = 0; l < L1C_LANES; l++) {
+        if (base + 10 * s + skew[l] != edge) continue;
+        if (l == drop_lane && s >= drop_from && s <= drop_to) continue;
+        int flipped = l == flip_lane && s == flip_seq;
+        l1c_model_lane_frame(s, l, edge, 0x3FF, 1, (int)((s + start) % orbit), flipped ? flip_word : -1,
+                             flipped ? flip_bit : -1);
+      }
+    }
+    if (apb_index < l1c_model_apb_count() && edge == next_apb) {
+      int addr, data;
+      l1c_model_apb_get(apb_index++, &addr, &data);
+      apb_errors += l1c_model_apb_write(edge, addr, data, 0xF);
+      next_apb = edge + 3;
+    }
+    /* Accept the window around the flipped crossing once it is read */
+    if (edge == base + 10 * (flip_seq + 50))
+      l1c_model_l1a(edge, (flip_seq + start + latency) % orbit, 3, 0, 0);
+    l1c_model_advance(edge);
+    if (edge == base + 10 * (flip_seq + 70)) {
+      int beats, number, good = l1c_model_next_event(0, &beats, &number) == 0 && beats == 31;
+      uint64_t header = (uint64_t)l1c_model_event_word(0, 0);
+      good = good && ((header >> 60) & 1) == (uint64_t)unmasked;
+      for (int i = 0; i < 5 && good; i++)
+        for (int w = 2; w <= 3; w++)
+          if ((uint64_t)l1c_model_event_word(1 + 6 * i + 5, w) != count_words[flip_seq - 2 + i][w - 2]) good = 0;
+      event_good = good;
+    }
+
+    long long frame_edge;
+    int crossing, serial;
+    while (l1c_model_frames_due(edge) > 0 && l1c_model_next_frame(&frame_edge, &crossing, &serial)) {
+      frames++;
+      uint64_t status = (uint64_t)l1c_model_frame_word(0, 9);
+      int counts[4];
+      l1c_model_frame_timing(&counts[0], &counts[1], &counts[2], &counts[3]);
+      if (frame_edge + 9 < end - 20) {
+        rejected_sum[0] += counts[2];
+        rejected_sum[1] += counts[3];
+      }
+      flagged_total += counts[0] + counts[1];
+      if ((status >> 48) & 1) aligned++;
+      if (!((status >> 48) & 1) || !((status >> 50) & 1)) continue;
+      /* The last crossing has no next header, so every lane has a CRC error */
+      long long s = ((crossing - start) % orbit + orbit) % orbit;
+      if (s >= crossings - 1) continue;
+      count_words[s][0] = (uint64_t)counts[0] | (uint64_t)counts[1] << 32;
+      count_words[s][1] = (uint64_t)counts[2] | (uint64_t)counts[3] << 32;
+
+      /* Expected status and timing bits of the crossing */
+      expected_timing(&scene, s, raw, timing);
+      uint64_t want = 1ull << 48 | 1ull << 50 | (unmasked ? 0 : TIMING_MISSING);
+      if (unmasked && s >= drop_from && s <= drop_to + relock) {
+        want |= 1ull << 53;
+        for (int g = 0; g < 9; g++)
+          if (3 * g + 1 < L1C_ROWS) memset(timing[3 * g + 1], 0, L1C_COLS);
+      }
+      if (unmasked && s == drop_from - 1) want |= 1ull << 54;
+      if (unmasked && s == flip_seq) {
+        want |= 1ull << 56;
+        timing[3 * (flip_word - 1) + 2][flip_bit / 2] ^= (uint8_t)(1u << (flip_bit % 2));
+      }
+      if (!unmasked) memset(timing, 0, sizeof(timing));
+      if (status != want) {
+        if (status_errors++ < 3)
+          printf("    seq %lld status %016llX expected %016llX\n", s, (unsigned long long)status,
+                 (unsigned long long)want);
+      }
+      l1c_evaluate_timing(&params, 1, 1, raw, timing, &expected);
+      uint64_t jets = expected.jet_count ? l1c_object_word(&expected.jet[0]) : 0;
+      if (expected.jet_count > 1) jets |= (uint64_t)l1c_object_word(&expected.jet[1]) << 32;
+      uint64_t sums = (uint64_t)expected.sum_word[0] | (uint64_t)expected.sum_word[1] << 32;
+      if ((uint64_t)l1c_model_frame_word(0, 1) != jets || (uint64_t)l1c_model_frame_word(2, 7) != sums)
+        content_errors++;
+      if (counts[0] != expected.flagged[0] || counts[1] != expected.flagged[1] ||
+          counts[2] != expected.rejected[0] || counts[3] != expected.rejected[1])
+        count_errors++;
+      checked++;
+    }
+  }
+
+  /* One BC0 closes the first rate interval over every frame counted so far */
+  long long close = end - 20;
+  l1c_model_fc_strobe(close, l1c_model_fc_encode(1));
+  int rate_ecal = -1, rate_hcal = -1;
+  l1c_model_rate_read(close + 4, 0x093C, &rate_ecal);
+  l1c_model_rate_read(close + 4, 0x0940, &rate_hcal);
+  printf("    %d frames, %d aligned, %d compared, flagged %lld, rejected %lld ECAL %lld HCAL, rates %d %d\n", frames,
+         aligned, checked, flagged_total, rejected_sum[0], rejected_sum[1], rate_ecal, rate_hcal);
+  check(apb_errors == 0 && checked > 250, "configuration accepted and frames aligned on the file bank");
+  check(status_errors == 0, unmasked ? "link quality bits 51 to 56 for a dropped and a flipped timing lane"
+                                     : "masked timing lanes show as missing");
+  check(content_errors == 0 && count_errors == 0,
+        unmasked ? "objects, sums and counts equal a direct evaluation with the bits that arrived"
+                 : "masked timing lanes give zero bits and zero counts");
+  check(unmasked ? flagged_total > 0 && rejected_sum[0] > 0 && rejected_sum[1] > 0 : flagged_total == 0,
+        unmasked ? "deposits flagged and rejected in both kinds" : "nothing flagged");
+  check(rate_ecal == rejected_sum[0] && rate_hcal == rejected_sum[1],
+        "RATE_REJECT_ECAL and RATE_REJECT_HCAL sum record word 23 over the interval");
+  check(event_good, unmasked ? "event beat 5 carries the counts, a timing lane CRC error sets its CRC flag"
+                             : "event beat 5 carries zero counts and no CRC flag");
+  if (unmasked) {
+    /* The study of the crossings made equals a direct one */
+    static l1c_study direct;
+    memset(&direct, 0, sizeof(direct));
+    for (int seq = 0; seq < crossings; seq++) l1c_study_crossing(&direct, &params, &scene, (uint64_t)seq);
+    int truth, matched, extra, good = 1;
+    double excess;
+    for (int cls = 0; cls < 2; cls++)
+      for (int on = 0; on < 2; on++) {
+        good = good && l1c_model_study(cls, on, &truth, &matched, &extra, &excess) == crossings &&
+               truth == direct.truth[cls] && matched == direct.matched[on][cls] &&
+               extra == direct.extra[on][cls] && truth > 0;
+      }
+    check(good, "l1c_model_study gives the study of the crossings made");
+  }
+  if (unmasked) {
+    /* Lane 0 counts the crossings after the end and the last one, which every lane shares */
+    int late = l1c_model_counter(0x010C + 16 * drop_lane) - l1c_model_counter(0x010C);
+    int crc = l1c_model_counter(0x0100 + 16 * flip_lane) - l1c_model_counter(0x0100);
+    printf("    lane 25 late %d, lane 26 CRC %d, above lane 0\n", late, crc);
+    check(late == drop_to + relock - drop_from + 1 && crc == 1,
+          "late crossings and CRC errors counted on the timing lanes");
+  } else {
+    check(l1c_model_counter(0x010C + 16 * drop_lane) == 0 && l1c_model_counter(0x0100 + 16 * flip_lane) == 0,
+          "masked timing lanes count nothing");
+  }
+}
+
+/* Word 9 of lane 26 is ignored like that of lanes 16 to 23 */
+static void test_row26(void) {
+  printf("row 26\n");
+  if (l1c_model_init("cfg/oot.cfg", "oot", 3, -1, -1, -1, 0, 0)) {
+    check(0, "init");
+    return;
+  }
+  l1c_model_make_crossing(0, 0);
+  int zero = l1c_model_lane_word(0, 26, 9) == 0 && l1c_model_lane_word(0, 23, 9) == 0;
+  long long row24 = l1c_model_lane_word(0, 24, 9);
+  l1c_model_fill_row26(1);
+  l1c_model_make_crossing(1, 1);
+  check(zero && l1c_model_lane_word(1, 26, 9) != 0 && l1c_model_lane_word(1, 23, 9) != 0 &&
+            l1c_model_lane_word(0, 24, 9) == row24,
+        "word 9 of lane 26 zero, filled on request like lanes 16 to 23");
+}
+
 static void usage(void) {
   fprintf(stderr,
           "usage: l1c_model --scene NAME --config FILE --dump [--seed N] [--n N]\n"
           "                 [--eta E --phi P --et GEV] [--quadrant Q --side S]\n"
-          "       l1c_model --config FILE --apb\n"
+          "       l1c_model --scene oot --config FILE --study [--n N] [--seed N] [--oot-mean PERCENT]\n"
+          "       l1c_model --config FILE --apb [--reject 0|1]\n"
           "       l1c_model --selftest [--config FILE]\n");
 }
 
 int main(int argc, char **argv) {
   const char *cfg = "cfg/default.cfg", *scene_name = "pileup";
   long long seed = 1;
-  int count = 4, dump = 0, selftest = 0, apb = 0;
+  int count = 4, dump = 0, selftest = 0, apb = 0, study = 0;
+  int oot_mean = L1C_OOT_MEAN_DEFAULT, reject = 1;
   int eta = -1, phi = -1, et = -1, quadrant = -1, side = -1;
   for (int i = 1; i < argc; i++) {
     const char *arg = argv[i];
@@ -1438,6 +1861,9 @@ int main(int argc, char **argv) {
     if (!strcmp(arg, "--dump")) dump = 1;
     else if (!strcmp(arg, "--selftest")) selftest = 1;
     else if (!strcmp(arg, "--apb")) apb = 1;
+    else if (!strcmp(arg, "--study")) study = 1;
+    else if (value && !strcmp(arg, "--oot-mean")) oot_mean = atoi(argv[++i]);
+    else if (value && !strcmp(arg, "--reject")) reject = atoi(argv[++i]);
     else if (value && !strcmp(arg, "--scene")) scene_name = argv[++i];
     else if (value && !strcmp(arg, "--config")) cfg = argv[++i];
     else if (value && !strcmp(arg, "--seed")) seed = strtoll(argv[++i], NULL, 0);
@@ -1473,11 +1899,18 @@ int main(int argc, char **argv) {
     test_counters(cfg);
     test_lock_wait(cfg);
     test_rates(cfg);
+    test_rejection(cfg);
+    test_oot_scene("cfg/oot.cfg");
+    test_timing_registers(cfg);
+    test_timing_lanes("cfg/oot.cfg", 1);
+    test_timing_lanes(cfg, 0);
+    test_row26();
     printf("%s: %d failure%s\n", failures ? "FAIL" : "PASS", failures, failures == 1 ? "" : "s");
     return failures ? 1 : 0;
   }
 
   if (l1c_model_init(cfg, scene_name, seed, eta, phi, et, quadrant, side)) return 2;
+  if (l1c_model_oot_knobs(oot_mean, reject)) return 2;
   if (apb) {
     for (int i = 0; i < l1c_model_apb_count(); i++) {
       int addr, data;
@@ -1486,7 +1919,7 @@ int main(int argc, char **argv) {
     }
     return 0;
   }
-  if (!dump) {
+  if (!dump && !study) {
     usage();
     return 2;
   }
@@ -1494,6 +1927,7 @@ int main(int argc, char **argv) {
   l1c_config_load(cfg, &config);
   l1c_scene scene = {l1c_scene_by_name(scene_name), (uint64_t)seed, eta, phi, et,
                      quadrant >= 0 ? quadrant : (int)(config.global[L1C_G_REGION] & 3u),
-                     side >= 0 ? side : (int)((config.global[L1C_G_REGION] >> 2) & 1u)};
-  return run_dump(cfg, &scene, count);
+                     side >= 0 ? side : (int)((config.global[L1C_G_REGION] >> 2) & 1u), oot_mean};
+  if (study) return run_study(cfg, &scene, count);
+  return run_dump(cfg, &scene, count, reject);
 }
