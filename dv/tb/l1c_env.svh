@@ -305,7 +305,7 @@ class l1c_env extends l1c_env_base;
     sb.timing_counts_wanted = timing.case_name == "rho" || timing.case_name == "oot";
     begin
       longint done_index;
-      timing.plan(g_l1a_on, l1a_latency, done_index);
+      timing.plan(g_zero, g_l1a_on, l1a_latency, list_addr, list_data, done_index);
       if (done_index > g_resync_done) g_resync_done = done_index;
     end
     if (timing.g_switch >= 0) begin
@@ -1006,7 +1006,7 @@ class l1c_env extends l1c_env_base;
     spy.frame(sb.capture_edge, sb.expected_crossing, sb.expected_serial, g, link);
     if (link[48] && link[47:0] == 0)
       sums_ref.check(sb.expected_serial, region_quadrant, g, sb.expected_words);
-    timing.frame(sb.capture_edge);
+    timing.frame(sb.capture_edge, g);
   endfunction
 
   function bit unit_tests_done();
@@ -1397,7 +1397,7 @@ class l1c_env extends l1c_env_base;
     lock_wait.summary();
     enable_edges.summary();
     timing.summary();
-    if (cfg.scene == "oot") l1c_model_study_report();
+    if (cfg.scene == "oot") l1c_model_study_print();
     $display(
         "[tb] accepts sent %0d, accepted %0d (while busy %0d), refused %0d, events %0d, dropped %0d",
         fc.sent_l1a, fc_ref.accepted, fc_ref.accepted_busy, fc_ref.refused, sb.events,
@@ -1433,7 +1433,7 @@ class l1c_env extends l1c_env_base;
     total += timing.require_errors(spy.last_lane_words, rates.reject_nonzero);
     if (l1c_tb_stubs_used() > 0) begin
       total++;
-      $display("[tb] ERROR: the model lacks the timing lane calls this test needs");
+      $display("[tb] ERROR: the model cannot set every timing bit, which this test needs");
     end
     total += pending.require_errors();
     if (cfg.scene == "restart") begin

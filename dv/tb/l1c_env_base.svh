@@ -229,7 +229,7 @@ class l1c_env_base;
         cfg.scene == "window_edge" || cfg.scene == "mask_edge" || cfg.scene == "switch_gap" ||
         cfg.scene == "lock_wait" || cfg.scene == "resync_edge" || cfg.scene == "enable_edge" ||
         cfg.scene == "resync_accept")
-      return "pileup";
+      return cfg.timing ? "oot" : "pileup";
     return cfg.scene;
   endfunction
 
@@ -258,7 +258,9 @@ class l1c_env_base;
       $fatal(1, "[tb] FAIL: model init failed for %s scene %s", cfg.config_file, model_scene());
     end
     if (cfg.oot_mean >= 0 || cfg.reject >= 0) begin
-      l1c_model_set_oot(cfg.oot_mean >= 0 ? cfg.oot_mean : 100, cfg.reject >= 0 ? cfg.reject : 1);
+      if (l1c_model_oot_knobs(cfg.oot_mean >= 0 ? cfg.oot_mean : 100, cfg.reject >= 0 ? cfg.reject : 1) < 0)
+        $fatal(1, "[tb] FAIL: model refused out-of-time mean %0d and rejection %0d", cfg.oot_mean,
+               cfg.reject);
       $display("[tb] model out-of-time mean %0d%%, rejection %0d", cfg.oot_mean, cfg.reject);
     end
     if (cfg.timing_fill) begin

@@ -37,7 +37,6 @@ class l1c_frame_checker;
   bit timing_counts_wanted = 0;
   bit counts_known = 0;
   int expected_counts[4];
-  int rho_moved = 0;
   bit [63:0] expected_words[3][10];
   bit residual_valid[2][12];
   real residual_fixed[2][12];
@@ -277,8 +276,8 @@ class l1c_frame_checker;
       residual_double[c][i] = double_et;
     end
     if (timing_counts_wanted)
-      counts_known = l1c_model_frame_counts(expected_counts[0], expected_counts[1],
-                                            expected_counts[2], expected_counts[3], rho_moved) == 1;
+      counts_known = l1c_model_frame_timing(expected_counts[0], expected_counts[1],
+                                            expected_counts[2], expected_counts[3]) == 1;
   endfunction
 
   // Latest aligned lane: healthy at alignment and not masked

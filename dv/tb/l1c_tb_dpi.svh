@@ -176,17 +176,16 @@ import "DPI-C" function int l1c_model_fc_decode(
 );
 
 // Timing lanes and out-of-time rejection
-import "DPI-C" function void l1c_model_set_oot(
-  input int mean_percent,
+import "DPI-C" function int l1c_model_oot_knobs(
+  input int oot_mean,
   input int reject
 );
 import "DPI-C" function void l1c_model_fill_timing(input int on);
-import "DPI-C" function int l1c_model_frame_counts(
+import "DPI-C" function int l1c_model_frame_timing(
   output int flagged_ecal,
   output int flagged_hcal,
   output int rejected_ecal,
-  output int rejected_hcal,
-  output int rho_moved
+  output int rejected_hcal
 );
-import "DPI-C" function void l1c_model_study_report();
+import "DPI-C" function void l1c_model_study_print();
 import "DPI-C" function int l1c_tb_stubs_used();

@@ -19,6 +19,12 @@ class l1c_timing_test;
   int lost_lane = -1;
   int latest_tower_skew = 0;
   int latest_timing_skew = 0;
+  longint g_zero = 0;
+
+  // Rejection settings and pileup threshold of the configuration file
+  bit [31:0] reject_mask[2] = '{0, 0};
+  int ceiling[2] = '{255, 255};
+  int pileup_threshold = 6;
 
   // Edges of the writes that changed the timing lanes
   l1c_apb_txn join_txn;
@@ -62,8 +68,16 @@ class l1c_timing_test;
   endfunction
 
   // Plan the lane events from the crossing at which accepts start
-  function void plan(longint g_l1a_on, int l1a_latency, output longint done_index);
+  function void plan(longint g_zero, longint g_l1a_on, int l1a_latency, int list_addr[$],
+                     int list_data[$], output longint done_index);
     done_index = -1;
+    this.g_zero = g_zero;
+    foreach (list_addr[i]) begin
+      if (list_addr[i] == 'h1004) pileup_threshold = list_data[i] & 'hFF;
+      if (list_addr[i] == 'h1030) reject_mask[0] = list_data[i];
+      if (list_addr[i] == 'h1034) reject_mask[1] = list_data[i];
+      if (list_addr[i] == 'h1038) ceiling = '{list_data[i] & 'hFF, (list_data[i] >> 8) & 'hFF};
+    end
     for (int l = 0; l < l1c_lanes::Towers; l++)
     if (lanes[l].skew > latest_tower_skew) latest_tower_skew = lanes[l].skew;
     for (int l = l1c_lanes::Towers; l < l1c_lanes::All; l++)
@@ -138,8 +152,32 @@ class l1c_timing_test;
     end
   endfunction
 
+  // Core towers of input crossing g whose pileup membership rejection changes, by the file's
+  // settings under the identity calibration, from the lane words sent
+  function int towers_moved(longint g);
+    bit [63:0] word;
+    bit [63:0] bits;
+    int raw[2];
+    int kept[2];
+    int moved;
+    moved = 0;
+    for (int r = 4; r <= 21; r++) begin
+      bits = store.lane_word(g, l1c_lanes::Towers + r % 3, r / 3 + 1);
+      for (int c = 0; c < 32; c++) begin
+        word = store.lane_word(g, (r % 3) * 8 + c / 4, r / 3 + 1);
+        raw = '{int'(word[16*(c%4)+:8]), int'(word[16*(c%4)+8+:8])};
+        for (int k = 0; k < 2; k++)
+          kept[k] = (bits[2*c+k] && reject_mask[k][c] && raw[k] <= ceiling[k] && raw[k] != 255) ?
+              0 : raw[k];
+        if ((raw[0] + raw[1] < pileup_threshold) != (kept[0] + kept[1] < pileup_threshold))
+          moved++;
+      end
+    end
+    return moved;
+  endfunction
+
   // Output frame compared: follow the timing lane bits of its link quality word
-  function void frame(longint header_edge);
+  function void frame(longint header_edge, longint g);
     bit [63:0] link;
     bit same;
     bit timing_missing;
@@ -171,12 +209,10 @@ class l1c_timing_test;
         cover_bits[4] = 1;
       end
     end
-    if (sb.counts_known) begin
-      frames_counted++;
-      if (sb.rho_moved > 0) begin
-        frames_rho_moved++;
-        cover_bits[11] = 1;
-      end
+    if (sb.counts_known) frames_counted++;
+    if (case_name == "rho" && g >= g_zero && timing_present && towers_moved(g) > 0) begin
+      frames_rho_moved++;
+      cover_bits[11] = 1;
     end
   endfunction
 
