@@ -305,7 +305,7 @@ class l1c_env extends l1c_env_base;
     sb.timing_counts_wanted = timing.case_name == "rho" || timing.case_name == "oot";
     begin
       longint done_index;
-      timing.plan(g_zero, g_l1a_on, l1a_latency, list_addr, list_data, done_index);
+      timing.plan(g_zero, g_l1a_on, l1a_latency, list_addr, list_data, identity_cal, done_index);
       if (done_index > g_resync_done) g_resync_done = done_index;
     end
     if (timing.g_switch >= 0) begin
@@ -562,7 +562,7 @@ class l1c_env extends l1c_env_base;
       end
     end
     if (g == g_mask) begin
-      txn = new(1, 'h001C, 1 << mask_lane, "mask");
+      txn = new(1, 'h001C, l1c_lanes::lane_mask(1 << mask_lane), "mask");
       apb.push(txn);
       $display("[tb] lane %0d masked at edge %0d", mask_lane, e);
     end
@@ -798,7 +798,7 @@ class l1c_env extends l1c_env_base;
     beat = last_frame_header - 37;
     while (beat + offset - 4 <= e) beat += 10;
     mask_edge_beat[mask_edge_case] = beat;
-    mask_edge_txn[mask_edge_case] = new(1, 'h001C, mask_edge_case % 2 == 0 ? 1 << mask_edge_lane : 0,
+    mask_edge_txn[mask_edge_case] = new(1, 'h001C, l1c_lanes::lane_mask(mask_edge_case % 2 == 0 ? 1 << mask_edge_lane : 0),
                                         $sformatf("mask edge %0d", offset));
     mask_edge_push = beat + offset - 4;
     mask_edge_next = tx_index(e) + 30;

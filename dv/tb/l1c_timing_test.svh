@@ -25,6 +25,8 @@ class l1c_timing_test;
   bit [31:0] reject_mask[2] = '{0, 0};
   int ceiling[2] = '{255, 255};
   int pileup_threshold = 6;
+  bit identity_cal = 0;
+  int counts_compared = 0;
 
   // Edges of the writes that changed the timing lanes
   l1c_apb_txn join_txn;
@@ -69,9 +71,10 @@ class l1c_timing_test;
 
   // Plan the lane events from the crossing at which accepts start
   function void plan(longint g_zero, longint g_l1a_on, int l1a_latency, int list_addr[$],
-                     int list_data[$], output longint done_index);
+                     int list_data[$], bit identity_cal, output longint done_index);
     done_index = -1;
     this.g_zero = g_zero;
+    this.identity_cal = identity_cal;
     foreach (list_addr[i]) begin
       if (list_addr[i] == 'h1004) pileup_threshold = list_data[i] & 'hFF;
       if (list_addr[i] == 'h1030) reject_mask[0] = list_data[i];
@@ -176,6 +179,27 @@ class l1c_timing_test;
     return moved;
   endfunction
 
+  // Flagged and rejected core deposits of input crossing g from the lane words sent, ECAL and
+  // HCAL flagged, then ECAL and HCAL rejected, by the file's settings
+  function void core_counts(longint g, output int counts[4]);
+    bit [63:0] word;
+    bit [63:0] bits;
+    int raw;
+    counts = '{0, 0, 0, 0};
+    for (int r = 4; r <= 21; r++) begin
+      bits = store.lane_word(g, l1c_lanes::Towers + r % 3, r / 3 + 1);
+      for (int c = 4; c < 32; c++) begin
+        word = store.lane_word(g, (r % 3) * 8 + c / 4, r / 3 + 1);
+        for (int k = 0; k < 2; k++) begin
+          if (!bits[2*c+k]) continue;
+          raw = int'(word[16*(c%4)+8*k+:8]);
+          counts[k]++;
+          if (reject_mask[k][c] && raw <= ceiling[k] && raw != 255) counts[2+k]++;
+        end
+      end
+    end
+  endfunction
+
   // Output frame compared: follow the timing lane bits of its link quality word
   function void frame(longint header_edge, longint g);
     bit [63:0] link;
@@ -210,6 +234,18 @@ class l1c_timing_test;
       end
     end
     if (sb.counts_known) frames_counted++;
+
+    // The model's counts against the lane words, where every timing lane arrived whole
+    if (sb.counts_known && identity_cal && g >= g_zero && timing_present && !link[52] &&
+        !link[54] && !link[56]) begin
+      int counts[4];
+      core_counts(g, counts);
+      counts_compared++;
+      if (counts != sb.expected_counts)
+        fail($sformatf("crossing index %0d: model counts %0d/%0d/%0d/%0d, lane words give %0d/%0d/%0d/%0d",
+                       g, sb.expected_counts[0], sb.expected_counts[1], sb.expected_counts[2],
+                       sb.expected_counts[3], counts[0], counts[1], counts[2], counts[3]));
+    end
     if (case_name == "rho" && g >= g_zero && timing_present && towers_moved(g) > 0) begin
       frames_rho_moved++;
       cover_bits[11] = 1;
@@ -400,9 +436,9 @@ class l1c_timing_test;
   function void summary();
     if (!cfg.timing && case_name == "" && records_flagged == 0 && errors == 0) return;
     $display(
-        "[timing] frames: %0d with the timing lanes masked, %0d after the join, %0d with lane %0d lost, %0d after its mask, %0d with model counts, %0d with pileup moved",
+        "[timing] frames: %0d with the timing lanes masked, %0d after the join, %0d with lane %0d lost, %0d after its mask, %0d with model counts (%0d against the lane words), %0d with pileup moved",
         frames_masked, frames_joined, frames_lost, lost_lane, frames_lost_masked, frames_counted,
-        frames_rho_moved);
+        counts_compared, frames_rho_moved);
     $display(
         "[timing] records: %0d, flagged %0d, rejected %0d (both kinds %0d), all rejected %0d, part %0d, kept %0d, saturated %0d, CRC %0d, switch events %0d, errors %0d",
         records, records_flagged, records_rejected, records_both_rejected, records_all_rejected,
