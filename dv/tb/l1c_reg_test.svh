@@ -122,6 +122,19 @@ class l1c_reg_test;
     read('h123C, 0, "CAL_ECAL[3][3] shadow");
     read('h323C, 0, "CAL_ECAL[3][3] active");
     write('h123C, 'h00C0_8040, 'hF, 0, "CAL_ECAL[3][3] restored");
+    write('h1030, 'h8000_0011, 'h9, 0, "REJECT_ECAL bytes 0 and 3");
+    read('h1030, 0, "REJECT_ECAL shadow");
+    read('h3030, 0, "REJECT_ECAL active");
+    write('h1030, 0, 'hF, 0, "REJECT_ECAL restored");
+    write('h1034, 'hFFFF_FFFF, 'h4, 0, "REJECT_HCAL byte 2");
+    read('h1034, 0, "REJECT_HCAL shadow");
+    write('h1034, 0, 'hF, 0, "REJECT_HCAL restored");
+    write('h1038, 'hABCD_1234, 'hF, 0, "REJECT_CEILING with bits 31:16");
+    read('h1038, 0, "REJECT_CEILING shadow");
+    read('h3038, 0, "REJECT_CEILING active");
+    write('h1038, 'h0000_5600, 'h2, 0, "REJECT_CEILING HCAL byte");
+    read('h1038, 0, "REJECT_CEILING HCAL byte");
+    write('h1038, 'hFFFF, 'hF, 0, "REJECT_CEILING restored");
   endfunction
 
   // Holes in the register map and read-only registers
@@ -129,11 +142,11 @@ class l1c_reg_test;
     read('h0034, 1, "hole after BUSY_LEVELS");
     read('h0054, 1, "hole after LANE_ALIGNED");
     read('h0084, 1, "hole after CNT_ALIGNMENT");
-    read('h1030, 1, "hole after HT_MASK");
+    read('h103C, 1, "hole after REJECT_CEILING");
     read('h1170, 1, "hole after JET_SCALE[27]");
     read('h1600, 1, "hole after CAL_HCAL");
     read('h3600, 1, "hole after the active-bank mirror");
-    read('h3030, 1, "mirror of the hole after HT_MASK");
+    read('h303C, 1, "mirror of the hole after REJECT_CEILING");
     write('h0044, 1, 'hF, 1, "EVENT_COUNT is read-only");
     write('h0050, 1, 'hF, 1, "LANE_ALIGNED is read-only");
     write('h3110, 300, 'hF, 1, "active-bank mirror of JET_SCALE[4]");

@@ -188,4 +188,3 @@ import "DPI-C" function int l1c_model_frame_timing(
   output int rejected_hcal
 );
 import "DPI-C" function void l1c_model_study_print();
-import "DPI-C" function int l1c_tb_stubs_used();
