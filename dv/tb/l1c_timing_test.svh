@@ -126,7 +126,7 @@ class l1c_timing_test;
     if (cfg.switch_file != "") begin
       g_flip = g_l1a_on + cfg.orbit;
       while (store.crossing_of(g_flip) != 0) g_flip++;
-      g_switch = g_flip - 160;
+      g_switch = g_flip - 180;
       for (int k = 0; k < 8; k++) fc.extra[g_flip-20+3*k] = 4'b0010;
       for (int k = 0; k < 8; k++) fc.extra[g_flip+l1a_latency-6+2*k] = 4'b0010;
       done_index = g_flip + l1a_latency + 200;
