@@ -69,7 +69,7 @@ class l1c_tb_cfg;
     void'($value$plusargs("SKEW_ALL=%d", skew_all));
     void'($value$plusargs("CRC_LANE=%d", crc_lane));
     unmask_timing = $test$plusargs("UNMASK_TIMING=1");
-    timing_fill = $test$plusargs("TIMING_FILL=1");
+    timing_fill   = $test$plusargs("TIMING_FILL=1");
     void'($value$plusargs("SWITCH_FILE=%s", switch_file));
     void'($value$plusargs("OOT_MEAN=%d", oot_mean));
     void'($value$plusargs("REJECT=%d", reject));
@@ -115,7 +115,12 @@ class l1c_tb_cfg;
     if (timing)
       $display(
           "[tb] timing lanes send, skew %0d, tower skew %0d, CRC lane %0d, unmask after reset %0d, every bit set %0d",
-          timing_skew, skew_all, crc_lane, unmask_timing, timing_fill);
+          timing_skew,
+          skew_all,
+          crc_lane,
+          unmask_timing,
+          timing_fill
+      );
     if (switch_file != "") $display("[tb] bank switch to %s at crossing zero", switch_file);
     if (oot_mean >= 0 || reject >= 0)
       $display("[tb] out-of-time mean %0d%%, rejection %0d", oot_mean, reject);

@@ -90,8 +90,9 @@ class l1c_timing_test;
     if (cfg.unmask_timing) begin
       g_join = g_l1a_on + 150;
       done_index = g_join + 4 * cfg.orbit;
-      $display("[timing] timing lanes (skew %0d, towers up to %0d) unmasked with a resync at index %0d",
-               latest_timing_skew, latest_tower_skew, g_join);
+      $display(
+          "[timing] timing lanes (skew %0d, towers up to %0d) unmasked with a resync at index %0d",
+          latest_timing_skew, latest_tower_skew, g_join);
     end
 
     // Lose a timing lane in mid-orbit, read its crossing out, and mask it 30 crossings later
@@ -168,12 +169,11 @@ class l1c_timing_test;
       bits = store.lane_word(g, l1c_lanes::Towers + r % 3, r / 3 + 1);
       for (int c = 0; c < 32; c++) begin
         word = store.lane_word(g, (r % 3) * 8 + c / 4, r / 3 + 1);
-        raw = '{int'(word[16*(c%4)+:8]), int'(word[16*(c%4)+8+:8])};
+        raw  = '{int'(word[16*(c%4)+:8]), int'(word[16*(c%4)+8+:8])};
         for (int k = 0; k < 2; k++)
-          kept[k] = (bits[2*c+k] && reject_mask[k][c] && raw[k] <= ceiling[k] && raw[k] != 255) ?
+        kept[k] = (bits[2*c+k] && reject_mask[k][c] && raw[k] <= ceiling[k] && raw[k] != 255) ?
               0 : raw[k];
-        if ((raw[0] + raw[1] < pileup_threshold) != (kept[0] + kept[1] < pileup_threshold))
-          moved++;
+        if ((raw[0] + raw[1] < pileup_threshold) != (kept[0] + kept[1] < pileup_threshold)) moved++;
       end
     end
     return moved;
@@ -209,7 +209,8 @@ class l1c_timing_test;
     link = sb.expected_words[0][9];
     same = 1;
     for (int lane = 0; lane < 3; lane++)
-    for (int k = 0; k < 10; k++) if (sb.actual_words[lane][k] != sb.expected_words[lane][k]) same = 0;
+    for (int k = 0; k < 10; k++)
+    if (sb.actual_words[lane][k] != sb.expected_words[lane][k]) same = 0;
     if (!link[48] || !same) return;
     timing_missing = link[51] && link[53] && link[55];
     timing_present = !link[51] && !link[53] && !link[55];
@@ -224,7 +225,9 @@ class l1c_timing_test;
       if (latest_timing_skew > latest_tower_skew) cover_bits[2] = 1;
     end
     if (lost_lane >= 0 && header_edge > lanes[lost_lane].loss_edge + 60 &&
-        link[l1c_lanes::missing_bit(lost_lane)]) begin
+        link[l1c_lanes::missing_bit(
+            lost_lane
+        )]) begin
       if (lost_txn == null || lost_txn.done_edge <= 0 || header_edge < lost_txn.done_edge + 60) begin
         frames_lost++;
         cover_bits[3] = 1;
@@ -242,9 +245,18 @@ class l1c_timing_test;
       core_counts(g, counts);
       counts_compared++;
       if (counts != sb.expected_counts)
-        fail($sformatf("crossing index %0d: model counts %0d/%0d/%0d/%0d, lane words give %0d/%0d/%0d/%0d",
-                       g, sb.expected_counts[0], sb.expected_counts[1], sb.expected_counts[2],
-                       sb.expected_counts[3], counts[0], counts[1], counts[2], counts[3]));
+        fail($sformatf(
+             "crossing index %0d: model counts %0d/%0d/%0d/%0d, lane words give %0d/%0d/%0d/%0d",
+             g,
+             sb.expected_counts[0],
+             sb.expected_counts[1],
+             sb.expected_counts[2],
+             sb.expected_counts[3],
+             counts[0],
+             counts[1],
+             counts[2],
+             counts[3]
+             ));
     end
     if (case_name == "rho" && g >= g_zero && timing_present && towers_moved(g) > 0) begin
       frames_rho_moved++;
@@ -253,7 +265,8 @@ class l1c_timing_test;
   endfunction
 
   // Record word w of record r of an event
-  static function bit [63:0] record_word(const ref bit [255:0] beats_q[$], input int r, input int w);
+  static function bit [63:0] record_word(const ref bit [255:0] beats_q[$], input int r,
+                                         input int w);
     return beats_q[1+6*r+w/4][64*(w%4)+:64];
   endfunction
 
@@ -286,17 +299,41 @@ class l1c_timing_test;
 
       // Rules that hold whatever the scene
       if ((flagged & ~64'h0000_01FF_0000_01FF) != 0 || (rejected & ~64'h0000_01FF_0000_01FF) != 0)
-        fail($sformatf("event %0d record %0d: count words %016x %016x have bits outside 8:0 and 40:32",
-                       beats_q[0][23:0], r, flagged, rejected));
+        fail($sformatf(
+             "event %0d record %0d: count words %016x %016x have bits outside 8:0 and 40:32",
+             beats_q[0][23:0],
+             r,
+             flagged,
+             rejected
+             ));
       if (re > fe || rh > fh)
-        fail($sformatf("event %0d record %0d: rejected %0d/%0d above flagged %0d/%0d",
-                       beats_q[0][23:0], r, re, rh, fe, fh));
+        fail($sformatf(
+             "event %0d record %0d: rejected %0d/%0d above flagged %0d/%0d",
+             beats_q[0][23:0],
+             r,
+             re,
+             rh,
+             fe,
+             fh
+             ));
       if (fe > 504 || fh > 504)
-        fail($sformatf("event %0d record %0d: flagged %0d/%0d above the 504 core towers",
-                       beats_q[0][23:0], r, fe, fh));
+        fail($sformatf(
+             "event %0d record %0d: flagged %0d/%0d above the 504 core towers",
+             beats_q[0][23:0],
+             r,
+             fe,
+             fh
+             ));
       if ((!link[48] || (link[51] && link[53] && link[55])) && (fe | fh | re | rh) != 0)
-        fail($sformatf("event %0d record %0d: counts %0d/%0d/%0d/%0d with no timing lane read",
-                       beats_q[0][23:0], r, fe, fh, re, rh));
+        fail($sformatf(
+             "event %0d record %0d: counts %0d/%0d/%0d/%0d with no timing lane read",
+             beats_q[0][23:0],
+             r,
+             fe,
+             fh,
+             re,
+             rh
+             ));
       if (!matched) continue;
 
       if (fe + fh > 0) records_flagged++;
@@ -325,8 +362,15 @@ class l1c_timing_test;
       // Every deposit saturated and flagged: none rejected
       if (cfg.timing_fill && link[48] && !link[51] && !link[53] && !link[55]) begin
         if (fe != 504 || fh != 504 || re != 0 || rh != 0)
-          fail($sformatf("event %0d record %0d: flagged %0d/%0d rejected %0d/%0d, expected 504/504 and 0/0",
-                         beats_q[0][23:0], r, fe, fh, re, rh));
+          fail($sformatf(
+               "event %0d record %0d: flagged %0d/%0d rejected %0d/%0d, expected 504/504 and 0/0",
+               beats_q[0][23:0],
+               r,
+               fe,
+               fh,
+               re,
+               rh
+               ));
         else begin
           records_saturated++;
           cover_bits[6] = 1;
@@ -336,7 +380,7 @@ class l1c_timing_test;
       // A window across the bank switch: kept on the old bank, rejected on the new one
       if (cfg.switch_file != "") begin
         if (fe + fh > 0 && re + rh == 0) begin
-          saw_zero = 1;
+          saw_zero   = 1;
           first_kept = int'(link[50]);
         end else if (saw_zero && re + rh > 0 && int'(link[50]) != first_kept) begin
           switch_events++;
@@ -355,8 +399,9 @@ class l1c_timing_test;
       "join", "join_late": begin
         if (frames_masked == 0 || frames_joined < 50) begin
           total++;
-          $display("[timing] ERROR: %0d frames with the timing lanes masked and %0d after they joined, expected some and 50",
-                   frames_masked, frames_joined);
+          $display(
+              "[timing] ERROR: %0d frames with the timing lanes masked and %0d after they joined, expected some and 50",
+              frames_masked, frames_joined);
         end
         if (case_name == "join_late" && latest_timing_skew <= latest_tower_skew) begin
           total++;
@@ -367,8 +412,9 @@ class l1c_timing_test;
       "lane_lost":
       if (frames_lost == 0 || frames_lost_masked == 0) begin
         total++;
-        $display("[timing] ERROR: %0d frames with lane %0d lost and %0d after its mask, both must occur",
-                 frames_lost, lost_lane, frames_lost_masked);
+        $display(
+            "[timing] ERROR: %0d frames with lane %0d lost and %0d after its mask, both must occur",
+            frames_lost, lost_lane, frames_lost_masked);
       end
       "crc_readout":
       if (crc_records == 0) begin
@@ -403,7 +449,8 @@ class l1c_timing_test;
       "rho":
       if (frames_rho_moved == 0) begin
         total++;
-        $display("[timing] ERROR: no crossing in which rejection moved a tower across the pileup threshold");
+        $display(
+            "[timing] ERROR: no crossing in which rejection moved a tower across the pileup threshold");
       end
       "spy":
       if (spy_words == 0) begin
