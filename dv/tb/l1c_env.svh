@@ -89,7 +89,7 @@ class l1c_env extends l1c_env_base;
     sb.lanes = lanes;
     sums_ref = new(cfg, store);
     sums_ref.load(list_addr, list_data);
-    sums_ref.enabled = cfg.scene != "reconfig" && !cfg.timing;
+    sums_ref.enabled = cfg.scene != "reconfig" && (!cfg.timing || cfg.scene == "saturated");
     spy = new(cfg, store, apb);
     spy.lanes = lanes;
     spy.fc = fc;
@@ -133,7 +133,9 @@ class l1c_env extends l1c_env_base;
     sb.quadrant = region_quadrant;
     sb.eta_side = region_side;
     sb.seed_threshold = seed_threshold;
-    sb.seed_check = identity_cal && cfg.scene != "reconfig" && !cfg.timing;
+    // A saturated deposit is never rejected, so the saturated scene keeps the testbench's own
+    // references with the timing lanes on
+    sb.seed_check = identity_cal && cfg.scene != "reconfig" && (!cfg.timing || cfg.scene == "saturated");
     $display("[tb] region quadrant %0d side %0d, seed check %s", region_quadrant, region_side,
              sb.seed_check ? "on" : "off");
 
@@ -305,7 +307,7 @@ class l1c_env extends l1c_env_base;
     sb.timing_counts_wanted = timing.case_name == "rho" || timing.case_name == "oot";
     begin
       longint done_index;
-      timing.plan(g_zero, g_l1a_on, l1a_latency, list_addr, list_data, identity_cal, done_index);
+      timing.plan(g_l1a_on, l1a_latency, list_addr, list_data, identity_cal, done_index);
       if (done_index > g_resync_done) g_resync_done = done_index;
     end
     if (timing.g_switch >= 0) begin

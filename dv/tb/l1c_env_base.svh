@@ -469,7 +469,7 @@ class l1c_env_base;
       $display("[apb] ERROR: STATUS 0x%02x, expected aligned, bc0 seen, no phase error or resync",
                s[7:0]);
     end
-    if (cfg.scene != "links" && !rates.lane_silenced && s[1]) begin
+    if (cfg.scene != "links" && !rates.lane_silenced && timing.lost_lane < 0 && s[1]) begin
       status_errors++;
       $display("[apb] ERROR: realign_needed set in a scene without lane faults");
     end

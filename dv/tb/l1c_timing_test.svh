@@ -19,7 +19,6 @@ class l1c_timing_test;
   int lost_lane = -1;
   int latest_tower_skew = 0;
   int latest_timing_skew = 0;
-  longint g_zero = 0;
 
   // Rejection settings and pileup threshold of the configuration file
   bit [31:0] reject_mask[2] = '{0, 0};
@@ -70,10 +69,9 @@ class l1c_timing_test;
   endfunction
 
   // Plan the lane events from the crossing at which accepts start
-  function void plan(longint g_zero, longint g_l1a_on, int l1a_latency, int list_addr[$],
-                     int list_data[$], bit identity_cal, output longint done_index);
+  function void plan(longint g_l1a_on, int l1a_latency, int list_addr[$], int list_data[$],
+                     bit identity_cal, output longint done_index);
     done_index = -1;
-    this.g_zero = g_zero;
     this.identity_cal = identity_cal;
     foreach (list_addr[i]) begin
       if (list_addr[i] == 'h1004) pileup_threshold = list_data[i] & 'hFF;
@@ -238,8 +236,9 @@ class l1c_timing_test;
     end
     if (sb.counts_known) frames_counted++;
 
-    // The model's counts against the lane words, where every timing lane arrived whole
-    if (sb.counts_known && identity_cal && g >= g_zero && timing_present && !link[52] &&
+    // The model's counts against the lane words, where every timing lane arrived whole and the
+    // file's settings are active (bank 1, after the switch that the configuration requested)
+    if (sb.counts_known && identity_cal && link[50] && timing_present && !link[52] &&
         !link[54] && !link[56]) begin
       int counts[4];
       core_counts(g, counts);
@@ -258,7 +257,7 @@ class l1c_timing_test;
              counts[3]
              ));
     end
-    if (case_name == "rho" && g >= g_zero && timing_present && towers_moved(g) > 0) begin
+    if (case_name == "rho" && link[50] && timing_present && towers_moved(g) > 0) begin
       frames_rho_moved++;
       cover_bits[11] = 1;
     end
