@@ -394,7 +394,6 @@ class l1c_env extends l1c_env_base;
     int joined;
     int d;
     towers = 0;
-    joined = 0;
     for (int l = 0; l < l1c_lanes::Towers; l++) if (lanes[l].skew > towers) towers = lanes[l].skew;
     joined = towers;
     if (cfg.timing)
