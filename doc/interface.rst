@@ -1810,12 +1810,13 @@ Requests that meet
    * - timing lane masked mid-orbit
      - from the crossing given for a ``LANE_MASK`` change its rows' out-of-time bits read as zero,
        so nothing in those rows is flagged or rejected, and its missing bit in the link quality
-       word is set. The mask counts no late crossing and raises no ``STATUS.realign_needed``, and
-       the other lanes and the alignment are unaffected
+       word is set. The mask counts no late crossing and raises no ``STATUS.realign_needed``,
+       although one raised before it stays set until the next alignment. The other lanes and the
+       alignment are unaffected
    * - timing lane unmasked mid-orbit
      - its bits are used from the same crossing whenever its frames are on time. Otherwise it is
        missing and counted late (see Timing lanes after reset)
    * - timing lane lost inside a frame
      - the crossing is flagged as a CRC error and the bits that arrived are used, with the words
        not received as zero. Later crossings read the lane as missing and count it late while it
-       is unmasked
+       is unmasked, and its 16th missing crossing raises ``STATUS.realign_needed`` as on any lane
