@@ -295,7 +295,10 @@ Features and targets
      - ``rate_reject_result_read``, ``rate_rejected_ecal_counted``, ``rate_rejected_hcal_counted``
    * - Spy buffer of 27 lanes
      - ``l1c_spy`` (both halves of every timing lane word of the first and last crossing, and the
-       step from the upper half of lane 26 to lane 0 of the next beat), ``spy_timing``
+       step from the upper half of lane 26 to lane 0 of the next beat), ``spy_timing`` (one
+       capture armed at crossing zero with the timing lanes of ``cfg/oot.cfg``, every word of the
+       27 lanes read back and compared, and the test fails unless a lane 26 word with bits set
+       comes back)
      - ``spy_timing_lane26_read_back``, ``spy_timing_lane_read``, ``spy_last_lane_read``
    * - Out-of-time pileup at length
      - ``make run SCENE=oot N=20000 SEED=11`` outside CI, ``oot`` in CI
