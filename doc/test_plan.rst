@@ -1528,7 +1528,10 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds one-line faults of the RTL, one per row: the file, the line,
 the operator, the unit testbench that must catch it, and the line before and after the fault.
 ``dv/mutants/draw.py`` draws the lines, half from control logic and half from datapath logic,
-and applies the first operator of its fixed list that fits. Later draws only add rows, and a row
+and applies the first operator of its fixed list that fits. A draw for a later change takes only
+the lines that the change added or edited (``--since``), as rows 64 to 78 were drawn for the
+timing lanes and out-of-time rejection, with 7 of the change's 7 control lines among them. Later
+draws only add rows, and a row
 leaves the table only when its line is gone or the mutant no longer builds.
 
 ``make mutants`` applies every row to its own copy of the RTL and runs the row's unit testbench.
@@ -1537,15 +1540,16 @@ mutant that survives passes only when ``dv/mutants/dispositions.tsv`` waives it 
 names a proof of equivalence, which ``dv/mutants/prove.sh`` runs again with Yosys on every
 ``make mutants``, or when ``dv/known_issues.txt`` lists it. Row 19 is proved equivalent: padding
 entries of the jet sort network hold invalid keys, and every exchange moves a saturation bit
-with its key, so an object word never receives a padding bit. No row is waived.
+with its key, so an object word never receives a padding bit. Row 65 is proved equivalent too:
+the framer's counts store is a four-entry flop array read with no latency, so the read strobe that
+the row inverts drives no logic. No row is waived.
 
 
 Results
 -------
 
-The figures below come from one ``.ci/run`` of commit 6bfdf3f on a clean clone, the run that
-also gives the project's measured results. That commit predates the timing lanes and out-of-time
-rejection, so their tests and cover points are not in these figures.
+The figures below come from one ``.ci/run`` of commit 2922190 on a clean clone, the run that
+also gives the project's measured results.
 
 .. list-table::
    :header-rows: 1
@@ -1555,22 +1559,22 @@ rejection, so their tests and cover points are not in these figures.
      - Figure
      - Measured by
    * - Line coverage of the RTL
-     - 97.4% (725 of 744 points)
+     - 97.6% (771 of 790 points)
      - ``make coverage``
    * - Branch coverage of the RTL
-     - 98.3% (921 of 937 arms)
+     - 98.2% (949 of 966 arms)
      - ``make coverage``
    * - Cover points
-     - 189 of 189 hit, none waived
+     - 211 of 211 hit, none waived
      - ``make coverage``
    * - Runs
-     - 133 unit and top-level runs passed
+     - 146 unit and top-level runs passed
      - ``make coverage``
    * - Formal proofs
      - nine of nine pass, all unbounded
      - ``make formal``
    * - Mutants
-     - 47 rows, 46 killed, row 19 proved equivalent, none waived
+     - 62 rows, 60 killed, rows 19 and 65 proved equivalent, none waived
      - ``make mutants``
 
 
@@ -1623,6 +1627,11 @@ counted. Written with a single ``return`` in a copy of the RTL, the arms of ``ou
      - 0, 1
      - The wait ends once the counter passes ten times ``LOCK_CONFIG.timeout``, at most 655,351,
        so the 20-bit counter never reaches all ones while the wait lasts
+   * - ``l1c_rate_counters``, the saturating arm of the shared add of every rate result
+     - 0, 1
+     - A 32-bit result fills only after about 8.4 million crossings of 511 rejected deposits in
+       one interval, far more than a test can run. The other results cannot fill within the
+       longest interval
    * - ``l1c_readout_copy``, line 137, the ``default`` arm of the copy state
      - 1, 1
      - The state has three values in two bits, and reset and every transition set one of them

@@ -108,26 +108,54 @@ CI runs `.ci/run`, which calls `make formal`, `make lint`, `make elab`, `make te
 
 Every figure below was measured on this repository with the command in its row. The `make test`,
 `make mutants`, `make formal` and `make coverage` figures come from one `.ci/run` of commit
-6bfdf3f on a clean clone with an empty HOME, and the `make run` figures from a checkout of the
-same commit. Later commits change the README and the test plan's figures only. The unit tests of the readout, the framer, the
+2922190 on a clean clone with an empty HOME, and the `make run` figures from that clone after
+the run. Later commits change the README and a comment in a test case file only. The unit tests of the readout, the framer, the
 control unit and the RAM wrapper draw every random number from streams of their own, seeded from
 the `seed` plusarg, so their stimulus depends on that seed alone, and not on `+verilator+seed` or
 on the order in which the simulator runs the processes of an edge.
 
+The `make run` figures of the pileup, readout and links scenes differ a little from those of
+release 1.0 (20,313 crossings and 400 readout events then). The testbench now writes the
+rejection registers of both banks before traffic starts, 23 more register transfers, which moves
+the first aligned frame 10 cycles later (edge 1744 against 1734 in the pileup scene), and the
+accepts that the testbench draws differ with it. The design's results for the same crossings are unchanged, as every release test shows.
+
 | Target | Requirement | Result | Measured by |
 |---|---|---|---|
 | Fixed latency | at most 48 cycles, the same on every crossing | 32 cycles on every crossing of every top-level test, skew 0 to 16 | `make run SCENE=pileup N=20000 SEED=11`, `make run SCENE=links SKEW=16 DROP_LANE=7 CRC_ERR=3`, `make test` |
-| Crossings without a gap | 20,000 at full occupancy | 20,313 crossings, one frame each, consecutive numbers, no frame header, object, sums or timing mismatch | `make run SCENE=pileup N=20000 SEED=11` |
-| Jet ET residual | 99.5% within max(1 LSB, 1%) above 20 GeV | 29,553 of 29,553 jets (100%), no exclusion or order violation among 35,436 jets | `make run SCENE=pileup N=20000 SEED=11` |
-| e/γ ET residual | same, with exact positions | 7,631 of 7,631 candidates (100%), 11,913 e/γ and 226,952 τ objects with no field mismatch | `make run SCENE=pileup N=20000 SEED=11` |
-| Readout | nothing lost, busy never raised at one accept per 40 crossings | 400 events, nothing lost, busy never rose in traffic | `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50` |
+| Crossings without a gap | 20,000 at full occupancy | 20,321 crossings, one frame each, consecutive numbers, no frame header, object, sums or timing mismatch | `make run SCENE=pileup N=20000 SEED=11` |
+| Jet ET residual | 99.5% within max(1 LSB, 1%) above 20 GeV | 29,568 of 29,568 jets (100%), no exclusion or order violation among 35,450 jets | `make run SCENE=pileup N=20000 SEED=11` |
+| Jet ET residual with out-of-time pileup | the same, on the out-of-time scene with rejection | 65,960 of 65,960 jets (100%) among 71,466 jets, 20,321 crossings without a mismatch | `make run SCENE=oot N=20000 SEED=11` |
+| e/γ ET residual | same, with exact positions | 7,633 of 7,633 candidates (100%), 11,919 e/γ and 227,037 τ objects with no field mismatch | `make run SCENE=pileup N=20000 SEED=11` |
+| e/γ ET residual with out-of-time pileup | the same, on the out-of-time scene with rejection | 7,100 of 7,100 candidates (100%), 25,370 e/γ and 243,852 τ objects with no field mismatch | `make run SCENE=oot N=20000 SEED=11` |
+| Readout | nothing lost, busy never raised at one accept per 40 crossings | 392 events, nothing lost, busy never rose in traffic | `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50` |
 | Readout, three bursts within 39 crossings | busy never raised | 14 events pending with seed 1, busy low, the same with and without coverage counters | `make test` (`l1c_readout`), also `make unit COVERAGE=` |
-| Tests | every test passes | 134 of 134 (model self-test, 14 unit testbenches, 119 top-level tests) | `make test` |
-| Mutants | every one killed or proved equivalent, at most two waived | 47 rows: 46 killed, row 19 proved equivalent, none waived, none surviving | `make mutants` |
-| Line and branch coverage | 90% each | 97.4% of 744 line points and 98.3% of 937 branch arms in the RTL | `make coverage` |
-| Cover points | every one hit or waived with a reason | 189 of 189 hit, none waived | `make coverage` |
-| Formal | ordering, nothing lost, progress, at small sizes | nine proofs pass, all unbounded: readout event order, drops only under busy and sink service, output frame order, the frame at its fixed slot and header spacing, lane alignment against skew, bank switch at crossing zero, merge sorter rank placement | `make formal` |
-| CI time | half an hour on 8 cores, under 180 CPU-minutes | 11 minutes 49 seconds on this 8-core machine beside a layout and a gate-level build, 59 CPU-minutes (3,307 s user, 216 s system), peak 1.8 GB. The longest top-level tests took 208 s (`readout_overwrite_wrap`), 192 s (`counters_saturate`) and 188 s (`rates_saturate`) | `.ci/run` on a clean clone with an empty HOME |
+| Tests | every test passes | 147 of 147 (model self-test, 14 unit testbenches, 132 top-level tests) | `make test` |
+| Mutants | every one killed or proved equivalent, at most two waived | 62 rows: 60 killed, rows 19 and 65 proved equivalent, none waived, none surviving | `make mutants` |
+| Line and branch coverage | 90% each | 97.6% of 790 line points and 98.2% of 966 branch arms in the RTL | `make coverage` |
+| Cover points | every one hit or waived with a reason | 211 of 211 hit, none waived | `make coverage` |
+| Formal | ordering, nothing lost, progress, at small sizes | nine proofs pass, all unbounded: readout event order, drops only under busy and sink service, output frame order, the frame at its fixed slot and header spacing, lane alignment against skew with tower and timing lanes, bank switch at crossing zero, merge sorter rank placement | `make formal` |
+| CI time | half an hour on 8 cores, under 180 CPU-minutes | 18 minutes 37 seconds on this 8-core machine beside three layouts, the linked top's timing and test runs, 85 CPU-minutes (4,804 s user, 319 s system), peak 1.8 GB. The longest top-level tests took 252 s (`readout_overwrite_wrap`), 237 s (`rates_saturate`) and 233 s (`counters_saturate`) | `.ci/run` on a clean clone with an empty HOME |
+
+### Out-of-time study
+
+`make run SCENE=oot N=20000 SEED=11` adds deposits of the previous and next crossings, with their
+out-of-time bits set, to the in-time pileup of each crossing, and rejects them as `cfg/oot.cfg`
+sets (every column, both ceilings at raw 16). The C model prints the jets and e/γ candidates above
+20 GeV against the in-time truth, the same crossings without their out-of-time deposits, once
+with rejection off and once with it on. This is a measurement of the rejection, not a target, and
+the model guide in the doc folder defines its columns.
+
+| Class | Rejection | Truth | Matched | Extra | Mean excess |
+|---|---|---|---|---|---|
+| Jets | off | 29,676 | 28,809 | 53,295 | 34.6 GeV |
+| Jets | on | 29,676 | 29,001 | 34,057 | 24.9 GeV |
+| e/γ | off | 7,688 | 4,894 | 257 | 4.0 GeV |
+| e/γ | on | 7,688 | 7,034 | 537 | 2.6 GeV |
+
+The scene sets the bit only on a deposit whose out-of-time part exceeds its in-time part, and the
+ceiling keeps every deposit above raw 16, so rejection removes only part of the out-of-time
+energy that the jets collect.
 
 Every proof except `bank_switch`, which runs at full size, runs at a reduced size, which its `dv/formal/*.sby` file states.
 
@@ -141,31 +169,33 @@ units kept as modules, links the unit netlists under it and times the whole in O
 path between units is timed against its real driver and load. A flat run of the whole top was
 not made.
 
-Every figure below comes from a checkout of commit 7fe241b, whose RTL, `syn/config.mk` and SDC
-are those of this release. Each unit was synthesized by `make synth DESIGN=<unit>`, up to four
-side by side, and `make synth` then took those netlists as up to date, linked them and timed the
-top. Run times are wall clock on this 8-core machine, beside two or three layouts and test builds
-at a load average of about 17, so they are only a guide.
+Every figure below comes from checkouts of this release whose unit sources, `syn/config.mk` and
+SDC hash the same as those of this README's commit, so `make synth` took every unit netlist as up
+to date, linked them and timed the top. Each unit was synthesized by `make synth DESIGN=<unit>`,
+up to five side by side. Run times are wall clock on this 8-core machine, beside layouts, test
+builds and the other syntheses, so they are only a guide. The units that the timing lanes and
+out-of-time rejection changed are the link receiver, the calibration, the framer, the readout,
+the spy and the control unit. The others have the cells and slack of release 1.0.
 
 | Unit | Worst setup slack | Cells | Registers | Macros | Run time | Peak memory |
 |---|---|---|---|---|---|---|
-| `l1c_link_rx` | +1189 ps | 88,880 | 14,438 | 48 | 8:30 | 0.7 GB |
-| `l1c_tower_cal` | +907 ps | 183,268 | 26,839 | 0 | 10:58 | 1.1 GB |
-| `l1c_pileup` | +653 ps | 118,614 | 4,475 | 0 | 10:22 | 0.8 GB |
-| `l1c_window` | +439 ps | 410,757 | 81,811 | 0 | 58:35 | 2.5 GB |
-| `l1c_jet_finder` | +540 ps | 86,894 | 6,333 | 0 | 16:23 | 0.7 GB |
-| `l1c_jet_sort` | +1197 ps | 41,009 | 4,348 | 0 | 6:12 | 0.4 GB |
-| `l1c_cluster` | +1043 ps | 116,005 | 7,188 | 0 | 58:59 | 0.9 GB |
-| `l1c_merge_sort` (each of two) | +906 ps | 97,496 | 7,297 | 0 | 21:47 | 0.8 GB |
-| `l1c_energy_sums` | +989 ps | 37,099 | 4,415 | 0 | 5:40 | 0.5 GB |
-| `l1c_out_framer` | +1436 ps | 36,902 | 7,787 | 0 | 1:21 | 0.4 GB |
-| `l1c_readout` | +980 ps | 62,313 | 12,888 | 24 | 1:43 | 0.5 GB |
-| `l1c_spy` | +545 ps | 19,325 | 1,714 | 18 | 0:52 | 0.4 GB |
-| `l1c_ctrl` | +943 ps | 6,773 | 1,445 | 0 | 0:42 | 0.3 GB |
+| `l1c_link_rx` | +1208 ps | 99,163 | 16,205 | 54 | 7:12 | 0.7 GB |
+| `l1c_tower_cal` | +899 ps | 194,578 | 29,025 | 0 | 12:16 | 1.3 GB |
+| `l1c_pileup` | +653 ps | 118,614 | 4,475 | 0 | 9:00 | 0.8 GB |
+| `l1c_window` | +439 ps | 410,757 | 81,811 | 0 | 35:58 | 2.6 GB |
+| `l1c_jet_finder` | +540 ps | 86,894 | 6,333 | 0 | 9:00 | 0.7 GB |
+| `l1c_jet_sort` | +1197 ps | 41,009 | 4,348 | 0 | 2:10 | 0.5 GB |
+| `l1c_cluster` | +1043 ps | 116,005 | 7,188 | 0 | 33:06 | 0.9 GB |
+| `l1c_merge_sort` (each of two) | +906 ps | 97,496 | 7,297 | 0 | 10:16 | 0.9 GB |
+| `l1c_energy_sums` | +989 ps | 37,099 | 4,415 | 0 | 2:35 | 0.5 GB |
+| `l1c_out_framer` | +1424 ps | 38,265 | 8,059 | 0 | 1:23 | 0.5 GB |
+| `l1c_readout` | +946 ps | 62,548 | 12,960 | 24 | 2:58 | 0.6 GB |
+| `l1c_spy` | +985 ps | 20,813 | 1,906 | 21 | 1:20 | 0.4 GB |
+| `l1c_ctrl` | +1009 ps | 7,699 | 1,645 | 0 | 1:08 | 0.3 GB |
 
 The window's worst path runs from a row stage register into the stage 2 register of the 9 × 9
 maxima. The calibration's worst path runs from the bank bit of the tag into a stage 1 difference
-register of a column group, and its read data, which leaves through an OR of the read data registers of
+register of a column group, and the rejection test's registers come within 5 ps of it. Its read data, which leaves through an OR of the read data registers of
 its 16 column groups (4 at the reduced geometry), has at least that slack to the port.
 
 The window forms each row partial once and shares it between the three centre rows that read it,
@@ -179,14 +209,15 @@ Hold at the fast corner (BC) with an ideal clock is positive in every unit excep
 receiver (−1.9 ps, on `cfg.orbit_length` into a lane's crossing check, a register-to-register path
 with no logic). Synthesis does not repair hold, and the layout flow repairs it to 20 ps.
 
-The linked top has 1,402,831 cells (188,275 registers, 201,208 µm²) and 90 macros (104,721 µm²).
+The linked top has 1,428,436 cells (192,964 registers, 205,160 µm²) and 99 macros (113,471 µm²).
 The worst setup slack at WC is +439 ps, the window's own worst path, and no path has negative
 slack, so no stage had to be added and the fixed latency stays 32 cycles. The worst paths that
-cross a unit boundary are `paddr_i` into the control unit's APB slave (+943 ps) and the window's
-site tag into the jet finder's ρ stage (+954 ps), and every other path between units, the
-calibration's read data OR into the control unit among them, has more. Hold at BC with an ideal
-clock is −1.9 ps, the link receiver's path. The glue's elaboration took 18 s at 0.3 GB and the
-timing of the linked top 580 s at 6.6 GB.
+cross a unit boundary are `m_axis_tready_i` into the readout's busy register (+946 ps) and the
+window's site tag into the jet finder's ρ stage (+954 ps), and every other path between units, the
+out-of-time counts into the framer and the calibration's read data OR into the control unit
+among them, has more. Hold at BC with an ideal clock is −1.9 ps, the link receiver's path. The
+glue's elaboration took 16 s at 0.3 GB and the timing of the linked top 930 s at 6.7 GB, measured
+by `make synth`.
 
 ## Layout
 
@@ -204,8 +235,8 @@ report or section, an unparsed line, any violation, or a layout whose constraint
 
 | unit | size laid out and why | cells | area µm² | WC setup ps | WC hold ps | BC setup ps | BC hold ps | DRC | routing | commit | make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| l1c_ctrl | Full size, 6,809 cells after synthesis | 6,913 | 1,099 | +886 | +63 | +1214 | +42 | 0 | routed | 55749c4 | `make pnr DESIGN=l1c_ctrl` |
-| l1c_spy | Reduced geometry (6 lanes, 16 crossings), 3,803 cells and 2 SRAM macros after synthesis against 19,325 cells and 18 macros at full size | 5,128 | 610 + 2 macros 5,586 | +1016 | +68 | +1509 | +11 | 0 | routed | 55749c4 | `make pnr DESIGN=l1c_spy GEOMETRY=reduced` |
+| l1c_ctrl | Full size, 7,699 cells after synthesis | 7,843 | 1,246 | +908 | +62 | +1235 | +42 | 0 | routed | 3b52473 | `make pnr DESIGN=l1c_ctrl` |
+| l1c_spy | Reduced geometry (9 lanes, 16 crossings), 5,340 cells and 3 SRAM macros after synthesis against 20,813 cells and 21 macros at full size | 7,147 | 826 + 3 macros 8,379 | +909 | +74 | +1496 | +14 | 0 | routed | 3b52473 | `make pnr DESIGN=l1c_spy GEOMETRY=reduced` |
 | l1c_jet_sort | Reduced geometry (4 jet slots, network padded to 16 inputs), 9,461 cells after synthesis against 41,009 at full size | 9,468 | 1,364 | +1018 | +41 | +1621 | +31 | 0 | routed | 5596a91 | `make pnr DESIGN=l1c_jet_sort GEOMETRY=reduced` |
 | l1c_jet_finder | Reduced geometry (4 core columns, 4 jet slots), 14,677 cells after synthesis against 86,894 at full size | 15,448 | 2,050 | +464 | +41 | +1312 | +28 | 0 | routed | 55749c4 | `make pnr DESIGN=l1c_jet_finder GEOMETRY=reduced` |
 | l1c_energy_sums | Reduced geometry (4 core columns, 4 jet slots), 16,966 cells after synthesis against 37,099 at full size | 17,021 | 2,468 | +920 | +42 | +1505 | +29 | 0 | routed | 5596a91 | `make pnr DESIGN=l1c_energy_sums GEOMETRY=reduced` |
@@ -218,8 +249,8 @@ report or section, an unparsed line, any violation, or a layout whose constraint
 | l1c_window_max9, part of l1c_window | Reduced geometry (4 core columns), 9 × 9 maxima and row classes with their line buffer rows, 13,983 cells after synthesis | 14,855 | 2,128 | +50 | +41 | +1103 | +24 | 0 | routed | ff33a4a | `make pnr DESIGN=l1c_window_max9 GEOMETRY=reduced` |
 | l1c_window_sum3, part of l1c_window | Reduced geometry (4 core columns), 3 × 3 sums with their line buffer rows, 12,010 cells after synthesis | 13,778 | 2,289 | +1126 | +37 | +1755 | +22 | 0 | routed | 4c9d257 | `make pnr DESIGN=l1c_window_sum3 GEOMETRY=reduced` |
 | l1c_window_max3, part of l1c_window | Reduced geometry (4 core columns), centre towers and 3 × 3 maxima with their line buffer rows, 13,273 cells after synthesis | 14,939 | 2,212 | +380 | +36 | +1212 | +21 | 0 | routed | 6e1cf7f | `make pnr DESIGN=l1c_window_max3 GEOMETRY=reduced` |
-| l1c_tower_cal_columns (FirstColumn 0), part of l1c_tower_cal | Reduced geometry (4 core columns), columns 0 and 1 with their tables, one of four column groups, 11,809 cells after synthesis | 11,687 | 1,835 | +867 | +69 | +1488 | +33 | 0 | routed | 6e1cf7f | `make pnr DESIGN=l1c_tower_cal_columns PARAMS="FirstColumn 0" GEOMETRY=reduced` |
-| l1c_tower_cal_columns (FirstColumn 2), part of l1c_tower_cal | Reduced geometry (4 core columns), columns 2 and 3 with their tables, one of four column groups, 11,664 cells after synthesis | 11,545 | 1,817 | +877 | +64 | +1456 | +31 | 0 | routed | 4c9d257 | `make pnr DESIGN=l1c_tower_cal_columns PARAMS="FirstColumn 2" GEOMETRY=reduced` |
+| l1c_tower_cal_columns (FirstColumn 0), part of l1c_tower_cal | Reduced geometry (4 core columns), columns 0 and 1 with their tables, one of four column groups, 12,508 cells after synthesis | 12,345 | 1,926 | +705 | +42 | +1332 | +34 | 0 | routed | 3b52473 | `make pnr DESIGN=l1c_tower_cal_columns PARAMS="FirstColumn 0" GEOMETRY=reduced` |
+| l1c_tower_cal_columns (FirstColumn 2), part of l1c_tower_cal | Reduced geometry (4 core columns), columns 2 and 3 with their tables, one of four column groups, 12,503 cells after synthesis | 12,337 | 1,921 | +824 | +49 | +1463 | +30 | 0 | routed | 3b52473 | `make pnr DESIGN=l1c_tower_cal_columns PARAMS="FirstColumn 2" GEOMETRY=reduced` |
 | l1c_tower_cal_columns (FirstColumn 4), part of l1c_tower_cal | Reduced geometry (4 core columns), columns 4 and 5 with their tables, one of four column groups, 11,664 cells after synthesis | 11,552 | 1,817 | +880 | +63 | +1461 | +31 | 0 | routed | 7fe241b | `make pnr DESIGN=l1c_tower_cal_columns PARAMS="FirstColumn 4" GEOMETRY=reduced` |
 | l1c_tower_cal_columns (FirstColumn 6), part of l1c_tower_cal | Reduced geometry (4 core columns), columns 6 and 7 with their tables, one of four column groups, 11,721 cells after synthesis | 11,605 | 1,820 | +923 | +68 | +1495 | +32 | 0 | routed | 7fe241b | `make pnr DESIGN=l1c_tower_cal_columns PARAMS="FirstColumn 6" GEOMETRY=reduced` |
 
@@ -229,16 +260,22 @@ l1c_window is laid out in parts: l1c_window_row, l1c_window_sum9, l1c_window_max
 
 Each row names the commit whose checkout was laid out. The layouts are kept in the build folder
 of the machine that made them, so `make pnr-table` reads only those made on the machine it runs
-on, and a row of another machine is copied here from its table. The unit's RTL, the SDC and the
-unit's floorplan settings are those of this README's commit for every row, except that later
-changes moved shared constants into `rtl/l1c_pkg.sv`, which leaves every netlist's logic as it
-was, and except the control unit, which gained one register after its layout that now sets busy
-for a disabled readout in place of the readout. The jet sorter and the energy sums were resumed from global routing of the same netlists
+on, and a row of another machine is copied here from its table. The rows of commit 3b52473 (the
+control unit, the spy and the calibration's column groups laid out so far) have the RTL, the SDC
+and the floorplan settings of this README's commit. The other rows are of release 1.0, whose RTL
+of those units this release leaves unchanged, except the framer: its row is of its release 1.0
+RTL, before it placed the timing lanes in the link quality word and stored the out-of-time
+counts, and its layout of the current RTL has not been made (see Known issues). Later commits of
+release 1.0 moved shared constants into `rtl/l1c_pkg.sv`, which leaves every netlist's logic as
+it was. The jet sorter and the energy sums were resumed from global routing of the same netlists
 and constraints at commit 5596a91.
 
 The units and parts without a row are listed in Known issues.
 
-The flow took 54 minutes and 3.1 GB for the control unit, 59 minutes and 5.6 GB for the spy,
+For this release the flow took 23 minutes and 3.7 GB for the control unit, 42 minutes and 5.7 GB
+for the spy and 42 and 35 minutes at 5.2 and 5.0 GB for the first two column groups of the
+calibration, side by side with each other, syntheses, the top-level tests and a CI run. For
+release 1.0 it took 54 minutes and 3.1 GB for the control unit, 59 minutes and 5.6 GB for the spy,
 87 minutes and 5.1 GB for the jet finder and 124 minutes and 9.0 GB for the pileup unit, and,
 resumed from global routing, 52 minutes and 3.8 GB for the jet sorter and 70 minutes and 5.7 GB
 for the energy sums, with four to six layouts, two gate-level builds and test builds side by side
@@ -430,7 +467,7 @@ default floorplan of `syn/floorplan.mk` (40% utilization, default pin spacing). 
 `make gls` runs the top-level test `jet_single` (613 crossings, 8 events, latency 32, every
 frame and event compared with the C model) in Verilator on the unit netlists that `make synth`
 left, linked by its glue, and starts the netlist from X in Icarus through reset, requiring every
-control output to be known in reset and for 200 cycles after it. The linked top has 1,402,831
+control output to be known in reset and for 200 cycles after it. The linked top has 1,428,436
 cells, more than one Verilator build takes on this 24 GB machine, so each run takes a group of
 units from their netlists and the others, named in `GLS_RTL_UNITS`, from the elaborated RTL.
 Every unit's netlist has passed `jet_single` in one of the groups below.
@@ -463,15 +500,16 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 
 | Issue | Reason |
 |---|---|
-| Units without a layout | `make pnr-table` fails, because it reads only the layouts made on the machine where it runs and no machine has held all of them, and because the link receiver and both parts of the readout have no layout. The link receiver changed after its clean layout, and its layout of the current RTL was still in detailed routing, with 559 violations after its third iteration, when the machine that ran it was replaced. It needs about 9 GB for several hours, and the machine's memory went to the heavier layouts, syntheses and gate-level builds first. A layout of commit 72c7646 was started and was lost with its machine before it finished, so it is no attempt. The readout is laid out in two parts (see Readout in parts). The ring part (6,164 cells and 12 macros, a core of 375 by 206 µm) has no layout after three attempts. The first two failed in detailed placement on cells trapped between the macros. The third passed placement, clock tree synthesis and global routing with no overflow and +778 ps of setup slack, but its detailed router grew from 1.4 GB to 6.7 GB at 10% and 11.4 GB at 20% of its first iteration, and the kernel ended it at 12.1 GB. Resumed under memory limits of 9.5 GB with two threads and 7 GB with one, it grew the same way, so the growth does not depend on the thread count. At that rate the first iteration needs about 55 GB. The events part (29,054 cells and 6 macros, 30% utilization, an aspect ratio of 0.35) has no layout after one attempt, at commit f19dd0e. It passed placement, clock tree synthesis and global routing with no overflow, +726 ps of setup slack and no hold violation, but its detailed router grew from 3.9 GB at 10% to 9.4 GB at 20% of its first iteration, as the ring's did, and the kernel ended it at 10.1 GB, when a gate-level build of 9 GB and four compile jobs ran beside it. At that rate its first iteration needs about 50 GB. Layouts whose router needs 11 to 20 GB (the framer, the window's 3 × 3 parts) must run alone beside small jobs on a 24 GB machine. |
-| No gate-level run has the whole top | The linked top (1,402,831 cells) does not fit one Verilator build on this 24 GB machine, so each gate-level run takes a group of units from their netlists and the rest from the elaborated RTL (see Gate-level runs). The Icarus reset from X has not been run with the calibration, the window, the pileup unit, the jet finder, the cluster finder or the merge sorters at gate level. |
-| The reduced build differs in its registers | The lane and crossing fields of `SPY_ADDR` take the widths of the reduced build (3 and 4 bits), and the reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8), so that build does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
+| Units without a layout | `make pnr-table` fails, because it reads only the layouts made on the machine where it runs and no machine has held all of them, and because the link receiver and both parts of the readout have no layout. The framer's layout is of its release 1.0 RTL. Its layout of the current RTL was not started, because the release 1.0 layout needed 20 GB for 88 minutes, which cannot run beside the other work of a landing on this 24 GB machine. The link receiver, which now has 27 lanes, was not laid out for this release either. It changed after its clean layout, and its layout of the release 1.0 RTL was still in detailed routing, with 559 violations after its third iteration, when the machine that ran it was replaced. It needs about 9 GB for several hours, and the machine's memory went to the heavier layouts, syntheses and gate-level builds first. A layout of commit 72c7646 was started and was lost with its machine before it finished, so it is no attempt. The readout is laid out in two parts (see Readout in parts). The ring part (6,164 cells and 12 macros, a core of 375 by 206 µm) has no layout after three attempts. The first two failed in detailed placement on cells trapped between the macros. The third passed placement, clock tree synthesis and global routing with no overflow and +778 ps of setup slack, but its detailed router grew from 1.4 GB to 6.7 GB at 10% and 11.4 GB at 20% of its first iteration, and the kernel ended it at 12.1 GB. Resumed under memory limits of 9.5 GB with two threads and 7 GB with one, it grew the same way, so the growth does not depend on the thread count. At that rate the first iteration needs about 55 GB. The events part (29,054 cells and 6 macros, 30% utilization, an aspect ratio of 0.35) has no layout after one attempt, at commit f19dd0e. It passed placement, clock tree synthesis and global routing with no overflow, +726 ps of setup slack and no hold violation, but its detailed router grew from 3.9 GB at 10% to 9.4 GB at 20% of its first iteration, as the ring's did, and the kernel ended it at 10.1 GB, when a gate-level build of 9 GB and four compile jobs ran beside it. At that rate its first iteration needs about 50 GB. Layouts whose router needs 11 to 20 GB (the framer, the window's 3 × 3 parts) must run alone beside small jobs on a 24 GB machine. |
+| No gate-level run has the whole top | The linked top (1,428,436 cells) does not fit one Verilator build on this 24 GB machine, so each gate-level run takes a group of units from their netlists and the rest from the elaborated RTL (see Gate-level runs). The Icarus reset from X has not been run with the calibration, the window, the pileup unit, the jet finder, the cluster finder or the merge sorters at gate level. |
+| The reduced build differs in its registers | The lane and crossing fields of `SPY_ADDR` take the widths of the reduced build (4 and 4 bits, for 9 lanes and 16 crossings), and the reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8), so that build does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
 | The readout unit test's accept model does not check the rate it reaches | Burst starts come from a Poisson process over 20,000 crossings, and the test checks that busy never rises and nothing is lost. With seed 1 it places 320 accepts (one per 62 crossings, below one per 40), while seeds 2, 3 and 4 place 480, 432 and 512 (the unit binary that `make unit` builds, run by hand with `+seed=<n>`). The rate of one accept per 40 crossings is measured at the top level by `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50`. |
 | The sink service bound is loose | The flow checker allows a complete event to wait 12 cycles in a row at a ready sink (`StallBound`, a derandomizer event's rows plus four). At the proof size it never waits more than four: `make formal FORMAL_SBY=dv/formal/readout_serve.sby`, with the bound edited in the proof's copy of the checker, passes at 4 and fails at 3. The failing trace, 38 cycles from reset, stalls while the copy engine's derandomizer writes hold off the record fetch and the record buffer drains. A fault that adds up to eight cycles of stall therefore passes the proof. |
 | The lane alignment proof's skew properties have no simulation form | They rest on the proof's lane model (offsets, lock and mask held, orbits at least 160 cycles apart). In simulation the checker tests the window membership, the 16 quiet cycles before the window and the start of the first aligned crossing instead. |
 | Some cover points are weak | The two plateau-edge cover points of the calibration checker count equal towers of at least 5 GeV across the core and halo boundary, which pileup scenes also hit. The testbench's cover points `jet_tie_won_across_phi_edge` to `jet_tie_inside_core` confirm plateaus with equal 9 × 9 sums at the ports in the `ties` tests. |
 | CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. A `.ci/run` of commit e4ad6d3 held to two cores (`taskset -c 6,7`, so that `nproc` gave 2), beside a layout and three gate-level builds, passed in 55 minutes and 76 CPU-minutes. |
-| Rate results never saturate in a test | A 32-bit result cannot fill within one interval of at most 65,535 orbits, so only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
+| Weak points of the timing lane tests | The calibration's unit testbench accepts the out-of-time counts anywhere from 4 to 16 cycles after a crossing's last beat, so their exact edge is held only by the calibration checker's assertions `count_once_per_crossing` and `count_serial` and, at the top, by the framer's four-entry counts store. The count tree of the calibration needs a power-of-two number of column groups, which both geometries have and nothing checks. In the link receiver's unit testbench the late and not-aligned cases reach a timing lane only through randomly chosen lanes, while masking, loss and CRC errors have cases aimed at a timing lane. The top-level test `oot_rho` decides that rejection moved a tower across the pileup threshold from the lane words, assuming the identity calibration, and ρ itself is compared with the C model on every frame. The rejected deposit rate results are compared with the C model only, not with the testbench's own interval counts. |
+| Rate results never saturate in a test | A 32-bit result cannot fill within one interval of at most 65,535 orbits (the rejected deposit results would need about 8.4 million crossings of 511 rejections), so only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
 | The testbench's own HT evaluation uses the frame's twelve jets | The C model computes HT over all 24 candidates and every sums word is compared with it. The testbench's cross-check of the model is exact only when a crossing has fewer than twelve jets, so it is skipped on the others. |
-| Some line and branch points cannot be counted | 19 line points and 16 branch arms of the RTL count nothing in `make coverage`, and no input at the block's ports can change that. Seventeen of these points belong to constant functions of localparams in the jet finder and the jet sort, which `dv/coverage_exclusions.txt` does not list, unlike their neighbours. Fourteen belong to arms that the tests run but Verilator does not count: the four arms of a `case` in a function called with an unrolled loop index (the calibration table's read) and four `if` arms that end in a `return` (the cluster's ET clamp and the lane's header entry selection). The other four are a loop with no iteration in the rate counters, the all-ones hold of the lock wait counter, which the longest wait cannot reach, and the `default` arm of the readout copy state. The test plan lists each under Line and branch coverage. |
+| Some line and branch points cannot be counted | 19 line points and 17 branch arms of the RTL count nothing in `make coverage`. One arm, the saturation of the rate counters' shared add, could be reached from the block's ports by about 8.4 million crossings of 511 rejected deposits in one interval, far more than a test can run, and no input at the ports can reach the others. Seventeen of these points belong to constant functions of localparams in the jet finder and the jet sort, which `dv/coverage_exclusions.txt` does not list, unlike their neighbours. Fourteen belong to arms that the tests run but Verilator does not count: the four arms of a `case` in a function called with an unrolled loop index (the calibration table's read) and four `if` arms that end in a `return` (the cluster's ET clamp and the lane's header entry selection). The other four are a loop with no iteration in the rate counters, the all-ones hold of the lock wait counter, which the longest wait cannot reach, and the `default` arm of the readout copy state. The test plan lists each under Line and branch coverage. |
 | Two guards are exercised by unit tests only | The framer reads a store miss as zero words and the energy sums skip a crossing whose first core beat came before reset ended. Neither happens in the block, whose one reset restarts every unit together, so no top-level test reaches them. The `l1c_out_framer` unit test withholds inputs from 32 crossings and checks that each missing input's words are zero, and the `l1c_energy_sums` unit test ends resets on every beat of a crossing and checks that a crossing whose first core beat is sampled before reset ends leaves no sums. The Output lanes section of the interface specification gives the framer's own rule for a frame that lacks an input (zero object and sums words, and a link quality word with only the bank bit, where a crossing read while not aligned has every lane missing). The framer test turns every assertion off over those 32 frames, because each store's serial-match assertion fires on the miss and Verilator applies `$assertoff` to the whole design, not to the named scope. The branch counters of the framer's three miss selections are hit on cycles without a read, so they do not show the guard. |
