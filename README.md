@@ -305,22 +305,24 @@ hold delay than the repair could insert. The readout's first attempt failed that
 tree synthesis, with `m_axis_tready_i` still timed from the ideal edge and the other inputs from
 one arbitrary register whose clock came about 150 ps before the record registers'.
 
-Cells after synthesis at the reduced geometry:
+Cells after synthesis at the reduced geometry, where the link receiver, the calibration, the
+readout, the framer, the spy and the control unit are of this release and the other units those of
+release 1.0, which this release leaves unchanged:
 
 | Unit | Cells | Worst setup slack | Measured by |
 |---|---|---|---|
-| `l1c_spy` | 3,803 and 2 SRAM macros | not timed alone | `make pnr DESIGN=l1c_spy GEOMETRY=reduced` |
-| `l1c_ctrl` | 6,786 | +1000 ps | `make synth DESIGN=l1c_ctrl GEOMETRY=reduced` |
+| `l1c_spy` | 5,340 and 3 SRAM macros | +1482 ps | `make synth DESIGN=l1c_spy GEOMETRY=reduced` |
+| `l1c_ctrl` | 7,727 | +1015 ps | `make synth DESIGN=l1c_ctrl GEOMETRY=reduced` |
 | `l1c_jet_sort` | 9,461 | +1345 ps | `make pnr DESIGN=l1c_jet_sort GEOMETRY=reduced`, timed after its synthesis |
 | `l1c_jet_finder` | 14,677 | not timed alone | `make pnr DESIGN=l1c_jet_finder GEOMETRY=reduced`, its synthesis step |
 | `l1c_energy_sums` | 16,966 | not timed alone | `make pnr DESIGN=l1c_energy_sums GEOMETRY=reduced`, its synthesis step |
 | `l1c_cluster` | 17,421 | +1100 ps | `make synth DESIGN=l1c_cluster GEOMETRY=reduced` |
 | `l1c_merge_sort` | 20,517 | +1094 ps | `make synth DESIGN=l1c_merge_sort GEOMETRY=reduced` |
-| `l1c_link_rx` | 23,737 and 12 register-file macros | not timed alone | `make pnr DESIGN=l1c_link_rx GEOMETRY=reduced`, its synthesis step |
 | `l1c_pileup` | 30,560 | +830 ps | `make synth DESIGN=l1c_pileup GEOMETRY=reduced` |
-| `l1c_readout` | 35,404 and 18 SRAM macros | +973 ps | `make synth DESIGN=l1c_readout GEOMETRY=reduced` |
-| `l1c_out_framer` | 36,187 | +1463 ps | `make synth DESIGN=l1c_out_framer GEOMETRY=reduced` |
-| `l1c_tower_cal` | 46,320 | +976 ps | `make synth DESIGN=l1c_tower_cal GEOMETRY=reduced` |
+| `l1c_link_rx` | 34,131 and 18 register-file macros | +1300 ps | `make synth DESIGN=l1c_link_rx GEOMETRY=reduced` |
+| `l1c_readout` | 35,752 and 18 SRAM macros | +960 ps | `make synth DESIGN=l1c_readout GEOMETRY=reduced` |
+| `l1c_out_framer` | 37,241 | +1484 ps | `make synth DESIGN=l1c_out_framer GEOMETRY=reduced` |
+| `l1c_tower_cal` | 49,265 | +971 ps | `make synth DESIGN=l1c_tower_cal GEOMETRY=reduced` |
 | `l1c_window` | 61,586 | +567 ps | `make synth DESIGN=l1c_window GEOMETRY=reduced` |
 
 ### Window in parts
@@ -382,14 +384,16 @@ and each part's layout times all of the logic of a path that crosses between the
 
 | Part | Contents | Cells | Registers | Macros | Port bits | Worst setup slack |
 |---|---|---|---|---|---|---|
-| `l1c_readout_ring` | latency ring: two banks of six SRAM macros, the record registers on their write side, the bank select and the read data register | 6,164 | 2,828 | 12 | 2,849 | +1542 ps |
-| `l1c_readout_events` | register file, accept pipeline, descriptor queue, copy engine, derandomizer with its SRAM macros, stream and busy | 29,054 | 6,126 | 6 | 1,911 | +907 ps |
+| `l1c_readout_ring` | latency ring: two banks of six SRAM macros, the record registers on their write side, the bank select and the read data register | 6,314 | 2,900 | 12 | 2,921 | +1542 ps |
+| `l1c_readout_events` | register file, accept pipeline, descriptor queue, copy engine, derandomizer with its SRAM macros, stream and busy | 29,195 | 6,142 | 6 | 1,944 | +909 ps |
 
 The figures are after synthesis at the reduced geometry, measured by
 `make synth DESIGN=<part> GEOMETRY=reduced`. The ring holds 512 records at either geometry and
 is the same at full size. The events part holds 12 derandomizer macros at full size. The two
-parts add up to 35,218 cells, against 35,404 for the readout synthesized whole at the reduced
-geometry (+973 ps, `make synth DESIGN=l1c_readout GEOMETRY=reduced`). In the
+parts add up to 35,509 cells, against 35,752 for the readout synthesized whole at the reduced
+geometry (+960 ps, `make synth DESIGN=l1c_readout GEOMETRY=reduced`). The ring stores record
+words 0 to 21 and the 36 bits of the out-of-time counts, 1,444 bits a record in the same six
+macros a bank. In the
 report of `make synth`, both parts show no path from an input port to an output port and no
 output port driven through logic.
 
@@ -422,21 +426,26 @@ of about 27 µm. The events part's layout failed in detailed routing (see Known 
 The tower calibration has more cells after synthesis at the reduced geometry than one layout can
 take on this machine, so it is laid out in parts, as the window is. Each part is a submodule of
 `l1c_tower_cal` and is laid out as a design of its own from the same `syn/config.mk` and
-`syn/constraints.sdc`. `l1c_tower_cal` itself holds only the wiring, the three stages of registers
-that delay the tag and the OR of the parts' read data.
+`syn/constraints.sdc`. `l1c_tower_cal` itself holds the wiring, the three stages of registers
+that delay the tag, the OR of the parts' read data, the core row decode of the leaving beat and
+the register tree that adds the parts' out-of-time counts into the crossing's four counts.
 
 The beat is split into groups of two columns. Each column group holds the ECAL and HCAL tables of
-its columns in both banks, registers the configuration access from the unit's ports and decodes
-the writes and reads of its own columns, delays the bank of the beat in both polarities, and runs
-the three calibration stages of its towers. A read of one of its columns loads the addressed word
+its columns and its own copy of the rejection settings in both banks, registers the configuration
+access from the unit's ports and decodes the writes and reads of its own columns, delays the bank
+of the beat in both polarities, runs the three calibration stages of its towers with the rejection
+test beside the segment select and the zeroing in the last stage, and counts the flagged and
+rejected deposits of its core towers on each beat. A read of one of its columns loads the addressed word
 into the group's read data register in the cycle after the access, and any other access clears
 that register, so a group whose columns are not addressed returns zero. `l1c_tower_cal` ORs the
 groups' read data registers onto `cfg_rdata_o`, as the control unit ORs the read data of the
-units. Every calibration register belongs to one column, so no register is kept outside
-the groups.
+units. The rejection masks are read back the same way, each group returning its own bits, and the
+ceilings come from the first group. Every calibration register belongs to one column, so no
+register is kept outside the groups.
 
-No signal passes between two parts. Every input of a part comes from a port of the unit and
-reaches a register inside the part, and every output of a part is a register. The towers drive
+No signal passes between two parts. Every input of a part comes from a port of the unit, or for
+the core rows from the decode of the tag's output register, and reaches a register inside the
+part, and every output of a part is a register. The towers drive
 the unit's ports directly and the read data through the OR, so the 500 ps input and output delays
 of the SDC stand for real registers. Behaviour and latency at the unit's ports are those of the
 whole unit (three cycles for the towers, one cycle for read data, and a write seen from the
@@ -444,19 +453,17 @@ second cycle after its access).
 
 | Part | Instances | Contents | Port bits | Cells | Worst setup slack | Make target |
 |---|---|---|---|---|---|---|
-| `l1c_tower_cal_columns` | 4 (`FirstColumn` 0, 2, 4, 6) | two columns: their tables in both banks, the write and read decode of their words, the read data register, the bank delay and the three calibration stages of 3 rows × 2 columns × ECAL and HCAL | 384 | 11,809, 11,664, 11,664, 11,721 | +1156, +1105, +1105, +1082 ps | `make synth DESIGN=l1c_tower_cal_columns GEOMETRY=reduced PARAMS="FirstColumn 0"` |
+| `l1c_tower_cal_columns` | 4 (`FirstColumn` 0, 2, 4, 6) | two columns: their tables and rejection settings in both banks, the write and read decode of their words, the read data registers, the bank delay, the three calibration stages of 3 rows × 2 columns × ECAL and HCAL with the rejection test and gate, and the counts of their core deposits | 451 | 12,508, 12,503, 12,819, 12,961 | +1130, +1126, +1165, +1071 ps | `make synth DESIGN=l1c_tower_cal_columns GEOMETRY=reduced PARAMS="FirstColumn 0"` |
 
 The cells and slacks are after synthesis at WC. The worst paths of the column groups run from the
-bank bit of the tag, which selects the breakpoints, into the stage 1 difference registers. The
-read paths, from the address into the read data register, have +1478 to +1495 ps. The column
-groups differ only in the columns their decode accepts. Synthesized on their own, the four groups
-add up to 46,858 cells, against 46,320 for the calibration synthesized whole (+976 ps, from the
-tag's bank bit into a stage 1 register), which had 45,931 cells (+977 ps, `make synth DESIGN=l1c_tower_cal GEOMETRY=reduced`) before the
-split. Each
-group's `make synth` took 47 to 69 s at 0.35 GB, and the whole calibration's 140 s at 0.51 GB, one
-at a time on this machine while other jobs held its load average at about 16.
+bank bit of the tag, which selects the breakpoints, into the stage 1 difference registers.
+Synthesized on their own, the four groups add up to 50,791 cells, against 49,265 for the
+calibration synthesized whole (+971 ps, from the tag's bank bit into a stage 1 register,
+`make synth DESIGN=l1c_tower_cal GEOMETRY=reduced`), which had 46,320 cells before out-of-time
+rejection. Each group's `make synth` took 37 to 45 s at 0.35 GB, and the whole calibration's
+127 s at 0.49 GB, side by side with other syntheses and layouts on this machine.
 
-The parts have 384 port bits, fewer for their cells than the whole calibration, so they take the
+The parts have 451 port bits, fewer for their cells than the whole calibration, so they take the
 default floorplan of `syn/floorplan.mk` (40% utilization, default pin spacing). In
 `syn/pnr_units.txt` each column group is written as
 `l1c_tower_cal/l1c_tower_cal_columns:FirstColumn=<column>` and is laid out with, for example,
@@ -500,7 +507,7 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 
 | Issue | Reason |
 |---|---|
-| Units without a layout | `make pnr-table` fails, because it reads only the layouts made on the machine where it runs and no machine has held all of them, and because the link receiver and both parts of the readout have no layout. The framer's layout is of its release 1.0 RTL. Its layout of the current RTL was not started, because the release 1.0 layout needed 20 GB for 88 minutes, which cannot run beside the other work of a landing on this 24 GB machine. The link receiver, which now has 27 lanes, was not laid out for this release either. It changed after its clean layout, and its layout of the release 1.0 RTL was still in detailed routing, with 559 violations after its third iteration, when the machine that ran it was replaced. It needs about 9 GB for several hours, and the machine's memory went to the heavier layouts, syntheses and gate-level builds first. A layout of commit 72c7646 was started and was lost with its machine before it finished, so it is no attempt. The readout is laid out in two parts (see Readout in parts). The ring part (6,164 cells and 12 macros, a core of 375 by 206 µm) has no layout after three attempts. The first two failed in detailed placement on cells trapped between the macros. The third passed placement, clock tree synthesis and global routing with no overflow and +778 ps of setup slack, but its detailed router grew from 1.4 GB to 6.7 GB at 10% and 11.4 GB at 20% of its first iteration, and the kernel ended it at 12.1 GB. Resumed under memory limits of 9.5 GB with two threads and 7 GB with one, it grew the same way, so the growth does not depend on the thread count. At that rate the first iteration needs about 55 GB. The events part (29,054 cells and 6 macros, 30% utilization, an aspect ratio of 0.35) has no layout after one attempt, at commit f19dd0e. It passed placement, clock tree synthesis and global routing with no overflow, +726 ps of setup slack and no hold violation, but its detailed router grew from 3.9 GB at 10% to 9.4 GB at 20% of its first iteration, as the ring's did, and the kernel ended it at 10.1 GB, when a gate-level build of 9 GB and four compile jobs ran beside it. At that rate its first iteration needs about 50 GB. Layouts whose router needs 11 to 20 GB (the framer, the window's 3 × 3 parts) must run alone beside small jobs on a 24 GB machine. |
+| Units without a layout | `make pnr-table` fails, because it reads only the layouts made on the machine where it runs and no machine has held all of them, and because the link receiver and both parts of the readout have no layout. The framer's layout is of its release 1.0 RTL. Its layout of the current RTL was not started, because the release 1.0 layout needed 20 GB for 88 minutes, which cannot run beside the other work of a landing on this 24 GB machine. The link receiver, which now has 27 lanes, was not laid out for this release either. It changed after its clean layout, and its layout of the release 1.0 RTL was still in detailed routing, with 559 violations after its third iteration, when the machine that ran it was replaced. It needs about 9 GB for several hours, and the machine's memory went to the heavier layouts, syntheses and gate-level builds first. A layout of commit 72c7646 was started and was lost with its machine before it finished, so it is no attempt. The readout is laid out in two parts (see Readout in parts). The ring part has no layout after three attempts, made on its release 1.0 RTL (6,164 cells and 12 macros, a core of 375 by 206 µm). The first two failed in detailed placement on cells trapped between the macros. The third passed placement, clock tree synthesis and global routing with no overflow and +778 ps of setup slack, but its detailed router grew from 1.4 GB to 6.7 GB at 10% and 11.4 GB at 20% of its first iteration, and the kernel ended it at 12.1 GB. Resumed under memory limits of 9.5 GB with two threads and 7 GB with one, it grew the same way, so the growth does not depend on the thread count. At that rate the first iteration needs about 55 GB. The events part has no layout after one attempt, at commit f19dd0e of release 1.0 (29,054 cells and 6 macros, 30% utilization, an aspect ratio of 0.35). It passed placement, clock tree synthesis and global routing with no overflow, +726 ps of setup slack and no hold violation, but its detailed router grew from 3.9 GB at 10% to 9.4 GB at 20% of its first iteration, as the ring's did, and the kernel ended it at 10.1 GB, when a gate-level build of 9 GB and four compile jobs ran beside it. At that rate its first iteration needs about 50 GB. Layouts whose router needs 11 to 20 GB (the framer, the window's 3 × 3 parts) must run alone beside small jobs on a 24 GB machine. |
 | No gate-level run has the whole top | The linked top (1,428,436 cells) does not fit one Verilator build on this 24 GB machine, so each gate-level run takes a group of units from their netlists and the rest from the elaborated RTL (see Gate-level runs). The Icarus reset from X has not been run with the calibration, the window, the pileup unit, the jet finder, the cluster finder or the merge sorters at gate level. |
 | The reduced build differs in its registers | The lane and crossing fields of `SPY_ADDR` take the widths of the reduced build (4 and 4 bits, for 9 lanes and 16 crossings), and the reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8), so that build does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
 | The readout unit test's accept model does not check the rate it reaches | Burst starts come from a Poisson process over 20,000 crossings, and the test checks that busy never rises and nothing is lost. With seed 1 it places 320 accepts (one per 62 crossings, below one per 40), while seeds 2, 3 and 4 place 480, 432 and 512 (the unit binary that `make unit` builds, run by hand with `+seed=<n>`). The rate of one accept per 40 crossings is measured at the top level by `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50`. |
