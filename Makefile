@@ -118,7 +118,7 @@ RUN_ARGS := +SCENE=$(SCENE) +SEED=$(SEED) \
 .PHONY: help run sim model lint elab unit test test-model test-unit test-top coverage mutants clean FORCE
 
 help:
-	@echo "make run SCENE=<pileup|jet|egamma|tau|plateau|ties|saturated|links|readout|reconfig|reset|resync|orbit|counters|commands|sums|spy|rates> [N= SEED= ...]"
+	@echo "make run SCENE=<pileup|jet|egamma|tau|plateau|ties|saturated|links|readout|reconfig|reset|resync|orbit|counters|commands|sums|spy|rates|oot> [N= SEED= OOT_MEAN= REJECT= ...]"
 	@echo "make model | lint | elab | unit | test | coverage | formal | mutants | synth | pnr | clean"
 	@echo "make lint | elab | unit | synth | pnr GEOMETRY=reduced  (unit layout geometry, results in build/reduced and build/syn/reduced)"
 
