@@ -109,7 +109,7 @@ CI runs `.ci/run`, which calls `make formal`, `make lint`, `make elab`, `make te
 Every figure below was measured on this repository with the command in its row. The `make test`,
 `make mutants`, `make formal` and `make coverage` figures come from one `.ci/run` of commit
 2922190 on a clean clone with an empty HOME, and the `make run` figures from that clone after
-the run. Later commits change the README and a comment in a test case file only. The unit tests of the readout, the framer, the
+the run. Later commits change the documents, `syn/pnr_units.txt`, the help text of the Makefile and a comment in a test case file only. The unit tests of the readout, the framer, the
 control unit and the RAM wrapper draw every random number from streams of their own, seeded from
 the `seed` plusarg, so their stimulus depends on that seed alone, and not on `+verilator+seed` or
 on the order in which the simulator runs the processes of an edge.
@@ -118,7 +118,7 @@ The `make run` figures of the pileup, readout and links scenes differ a little f
 release 1.0 (20,313 crossings and 400 readout events then). The testbench now writes the
 rejection registers of both banks before traffic starts, 23 more register transfers, which moves
 the first aligned frame 10 cycles later (edge 1744 against 1734 in the pileup scene), and the
-accepts that the testbench draws differ with it. The design's results for the same crossings are unchanged, as every release test shows.
+accepts that the testbench draws differ with it. Every release test still passes against the C model.
 
 | Target | Requirement | Result | Measured by |
 |---|---|---|---|
