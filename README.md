@@ -261,11 +261,13 @@ l1c_window is laid out in parts: l1c_window_row, l1c_window_sum9, l1c_window_max
 Each row names the commit whose checkout was laid out. The layouts are kept in the build folder
 of the machine that made them, so `make pnr-table` reads only those made on the machine it runs
 on, and a row of another machine is copied here from its table. The rows of commit 3b52473 (the
-control unit, the spy and the calibration's column groups laid out so far) have the RTL, the SDC
-and the floorplan settings of this README's commit. The other rows are of release 1.0, whose RTL
-of those units this release leaves unchanged, except the framer: its row is of its release 1.0
-RTL, before it placed the timing lanes in the link quality word and stored the out-of-time
-counts, and its layout of the current RTL has not been made (see Known issues). Later commits of
+control unit, the spy and the calibration's first two column groups) have the RTL, the SDC
+and the floorplan settings of this README's commit. The other rows are of release 1.0. Its RTL
+of those units is unchanged by this release, except for the framer and the calibration's last
+two column groups (FirstColumn 4 and 6). The framer's row is of its release 1.0 RTL, before it
+placed the timing lanes in the link quality word and stored the out-of-time counts. The rows of
+the last two column groups are of the release 1.0 calibration, before the rejection gate and the
+out-of-time counts. The layouts of the current RTL of these parts are listed in Known issues. Later commits of
 release 1.0 moved shared constants into `rtl/l1c_pkg.sv`, which leaves every netlist's logic as
 it was. The jet sorter and the energy sums were resumed from global routing of the same netlists
 and constraints at commit 5596a91.
@@ -477,7 +479,9 @@ left, linked by its glue, and starts the netlist from X in Icarus through reset,
 control output to be known in reset and for 200 cycles after it. The linked top has 1,428,436
 cells, more than one Verilator build takes on this 24 GB machine, so each run takes a group of
 units from their netlists and the others, named in `GLS_RTL_UNITS`, from the elaborated RTL.
-Every unit's netlist has passed `jet_single` in one of the groups below.
+Every unit's release 1.0 netlist has passed `jet_single` in one of the groups below. This release
+changed the link receiver, the calibration, the framer, the readout, the spy and the control
+unit, and their netlists of this release have not been run at gate level (see Known issues).
 
 | Units at gate level | Netlists from | Verilator build | `jet_single` | Icarus reset from X |
 |---|---|---|---|---|
@@ -491,8 +495,8 @@ Every unit's netlist has passed `jet_single` in one of the groups below.
 The runs from commit 7fe241b are of the release RTL, built with
 `make gls GLS_MODE=verilator COVERAGE= GLS_RTL_UNITS="<the other units>"` (the Icarus run with
 `GLS_MODE=icarus`), beside each other, a CI run and test builds. The logic of the pileup unit,
-the jet finder, the cluster finder, the merge sorter, the spy, the link receiver, the jet sorter
-and the energy sums has not changed since their netlists' commits (shared constants moved into
+the jet finder, the cluster finder, the merge sorter, the jet sorter and the energy sums has not
+changed since their netlists' commits (shared constants moved into
 `rtl/l1c_pkg.sv`, and the jet finder's result store lost a parameter that only its checker read).
 The oldest group's build ran with line counters, as `make gls` then did, and its compile was
 finished by hand with more jobs. The cluster group's test was run by hand on the binary its
@@ -515,6 +519,9 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | The lane alignment proof's skew properties have no simulation form | They rest on the proof's lane model (offsets, lock and mask held, orbits at least 160 cycles apart). In simulation the checker tests the window membership, the 16 quiet cycles before the window and the start of the first aligned crossing instead. |
 | Some cover points are weak | The two plateau-edge cover points of the calibration checker count equal towers of at least 5 GeV across the core and halo boundary, which pileup scenes also hit. The testbench's cover points `jet_tie_won_across_phi_edge` to `jet_tie_inside_core` confirm plateaus with equal 9 × 9 sums at the ports in the `ties` tests. |
 | CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. A `.ci/run` of commit e4ad6d3 held to two cores (`taskset -c 6,7`, so that `nproc` gave 2), beside a layout and three gate-level builds, passed in 55 minutes and 76 CPU-minutes. |
+| The units that this release changed have no gate-level run | The gate-level runs in Gate-level runs are of release 1.0 netlists. The link receiver, the calibration, the framer, the readout, the spy and the control unit changed for the timing lanes, and their new netlists have not run `jet_single` or the Icarus reset from X. A run of the control unit, readout, framer, spy and link receiver netlists was started and was stopped with its machine before it finished, so it is no attempt. |
+| Two column groups of the calibration have no layout of this release | The calibration is laid out by column groups at the reduced geometry. The first two groups (FirstColumn 0 and 2) have clean layouts of this release's RTL. The last two (FirstColumn 4 and 6) have clean layouts only of release 1.0, before the rejection gate and the out-of-time counts. Their layouts of this release were stopped with their machine, in detailed routing, so they are no attempt. The four groups are the same RTL with another column range, and the first two closed with +705 and +824 ps of setup slack. |
+| `make formal` has one set of proof sizes | The proofs run at the reduced sizes that each `dv/formal/*.sby` file states (and `bank_switch` at full size) whatever the geometry, so there is no separate run of them at the reduced geometry. The lane alignment proof has one tower lane beside the three timing lanes. |
 | Weak points of the timing lane tests | The calibration's unit testbench accepts the out-of-time counts anywhere from 4 to 16 cycles after a crossing's last beat, so their exact edge is held only by the calibration checker's assertions `count_once_per_crossing` and `count_serial` and, at the top, by the framer's four-entry counts store. The count tree of the calibration needs a power-of-two number of column groups, which both geometries have and nothing checks. In the link receiver's unit testbench the late and not-aligned cases reach a timing lane only through randomly chosen lanes, while masking, loss and CRC errors have cases aimed at a timing lane. The top-level test `oot_rho` decides that rejection moved a tower across the pileup threshold from the lane words, assuming the identity calibration, and ρ itself is compared with the C model on every frame. The rejected deposit rate results are compared with the C model only, not with the testbench's own interval counts. |
 | Rate results never saturate in a test | A 32-bit result cannot fill within one interval of at most 65,535 orbits (the rejected deposit results would need about 8.4 million crossings of 511 rejections), so only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
 | The testbench's own HT evaluation uses the frame's twelve jets | The C model computes HT over all 24 candidates and every sums word is compared with it. The testbench's cross-check of the model is exact only when a crossing has fewer than twelve jets, so it is skipped on the others. |
