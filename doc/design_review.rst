@@ -1,14 +1,14 @@
 Design review
 =============
 
-The plan of the block was reviewed before design work by reviewers who had no part in it. They
-worked concrete cases through it and reported only faults they could show. A second reading of
+The plan of the block was reviewed before design work by working concrete cases through it, and
+only faults that could be shown were kept. A second reading of
 the plan against the requirements added cases 11 to 14. Case 15 records edges of the
 specification that were moved after the design was built, cases 16 to 21 and 23 readout faults
 found after it was built, and case 22 a rule of the specification that the block never
 followed. The tower timing change (timing lanes and out-of-time rejection) was reviewed in the
-same way before its design work, by a reviewer who had no part in it and was given the
-requirements, the plan and the specification. Its findings are cases T1 to T3. The table keeps
+same way before its design work, against the requirements, the plan and the specification. Its
+findings are cases T1 to T3. The table keeps
 each failing case, its
 severity, the fix, and the test or run that covers it. Test names are ``make`` targets or test
 names in ``make test``.
@@ -312,8 +312,8 @@ names in ``make test``.
        the timing words, because they share a write cycle with the bottom macro row.
      - minor
      - The buffer is 640 × 1728 bits in 21 macros, and ``SPY_ADDR`` takes lanes 0 to 26.
-     - ``spy_timing``, which captures timing lane words and reads them back up to lane 26, the
-       last lane address.
+     - ``l1c_spy`` and ``spy_timing``, which captures timing lane words and reads them back up to
+       lane 26, the last lane address.
    * - T3
      - An ECAL deposit of raw 20 is rejected and the HCAL deposit of raw 40 kept, so ``T`` is
        5,120, above the default pileup threshold of 768. The plan counted the tower in ``n``,

@@ -570,7 +570,7 @@ A rejected deposit has a calibrated value of 0 and keeps its saturation flag, wh
 saturated deposit is never rejected, because its pulse timing is not reliable and a saturated
 tower must always reach the objects and sums. Rejection applies to every tower of the grid, halo
 included. Every later stage, from the pileup density to the energy sums, takes ``E``, ``H`` and
-``T`` after rejection. The spy buffer stores the lane words as they arrived. With the reset
+``T`` after rejection. The spy buffer stores the lane words as the receiver reads them. With the reset
 values of the registers, which enable no column, nothing is rejected.
 
 The calibration counts four numbers for each crossing, over the core deposits only (rows 4 to
@@ -1529,8 +1529,8 @@ stored as ten zero words, so every crossing read with ``aligned`` clear is store
 lanes. After a resync that starts at ``A`` the last crossing stored as read before it is the one
 whose header beat leaves the receiver at ``A + 3`` or earlier. A lane with a CRC error is stored
 as read, with payload words that were not received as zero. Word 9 of lanes 16 to 23 and 26,
-which would carry row 26, is stored as zero. Timing lane words are stored as they arrived,
-before any rejection.
+which would carry row 26, is stored as zero. Timing lane words are stored as the receiver
+reads them, before any rejection.
 
 A write of 1 to ``SPY_CONTROL.arm`` arms the buffer. With ``SPY_CONTROL.at_crossing`` clear the
 capture starts at the next crossing whose header beat the receiver reads. With it set the capture

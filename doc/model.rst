@@ -318,7 +318,8 @@ the matched object minus the truth ET.
      - Largest of these residuals, in LSB
 
 The run below, 20,000 crossings of seed 11 with ``cfg/oot.cfg`` on quadrant 0, side 0, took
-4.6 s on one core.
+4.6 s on one core. ``make run SCENE=oot N=20000 SEED=11`` prints the same study over the 20,321
+crossings that the testbench sends, so its figures differ a little from these.
 
 .. code-block:: text
 
@@ -361,7 +362,8 @@ level above 32 or a low level not below it, and a value that does not fit its fi
      - Content
    * - ``default.cfg``
      - Every register at its reset value, readout enabled. The timing lanes stay masked
-       (``LANE_MASK`` 0x07000000) and rejection is off, so the block behaves as release 1.0
+       (``LANE_MASK`` 0x07000000) and rejection is off, so the towers, objects and sums are those
+       of a block without timing lanes
    * - ``reconfig_b.cfg``
      - Second set for bank switches: higher thresholds, ECAL gain 1.25, a forward jet scale
        up to 1.5 and narrower masks

@@ -1488,7 +1488,9 @@ harness in ``dv/formal`` that constrains the inputs as the specification allows.
      - ``l1c_deskew_align_checker``
      - a window opens only after 16 quiet cycles, lanes within 16 cycles of each other are all
        aligned, a larger skew leaves a lane out of alignment, and aligned crossing k is read
-       2 + 10k edges after the latest arrival of the window (4 lanes, k-induction at depth 40)
+       2 + 10k edges after the latest arrival of the window, and timing lanes masked as at reset are
+       neither aligned nor out of alignment (one tower lane and the three timing lanes,
+       k-induction at depth 40)
    * - ``merge_rank``
      - ``l1c_merge_rank_checker``
      - after every merge the held list is the top of the old list and the new beat, in order,

@@ -91,7 +91,7 @@ the ASAP7 platform and Icarus Verilog.
 | `make pnr DESIGN=<part> GEOMETRY=reduced PARAMS="<name> <value>"` | layout of one part with its top parameters |
 
 `COVERAGE=` gives a build without counters. `GEOMETRY=reduced` builds the reduced layout
-geometry of the package (`L1C_GEOMETRY_REDUCED`): 8 η columns (4 core columns), 6 input lanes,
+geometry of the package (`L1C_GEOMETRY_REDUCED`): 8 η columns (4 core columns), 6 tower lanes beside the 3 timing lanes,
 4 jet and 4 cluster slots, a 16-crossing spy buffer, an 8-entry descriptor queue and a 4-event
 derandomizer, with the rows, beats, pipelines and number formats unchanged. `make lint`,
 `make elab`, `make unit`, `make synth DESIGN=<unit>` and `make pnr` take it. `make unit
@@ -143,8 +143,9 @@ accepts that the testbench draws differ with it. Every release test still passes
 out-of-time bits set, to the in-time pileup of each crossing, and rejects them as `cfg/oot.cfg`
 sets (every column, both ceilings at raw 16). The C model prints the jets and e/γ candidates above
 20 GeV against the in-time truth, the same crossings without their out-of-time deposits, once
-with rejection off and once with it on. This is a measurement of the rejection, not a target, and
-the model guide in the doc folder defines its columns.
+with rejection off and once with it on, over the 20,321 crossings that the testbench sends. This
+is a measurement of the rejection, not a target, and the model guide in the doc folder defines
+its columns and gives the same study run by the model alone.
 
 | Class | Rejection | Truth | Matched | Extra | Mean excess |
 |---|---|---|---|---|---|
@@ -409,8 +410,8 @@ anything happens, at the readout's ports or between the parts:
 - The copy engine drives its ring read request from a flop of its own, set exactly while the
   engine is in its read state, instead of from a decode of that state. The readout checker
   asserts that the two agree.
-- The record words past the integrity word, which the ring does not store, end at
-  `l1c_readout`.
+- The record words past the integrity word, which the ring keeps as their 36 count bits, are
+  rebuilt in `l1c_readout`.
 
 `syn/readout_macros.tcl` places the macros of either part in six column stacks, one for each
 256-bit macro column, with a channel on the left of each stack, where the macro pins are. Rows
@@ -511,7 +512,7 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 
 | Issue | Reason |
 |---|---|
-| Units without a layout | `make pnr-table` fails, because it reads only the layouts made on the machine where it runs and no machine has held all of them, and because the link receiver and both parts of the readout have no layout. The framer's layout is of its release 1.0 RTL. Its layout of the current RTL was not started, because the release 1.0 layout needed 20 GB for 88 minutes, which cannot run beside the other work of a landing on this 24 GB machine. The link receiver, which now has 27 lanes, was not laid out for this release either. It changed after its clean layout, and its layout of the release 1.0 RTL was still in detailed routing, with 559 violations after its third iteration, when the machine that ran it was replaced. It needs about 9 GB for several hours, and the machine's memory went to the heavier layouts, syntheses and gate-level builds first. A layout of commit 72c7646 was started and was lost with its machine before it finished, so it is no attempt. The readout is laid out in two parts (see Readout in parts). The ring part has no layout after three attempts, made on its release 1.0 RTL (6,164 cells and 12 macros, a core of 375 by 206 µm). The first two failed in detailed placement on cells trapped between the macros. The third passed placement, clock tree synthesis and global routing with no overflow and +778 ps of setup slack, but its detailed router grew from 1.4 GB to 6.7 GB at 10% and 11.4 GB at 20% of its first iteration, and the kernel ended it at 12.1 GB. Resumed under memory limits of 9.5 GB with two threads and 7 GB with one, it grew the same way, so the growth does not depend on the thread count. At that rate the first iteration needs about 55 GB. The events part has no layout after one attempt, at commit f19dd0e of release 1.0 (29,054 cells and 6 macros, 30% utilization, an aspect ratio of 0.35). It passed placement, clock tree synthesis and global routing with no overflow, +726 ps of setup slack and no hold violation, but its detailed router grew from 3.9 GB at 10% to 9.4 GB at 20% of its first iteration, as the ring's did, and the kernel ended it at 10.1 GB, when a gate-level build of 9 GB and four compile jobs ran beside it. At that rate its first iteration needs about 50 GB. Layouts whose router needs 11 to 20 GB (the framer, the window's 3 × 3 parts) must run alone beside small jobs on a 24 GB machine. |
+| Units without a layout | `make pnr-table` fails, because it reads only the layouts made on the machine where it runs and no machine has held all of them, and because the link receiver and both parts of the readout have no layout. The framer's layout is of its release 1.0 RTL. Its layout of the current RTL was not started, because the release 1.0 layout needed 20 GB for 88 minutes, which cannot run beside the other syntheses, layouts and tests on this 24 GB machine. The link receiver, which now has 27 lanes, was not laid out for this release either. It changed after its clean layout, and its layout of the release 1.0 RTL was still in detailed routing, with 559 violations after its third iteration, when the run was stopped. It needs about 9 GB for several hours, and the machine's memory went to the heavier layouts, syntheses and gate-level builds first. A layout of commit 72c7646 was stopped before it finished. The readout is laid out in two parts (see Readout in parts). The ring part has no layout after three attempts, made on its release 1.0 RTL (6,164 cells and 12 macros, a core of 375 by 206 µm). The first two failed in detailed placement on cells trapped between the macros. The third passed placement, clock tree synthesis and global routing with no overflow and +778 ps of setup slack, but its detailed router grew from 1.4 GB to 6.7 GB at 10% and 11.4 GB at 20% of its first iteration, and the kernel ended it at 12.1 GB. Resumed under memory limits of 9.5 GB with two threads and 7 GB with one, it grew the same way, so the growth does not depend on the thread count. At that rate the first iteration needs about 55 GB. The events part has no layout after one attempt, at commit f19dd0e of release 1.0 (29,054 cells and 6 macros, 30% utilization, an aspect ratio of 0.35). It passed placement, clock tree synthesis and global routing with no overflow, +726 ps of setup slack and no hold violation, but its detailed router grew from 3.9 GB at 10% to 9.4 GB at 20% of its first iteration, as the ring's did, and the kernel ended it at 10.1 GB, when a gate-level build of 9 GB and four compile jobs ran beside it. At that rate its first iteration needs about 50 GB. Layouts whose router needs 11 to 20 GB (the framer, the window's 3 × 3 parts) must run alone beside small jobs on a 24 GB machine. |
 | No gate-level run has the whole top | The linked top (1,428,436 cells) does not fit one Verilator build on this 24 GB machine, so each gate-level run takes a group of units from their netlists and the rest from the elaborated RTL (see Gate-level runs). The Icarus reset from X has not been run with the calibration, the window, the pileup unit, the jet finder, the cluster finder or the merge sorters at gate level. |
 | The reduced build differs in its registers | The lane and crossing fields of `SPY_ADDR` take the widths of the reduced build (4 and 4 bits, for 9 lanes and 16 crossings), and the reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8), so that build does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
 | The readout unit test's accept model does not check the rate it reaches | Burst starts come from a Poisson process over 20,000 crossings, and the test checks that busy never rises and nothing is lost. With seed 1 it places 320 accepts (one per 62 crossings, below one per 40), while seeds 2, 3 and 4 place 480, 432 and 512 (the unit binary that `make unit` builds, run by hand with `+seed=<n>`). The rate of one accept per 40 crossings is measured at the top level by `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50`. |
@@ -519,8 +520,8 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | The lane alignment proof's skew properties have no simulation form | They rest on the proof's lane model (offsets, lock and mask held, orbits at least 160 cycles apart). In simulation the checker tests the window membership, the 16 quiet cycles before the window and the start of the first aligned crossing instead. |
 | Some cover points are weak | The two plateau-edge cover points of the calibration checker count equal towers of at least 5 GeV across the core and halo boundary, which pileup scenes also hit. The testbench's cover points `jet_tie_won_across_phi_edge` to `jet_tie_inside_core` confirm plateaus with equal 9 × 9 sums at the ports in the `ties` tests. |
 | CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. A `.ci/run` of commit e4ad6d3 held to two cores (`taskset -c 6,7`, so that `nproc` gave 2), beside a layout and three gate-level builds, passed in 55 minutes and 76 CPU-minutes. |
-| The units that this release changed have no gate-level run | The gate-level runs in Gate-level runs are of release 1.0 netlists. The link receiver, the calibration, the framer, the readout, the spy and the control unit changed for the timing lanes, and their new netlists have not run `jet_single` or the Icarus reset from X. A run of the control unit, readout, framer, spy and link receiver netlists was started and was stopped with its machine before it finished, so it is no attempt. |
-| Two column groups of the calibration have no layout of this release | The calibration is laid out by column groups at the reduced geometry. The first two groups (FirstColumn 0 and 2) have clean layouts of this release's RTL. The last two (FirstColumn 4 and 6) have clean layouts only of release 1.0, before the rejection gate and the out-of-time counts. Their layouts of this release were stopped with their machine, in detailed routing, so they are no attempt. The four groups are the same RTL with another column range, and the first two closed with +705 and +824 ps of setup slack. |
+| The units that this release changed have no gate-level run | The gate-level runs in Gate-level runs are of release 1.0 netlists. The link receiver, the calibration, the framer, the readout, the spy and the control unit changed for the timing lanes, and their new netlists have not run `jet_single` or the Icarus reset from X. A run of the control unit, readout, framer, spy and link receiver netlists was stopped before it finished. |
+| Two column groups of the calibration have no layout of this release | The calibration is laid out by column groups at the reduced geometry. The first two groups (FirstColumn 0 and 2) have clean layouts of this release's RTL. The last two (FirstColumn 4 and 6) have clean layouts only of release 1.0, before the rejection gate and the out-of-time counts. Their layouts of this release were stopped in detailed routing before they finished. The four groups are the same RTL with another column range, and the first two closed with +705 and +824 ps of setup slack. |
 | `make formal` has one set of proof sizes | The proofs run at the reduced sizes that each `dv/formal/*.sby` file states (and `bank_switch` at full size) whatever the geometry, so there is no separate run of them at the reduced geometry. The lane alignment proof has one tower lane beside the three timing lanes. |
 | Weak points of the timing lane tests | The calibration's unit testbench accepts the out-of-time counts anywhere from 4 to 16 cycles after a crossing's last beat, so their exact edge is held only by the calibration checker's assertions `count_once_per_crossing` and `count_serial` and, at the top, by the framer's four-entry counts store. The count tree of the calibration needs a power-of-two number of column groups, which both geometries have and nothing checks. In the link receiver's unit testbench the late and not-aligned cases reach a timing lane only through randomly chosen lanes, while masking, loss and CRC errors have cases aimed at a timing lane. The top-level test `oot_rho` decides that rejection moved a tower across the pileup threshold from the lane words, assuming the identity calibration, and ρ itself is compared with the C model on every frame. The rejected deposit rate results are compared with the C model only, not with the testbench's own interval counts. |
 | Rate results never saturate in a test | A 32-bit result cannot fill within one interval of at most 65,535 orbits (the rejected deposit results would need about 8.4 million crossings of 511 rejections), so only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
