@@ -901,6 +901,8 @@ counted from the last payload word of the latest aligned lane.
      - ``X_n − 5 + b``
    * - tower calibration and out-of-time rejection, beat ``b`` leaves
      - ``X_n − 2 + b``
+   * - out-of-time counts of the crossing leave the calibration
+     - ``X_n + 13`` (``X_n + 11`` at the reduced geometry)
    * - pileup ρ leaves
      - ``X_n + 8``
    * - window engine, sites of beat ``b`` leave

@@ -278,7 +278,8 @@ Features and targets
      - ``l1c_calo`` (every ρ compared with the testbench's own evaluation), ``oot_rho``
      - ``pileup_moved_by_rejection``
    * - Out-of-time counts in record words 22 and 23 and in stream beat 5
-     - ``l1c_calo`` (the four counts of every crossing), ``l1c_out_framer`` (the timing lane bits
+     - ``l1c_calo`` (the four counts of every crossing, on the edge of the fixed latency table,
+       at both geometries), ``l1c_out_framer`` (the timing lane bits
        51 to 56 of the link quality word, counts at the top of their range, and withheld counts
        and crossings read with aligned clear sent as zero words), ``l1c_readout`` (count words
        carried through the ring and the derandomizer, and an event CRC flag set by a timing

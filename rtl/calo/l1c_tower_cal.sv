@@ -97,6 +97,10 @@ module l1c_tower_cal
   // Sum the groups' counts in a register tree
   // The groups are the leaves of a binary heap. Their number must stay a power of two, so every
   // group is the same number of registers from the root.
+  if (Parts < 2 || Parts != (1 << TreeLevels)) begin : g_tree_check
+    $error("l1c_tower_cal: the count tree needs a power of two column groups, not %0d", Parts);
+  end
+
   beat_counts_t [2*Parts-1:1] node;
   beat_counts_t [  Parts-1:1] node_q;
 

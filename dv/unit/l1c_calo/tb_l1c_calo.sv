@@ -17,6 +17,15 @@ module tb_l1c_calo;
   localparam int TimingStyles = 4;
   localparam int CoreDeposits = CoreRows * CoreColumns;
 
+  // Edges after X_n of the receiver's last beat and of the out-of-time counts
+  localparam int LastBeatEdge = 4;
+`ifdef L1C_GEOMETRY_REDUCED
+  localparam int CountEdge = 11;
+`else
+  localparam int CountEdge = 13;
+`endif
+  localparam int CountDelay = CountEdge - LastBeatEdge;
+
   typedef struct packed {
     logic        write;
     logic [15:0] addr;
@@ -86,7 +95,6 @@ module tb_l1c_calo;
   int reads_checked = 0;
   int segment_seen[4];
   timing_counts_t expected_counts[int];
-  int last_beat_cycle[int];
   int counts_checked = 0;
   int rejected_seen = 0;
   int kept_by_mask = 0;
@@ -335,16 +343,38 @@ module tb_l1c_calo;
       end
     end
 
-    checks++;
-    if (count_bus.valid === 1'b1) begin
+    // Check the counts at their edge
+    if (cycle >= CountDelay) begin
+      bit due;
       int key;
-      key = int'(count_bus.serial);
-      if (!expected_counts.exists(key)) begin
-        fail($sformatf("timing counts for serial %0d, which has none due", key));
-      end else begin
+      past = history[(cycle-CountDelay)%HistoryDepth];
+      due = past.tag.valid && past.tag.beat == beat_t'(BeatsPerCrossing - 1);
+      key = int'(past.tag.serial);
+      checks++;
+      if (count_bus.valid !== due) begin
+        if (due) begin
+          fail($sformatf(
+               "timing count valid %b, expected serial %0d, %0d cycles after its last beat",
+               count_bus.valid,
+               key,
+               CountDelay
+               ));
+        end else begin
+          fail($sformatf(
+               "timing count valid %b, no crossing has its last beat %0d cycles back",
+               count_bus.valid,
+               CountDelay
+               ));
+        end
+      end else if (due) begin
         counts_checked++;
-        checks++;
-        if (count_bus.counts !== expected_counts[key]) begin
+        checks += 2;
+        if (count_bus.serial !== past.tag.serial) begin
+          fail($sformatf("timing count serial %0d, expected %0d", count_bus.serial, key));
+        end
+        if (!expected_counts.exists(key)) begin
+          fail($sformatf("timing counts for serial %0d, which has none due", key));
+        end else if (count_bus.counts !== expected_counts[key]) begin
           fail($sformatf(
                "serial %0d flagged %0d/%0d rejected %0d/%0d, expected %0d/%0d %0d/%0d",
                key,
@@ -358,30 +388,7 @@ module tb_l1c_calo;
                expected_counts[key].rejected_hcal
                ));
         end
-        if (cycle - last_beat_cycle[key] <= CalLatency ||
-            cycle - last_beat_cycle[key] > CountWindow) begin
-          fail($sformatf(
-               "serial %0d timing counts %0d cycles after the last beat",
-               key,
-               cycle - last_beat_cycle[key]
-               ));
-        end
         expected_counts.delete(key);
-      end
-    end else if (count_bus.valid !== 1'b0) begin
-      fail($sformatf("timing count valid is %b", count_bus.valid));
-    end
-    begin
-      int overdue[$];
-      foreach (last_beat_cycle[key]) begin
-        if (cycle - last_beat_cycle[key] > CountWindow) overdue.push_back(key);
-      end
-      foreach (overdue[index]) begin
-        if (expected_counts.exists(overdue[index])) begin
-          fail($sformatf("no timing counts for serial %0d", overdue[index]));
-          expected_counts.delete(overdue[index]);
-        end
-        last_beat_cycle.delete(overdue[index]);
       end
     end
 
@@ -489,9 +496,6 @@ module tb_l1c_calo;
       if (item.crossing != null && item.tag.beat == 0) begin
         expect_crossing(item.crossing);
         crossings_executed++;
-      end
-      if (item.crossing != null && item.tag.beat == BeatsPerCrossing - 1) begin
-        last_beat_cycle[item.crossing.serial] = cycle;
       end
       raw_bus.tag = item.tag;
       raw_bus.tower = item.towers;
