@@ -122,7 +122,7 @@ Features and targets
      - ``lane_crc_error_counted``, ``lane_counter_saturated``,
        ``lane_counter_cleared_at_saturation``
    * - ``CNT_ALIGNMENT`` cleared by a write and saturated at 0xFFFF
-     - ``l1c_link_rx``, whose last section realigns after every window while four groups of
+     - ``l1c_link_rx``, which in one section realigns after every window while four groups of
        lanes arrive 40 edges apart on a 16-crossing orbit, so that each window counts the lanes
        of the other three groups. The counter must read 0xFFFF after 3,644 windows (14,567 at the
        reduced geometry), hold it over one more window, and read 0 after a write
@@ -251,10 +251,16 @@ Features and targets
      - ``l1c_link_rx`` (tower lanes aligned with the timing links absent and masked from reset,
        then the timing lanes unmasked and realigned at the largest skew, their bits checked beside
        the towers, a nonzero word 9 on lane 26 dropped, the bits kept on a CRC error and zero on a
-       masked or lost timing lane). Every top-level test without timing links keeps the three
-       lanes silent and masked and compares the counters, ``STATUS`` and the link quality word
-       with the model. ``timing_join`` (tower lanes at up to 8 edges of skew and timing lanes at
-       16, unmasked and joined by ``CONTROL.resync`` 150 crossings after the accepts start),
+       masked or lost timing lane). For each timing lane in turn it also unmasks the lane one edge
+       after the latest tower lane, beside timing lanes at ``P`` and ``P − 27``, and then aligns
+       it one edge beyond the window. Either way the lane must read as missing with zero bits on
+       every crossing, count each crossing in ``LANE_LATE`` and set ``realign_needed`` in the
+       link status of the 16th, while ``LANE_ALIGNED``, ``LANE_LOCKED`` and ``CNT_ALIGNMENT`` follow the
+       Alignment section and the tower lanes stay read with their counters at zero. Every
+       top-level test without timing links keeps the three lanes silent and masked and compares
+       the counters, ``STATUS`` and the link quality word with the model. ``timing_join`` (tower
+       lanes at up to 8 edges of skew and timing lanes at 16, unmasked and joined by
+       ``CONTROL.resync`` 150 crossings after the accepts start),
        ``timing_join_late`` (the same with the tower lanes at no skew, the largest spread),
        ``timing_lane_lost``, ``timing_crc_readout``
      - ``timing_lanes_masked_at_reset``, ``timing_lanes_joined_on_resync``,

@@ -991,6 +991,177 @@ module tb_l1c_link_rx;
     end
   endtask
 
+  // Link status watch of the timing lane cases
+  bit                 watch_on = 0;
+  int                 watch_lane;
+  int                 watch_from;
+  int                 watch_unmask;
+  logic   [Lanes-1:0] watch_masked;
+  int                 watch_header;
+  int                 watch_late;
+  int                 watch_read;
+  longint             watch_bits   [Lanes];
+
+  function automatic void watch_start(int lane, logic [Lanes-1:0] masked);
+    watch_lane   = lane;
+    watch_from   = cur_r;
+    watch_header = cur_r;
+    watch_unmask = (masked != 0) ? 32'h7FFF_FFFF : NoEdge;
+    watch_masked = masked;
+    watch_late   = 0;
+    watch_read   = 0;
+    for (int index = 0; index < Lanes; index++) watch_bits[index] = 0;
+    watch_on = 1;
+  endfunction
+
+  function automatic bit watch_missing(int lane, int header);
+    return (header < watch_unmask && watch_masked[lane]) || lane == watch_lane;
+  endfunction
+
+  // Check the link status of the crossing read from edge watch_header
+  function automatic void watch_close();
+    bit late;
+    bit raised;
+    if (status.valid !== 1'b1 || status.aligned !== 1'b1) begin
+      fail($sformatf(
+           "watch: crossing from %0d has status valid %0b aligned %0b",
+           watch_header,
+           status.valid,
+           status.aligned
+           ));
+      return;
+    end
+    for (int lane = 0; lane < Lanes; lane++) begin
+      bit missing;
+      missing = watch_missing(lane, watch_header);
+      if (status.lane[lane].missing !== missing || status.lane[lane].crc_error !== 1'b0) begin
+        fail($sformatf(
+             "watch: crossing from %0d lane %0d missing %0b crc %0b, expected %0b 0",
+             watch_header,
+             lane,
+             status.lane[lane].missing,
+             status.lane[lane].crc_error,
+             missing
+             ));
+      end
+    end
+
+    // Every unmasked crossing of the late lane is missing, and the 16th raises realign_needed
+    late = watch_lane >= 0 && !(watch_header < watch_unmask && watch_masked[watch_lane]);
+    if (late) watch_late++;
+    raised = watch_late >= 16;
+    if (status.realign_needed !== raised) begin
+      fail($sformatf(
+           "watch: crossing from %0d, late crossing %0d, realign_needed %0b, expected %0b",
+           watch_header,
+           watch_late,
+           status.realign_needed,
+           raised
+           ));
+    end
+    watch_read++;
+  endfunction
+
+  // Count the out-of-time bits of each timing lane, which must be zero while it is missing
+  function automatic void watch_beat();
+    for (int lane = TowerLaneCount; lane < Lanes; lane++) begin
+      int ones;
+      ones = 0;
+      for (int column = 0; column < Columns; column++) begin
+        ones += int'(raw.out_of_time[group_row(lane)][column].ecal) +
+            int'(raw.out_of_time[group_row(lane)][column].hcal);
+      end
+      if (ones != 0 && watch_missing(lane, watch_header)) begin
+        fail($sformatf(
+             "watch: crossing from %0d beat %0d lane %0d has %0d bits while missing",
+             watch_header,
+             raw.tag.beat,
+             lane,
+             ones
+             ));
+      end
+      watch_bits[lane] += ones;
+    end
+  endfunction
+
+  // Follow every crossing read while the watch runs
+  always @(negedge clk) begin
+    if (watch_on && !drive_reset && raw.tag.valid === 1'b1) begin
+      if (raw.tag.beat == 0) begin
+        if (watch_header >= watch_from) watch_close();
+        watch_header = edge_count + 1;
+      end else if (watch_header >= watch_from) begin
+        watch_beat();
+      end
+    end
+  end
+
+  // Stop the watch, checking that every timing lane read has sent bits
+  task automatic watch_stop(string name);
+    watch_on = 0;
+    for (int lane = TowerLaneCount; lane < Lanes; lane++) begin
+      if (lane != watch_lane && watch_bits[lane] == 0)
+        fail($sformatf("%s: lane %0d sent no bit", name, lane));
+    end
+    $display("[%0d] %s: %0d crossings watched, %0d late", now_edge, name, watch_read, watch_late);
+  endtask
+
+  // Read every tower lane counter, which must stay at zero
+  task automatic expect_quiet_towers(string name);
+    for (int lane = 0; lane < TowerLaneCount; lane++) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        logic [31:0] data;
+        int at;
+        reg_read(RegLaneCounters + 16'(16 * lane + 4 * kind), data, at);
+        if (data !== 32'h0)
+          fail($sformatf("%s: lane %0d counter %0d read %0d", name, lane, kind, data));
+        if (counted(lane, kind, at) != 0)
+          fail($sformatf("model: %s: lane %0d counted", name, lane));
+      end
+    end
+    $display("[%0d] %s: tower lane counters at zero", now_edge, name);
+  endtask
+
+  // Clear the counters of the timing lanes, the late count of `first` before the others
+  task automatic clear_timing_counters(int first);
+    reg_write(RegLaneCounters + 16'(16 * first + 4 * KindLate), 32'h0);
+    for (int lane = TowerLaneCount; lane < Lanes; lane++) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        if (lane != first || kind != KindLate)
+          reg_write(RegLaneCounters + 16'(16 * lane + 4 * kind), 32'h0);
+      end
+    end
+  endtask
+
+  // Read the counters of every timing lane. The late lane's count is read at beat 5, where it
+  // holds exactly the late crossings closed so far, and every other count must be zero.
+  task automatic expect_timing_counters(int lane_x, string name);
+    logic [31:0] data;
+    int at;
+    int expected;
+    while ((now_edge - cur_r) != 4) step();
+    expected = watch_late;
+    reg_read(RegLaneCounters + 16'(16 * lane_x + 4 * KindLate), data, at);
+    if (data !== 32'(expected))
+      fail($sformatf("%s: LANE_LATE read %0d, expected %0d", name, data, expected));
+    else $display("[%0d] %s: LANE_LATE = %0d", now_edge, name, data);
+    if (counted(lane_x, KindLate, at) != expected) begin
+      fail($sformatf("model: %s: late crossings differ from the %0d watched", name, expected));
+    end
+    for (int lane = TowerLaneCount; lane < Lanes; lane++) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        if (lane != lane_x || kind != KindLate) begin
+          reg_read(RegLaneCounters + 16'(16 * lane + 4 * kind), data, at);
+          if (data !== 32'h0) begin
+            fail($sformatf("%s: lane %0d counter %0d read %0d", name, lane, kind, data));
+          end
+          if (counted(lane, kind, at) != 0)
+            fail($sformatf("model: %s: lane %0d counted", name, lane));
+        end
+      end
+    end
+  endtask
+
   // Scenario
   int skew[Lanes];
   int skew_max;
@@ -1019,6 +1190,9 @@ module tb_l1c_link_rx;
     int wait_end;
     int load_at;
     int windows;
+    int lane_peer;
+    int lane_limit;
+    int tower_base;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1603,6 +1777,90 @@ module tb_l1c_link_rx;
     run(16 * 10);
     expect_phase();
     expect_reg(RegLaneAligned, 32'(AllLanes), "LANE_ALIGNED at the end");
+
+    // Aim the late and out-of-window cases at each timing lane in turn, leaving the tower lanes
+    // running at skew 0 on the 16-crossing orbit
+    $display("== timing lane cases, counters cleared");
+    tower_base = src_base[0];
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        reg_write(RegLaneCounters + 16'(16 * lane + 4 * kind), 32'h0);
+      end
+    end
+    for (int timing = 0; timing < Lanes - TowerLaneCount; timing++) begin
+      lane_x = TowerLaneCount + timing;
+      lane_peer = TowerLaneCount + (timing + 1) % (Lanes - TowerLaneCount);
+      lane_limit = TowerLaneCount + (timing + 2) % (Lanes - TowerLaneCount);
+
+      // Align on the tower lanes alone, then unmask the timing lanes with lane x one edge after
+      // P, one lane at P and one at P - 27
+      $display("== timing lane %0d one edge behind the latest tower lane", lane_x);
+      reg_write(RegLaneMask, 32'(TimingLaneSet));
+      src_base[lane_x] = tower_base + 1;
+      src_base[lane_peer] = tower_base;
+      src_base[lane_limit] = tower_base - OnTimeSpan;
+      run(10 * 10);
+      reg_write(RegCntAlignment, 32'h0);
+      drive_realign = 1;
+      step();
+      wait_alignment(align_count + 1, 6 * 16 * 10);
+      watch_start(lane_x, TimingLaneSet);
+      if (last_p != last_w0 || (last_p - tower_base) % (16 * 10) != 0) begin
+        fail("model: P not at the crossing-zero header of the tower lanes");
+      end
+      clear_timing_counters(lane_x);
+      while ((now_edge - cur_r) != 2) step();
+      reg_write(RegLaneMask, 32'h0);
+      watch_unmask = now_edge + 3;
+      while (watch_late < 18) step();
+      expect_timing_counters(lane_x, "timing lane behind");
+      expect_reg(RegLaneLocked, 32'(AllLanes), "LANE_LOCKED");
+      expect_reg(RegLaneAligned, 32'(TowerLaneSet), "LANE_ALIGNED");
+      expect_reg(RegCntAlignment, 32'h0, "CNT_ALIGNMENT");
+      expect_quiet_towers("timing lane behind");
+      watch_stop("timing lane behind");
+      expect_phase();
+
+      // Open the window with the tower lanes and one timing lane, close it with another timing
+      // lane 16 edges later, and send lane x one edge after that
+      $display("== timing lane %0d one edge beyond the alignment window", lane_x);
+      src_base[lane_x] = tower_base + WindowEdges + 1;
+      src_base[lane_peer] = tower_base;
+      src_base[lane_limit] = tower_base + WindowEdges;
+      run(10 * 10);
+      reg_write(RegCntAlignment, 32'h0);
+      drive_realign = 1;
+      step();
+      wait_alignment(align_count + 1, 6 * 16 * 10);
+      watch_start(lane_x, '0);
+      if ((last_w0 - tower_base) % (16 * 10) != 0 || last_p != last_w0 + WindowEdges) begin
+        fail("model: window not from the tower lanes to the last timing lane");
+      end
+      if (ev_alignment.size() != 1) fail("model: CNT_ALIGNMENT should count lane x alone");
+      clear_timing_counters(lane_x);
+      while (watch_late < 18) step();
+      expect_timing_counters(lane_x, "timing lane beyond the window");
+      expect_reg(RegLaneLocked, 32'(AllLanes), "LANE_LOCKED");
+      expect_reg(RegLaneAligned, 32'(AllLanes & ~(1 << lane_x)), "LANE_ALIGNED");
+      expect_reg(RegCntAlignment, 32'h1, "CNT_ALIGNMENT");
+      expect_quiet_towers("timing lane beyond the window");
+      watch_stop("timing lane beyond the window");
+      expect_phase();
+    end
+
+    // Bring the timing lanes back beside the tower lanes, which clears realign_needed
+    $display("== timing lanes back at skew 0");
+    for (int lane = TowerLaneCount; lane < Lanes; lane++) src_base[lane] = tower_base;
+    run(10 * 10);
+    drive_realign = 1;
+    step();
+    wait_alignment(align_count + 1, 6 * 16 * 10);
+    watch_start(-1, '0);
+    while (watch_read < 4) step();
+    watch_stop("timing lanes back");
+    expect_phase();
+    expect_reg(RegLaneAligned, 32'(AllLanes), "LANE_ALIGNED with the timing lanes back");
+    check_lane_counters();
 
     $display("tb_l1c_link_rx: %0d edges, %0d crossings read, %0d alignments, %0d errors", now_edge,
              crossings_read, align_count, errors);
