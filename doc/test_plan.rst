@@ -566,9 +566,13 @@ Corner cases
      - ``rejection_enabled_by_switch``, ``bank_switch_with_accepts_in_flight``
    * - A timing lane lost and masked mid-orbit while the others sit at maximum skew. Lane 25 is
        cut inside crossing 100 of a 200-crossing orbit, which an accept reads, and masked 30
-       crossings later, with every lane at 16 edges of skew
-     - ``timing_lane_lost``
-     - ``timing_lane_lost_unmasked``, ``timing_lane_lost_masked``
+       crossings later. In ``timing_lane_lost`` every lane is at 16 edges of skew. In
+       ``timing_lane_lost_spread`` the tower lanes span 0 to 16 edges, lane 25 is at 16 and
+       lanes 24 and 26 are at 0 (``+TIMING_SKEWS=0,16,0``), and the test fails unless a frame
+       after the mask is reached with that spread
+     - ``timing_lane_lost``, ``timing_lane_lost_spread``
+     - ``timing_lane_lost_unmasked``, ``timing_lane_lost_masked``,
+       ``timing_lane_lost_masked_at_full_spread``
    * - A CRC error on a timing lane in a crossing that an L1 accept reads out (four payload bits
        of lane 24 flipped, each in a crossing that an accept reads)
      - ``timing_crc_readout``
@@ -596,7 +600,7 @@ Error cases
      - ``links``, ``l1c_link_rx``, ``spy_faults``
      - ``lane_crc_error_counted``, ``crc_error_in_event``
    * - Timing lane missing, late, masked or with a CRC error
-     - ``l1c_link_rx``, ``timing_lane_lost``, ``timing_crc_readout``
+     - ``l1c_link_rx``, ``timing_lane_lost``, ``timing_lane_lost_spread``, ``timing_crc_readout``
      - ``timing_lane_lost_unmasked``, ``timing_lane_lost_masked``, ``timing_crc_error_read_out``
    * - Fast-command single and double errors
      - ``commands``, ``l1c_ctrl``
@@ -1429,6 +1433,10 @@ then showed, so they confirm a case at the ports rather than a condition inside 
      - ``tb_l1c_top``
      - an aligned frame equal to the model's shows a cut timing lane missing, more than 60 edges
        after the cut, before the write that masks it or more than 60 edges after that write
+   * - ``timing_lane_lost_masked_at_full_spread``
+     - ``tb_l1c_top``
+     - the same after the write that masks it, with the tower lanes 16 edges of skew apart, the
+       timing lanes 16 edges apart and the cut lane at 0 or 16
    * - ``timing_crc_error_read_out``
      - ``tb_l1c_top``
      - an event equal to the model's carries a record with the CRC error bit of the corrupted

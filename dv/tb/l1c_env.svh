@@ -64,6 +64,8 @@ class l1c_env extends l1c_env_base;
       if (cfg.timing)
         lanes[l].skew = cfg.timing_skew >= 0 ? cfg.timing_skew :
             cfg.skew > 0 ? timing_rng.below(cfg.skew + 1) : 0;
+      if (cfg.timing && cfg.timing_skews[l-l1c_lanes::Towers] >= 0)
+        lanes[l].skew = cfg.timing_skews[l-l1c_lanes::Towers];
     end
 
     // Give the lock wait cases a lane on every phase of the crossing

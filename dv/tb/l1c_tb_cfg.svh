@@ -30,6 +30,7 @@ class l1c_tb_cfg;
   // Timing lanes and rejection
   bit timing = 0;
   int timing_skew = -1;
+  int timing_skews[3] = '{-1, -1, -1};
   int skew_all = -1;
   int crc_lane = -1;
   bit unmask_timing = 0;
@@ -67,6 +68,12 @@ class l1c_tb_cfg;
     timing = $test$plusargs("TIMING=1") || scene == "oot";
     void'($value$plusargs("TIMING_SKEW=%d", timing_skew));
     void'($value$plusargs("SKEW_ALL=%d", skew_all));
+    // Take the skews of lanes 24 to 26 one by one, over TIMING_SKEW
+    begin
+      string lane_skews;
+      if ($value$plusargs("TIMING_SKEWS=%s", lane_skews))
+        void'($sscanf(lane_skews, "%d,%d,%d", timing_skews[0], timing_skews[1], timing_skews[2]));
+    end
     void'($value$plusargs("CRC_LANE=%d", crc_lane));
     unmask_timing = $test$plusargs("UNMASK_TIMING=1");
     timing_fill   = $test$plusargs("TIMING_FILL=1");
@@ -75,6 +82,7 @@ class l1c_tb_cfg;
     void'($value$plusargs("REJECT=%d", reject));
     if (timing_skew > 16) timing_skew = 16;
     if (skew_all > 16) skew_all = 16;
+    foreach (timing_skews[t]) if (timing_skews[t] > 16) timing_skews[t] = 16;
     if (test_name == "") test_name = scene;
     if (skew < 0) skew = 0;
     if (skew > 16) skew = 16;
@@ -121,6 +129,9 @@ class l1c_tb_cfg;
           unmask_timing,
           timing_fill
       );
+    if (timing && timing_skews[0] >= 0)
+      $display("[tb] timing lane skews %0d, %0d and %0d", timing_skews[0], timing_skews[1],
+               timing_skews[2]);
     if (switch_file != "") $display("[tb] bank switch to %s at crossing zero", switch_file);
     if (oot_mean >= 0 || reject >= 0)
       $display("[tb] out-of-time mean %0d%%, rejection %0d", oot_mean, reject);

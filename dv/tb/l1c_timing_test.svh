@@ -19,6 +19,7 @@ class l1c_timing_test;
   int lost_lane = -1;
   int latest_tower_skew = 0;
   int latest_timing_skew = 0;
+  bit full_spread = 0;
 
   // Rejection settings and pileup threshold of the configuration file
   bit [31:0] reject_mask[2] = '{0, 0};
@@ -36,6 +37,7 @@ class l1c_timing_test;
   int frames_joined = 0;
   int frames_lost = 0;
   int frames_lost_masked = 0;
+  int frames_spread_masked = 0;
   int frames_counted = 0;
   int frames_rho_moved = 0;
   int records = 0;
@@ -83,6 +85,8 @@ class l1c_timing_test;
     if (lanes[l].skew > latest_tower_skew) latest_tower_skew = lanes[l].skew;
     for (int l = l1c_lanes::Towers; l < l1c_lanes::All; l++)
     if (!lanes[l].silent && lanes[l].skew > latest_timing_skew) latest_timing_skew = lanes[l].skew;
+    full_spread = spread_of(0, l1c_lanes::Towers) == 16 &&
+        spread_of(l1c_lanes::Towers, l1c_lanes::All) == 16;
 
     // Unmask and resync once the accepts have read the masked lanes for a while
     if (cfg.unmask_timing) begin
@@ -106,6 +110,11 @@ class l1c_timing_test;
       done_index = g_lost_mask + l1a_latency + 200;
       $display("[timing] lane %0d lost inside crossing index %0d (edge %0d), masked at index %0d",
                lost_lane, g_drop, lanes[lost_lane].loss_edge, g_lost_mask);
+      full_spread &= lanes[lost_lane].skew == 0 || lanes[lost_lane].skew == 16;
+      $display(
+          "[timing] lost lane skew %0d, tower lanes %0d edges apart, timing lanes %0d edges apart",
+          lanes[lost_lane].skew, spread_of(0, l1c_lanes::Towers),
+          spread_of(l1c_lanes::Towers, l1c_lanes::All));
     end
 
     // CRC errors on one lane, each in a crossing that an accept reads out
@@ -132,6 +141,20 @@ class l1c_timing_test;
       $display("[timing] bank switch to %s requested at index %0d for crossing zero at %0d",
                cfg.switch_file, g_switch, g_flip);
     end
+  endfunction
+
+  // Measure the skew spread of the sending lanes from first up to last
+  function int spread_of(int first, int last);
+    int earliest;
+    int latest;
+    earliest = 16;
+    latest = 0;
+    for (int l = first; l < last; l++) begin
+      if (lanes[l].silent) continue;
+      if (lanes[l].skew < earliest) earliest = lanes[l].skew;
+      if (lanes[l].skew > latest) latest = lanes[l].skew;
+    end
+    return latest - earliest;
   endfunction
 
   // Scene actions at crossing index g
@@ -232,6 +255,10 @@ class l1c_timing_test;
       end else begin
         frames_lost_masked++;
         cover_bits[4] = 1;
+        if (full_spread) begin
+          frames_spread_masked++;
+          cover_bits[15] = 1;
+        end
       end
     end
     if (sb.counts_known) frames_counted++;
@@ -408,12 +435,19 @@ class l1c_timing_test;
                    latest_timing_skew, latest_tower_skew);
         end
       end
-      "lane_lost":
-      if (frames_lost == 0 || frames_lost_masked == 0) begin
-        total++;
-        $display(
-            "[timing] ERROR: %0d frames with lane %0d lost and %0d after its mask, both must occur",
-            frames_lost, lost_lane, frames_lost_masked);
+      "lane_lost", "lane_lost_spread": begin
+        if (frames_lost == 0 || frames_lost_masked == 0) begin
+          total++;
+          $display(
+              "[timing] ERROR: %0d frames with lane %0d lost and %0d after its mask, both must occur",
+              frames_lost, lost_lane, frames_lost_masked);
+        end
+        if (case_name == "lane_lost_spread" && frames_spread_masked == 0) begin
+          total++;
+          $display(
+              "[timing] ERROR: no frame after the mask of lane %0d with the tower and timing lanes each 16 edges apart and the lost lane at one end",
+              lost_lane);
+        end
       end
       "crc_readout":
       if (crc_records == 0) begin
@@ -482,9 +516,9 @@ class l1c_timing_test;
   function void summary();
     if (!cfg.timing && case_name == "" && records_flagged == 0 && errors == 0) return;
     $display(
-        "[timing] frames: %0d with the timing lanes masked, %0d after the join, %0d with lane %0d lost, %0d after its mask, %0d with model counts (%0d against the lane words), %0d with pileup moved",
-        frames_masked, frames_joined, frames_lost, lost_lane, frames_lost_masked, frames_counted,
-        counts_compared, frames_rho_moved);
+        "[timing] frames: %0d with the timing lanes masked, %0d after the join, %0d with lane %0d lost, %0d after its mask (%0d at full spread), %0d with model counts (%0d against the lane words), %0d with pileup moved",
+        frames_masked, frames_joined, frames_lost, lost_lane, frames_lost_masked,
+        frames_spread_masked, frames_counted, counts_compared, frames_rho_moved);
     $display(
         "[timing] records: %0d, flagged %0d, rejected %0d (both kinds %0d), all rejected %0d, part %0d, kept %0d, saturated %0d, CRC %0d, switch events %0d, errors %0d",
         records, records_flagged, records_rejected, records_both_rejected, records_all_rejected,

@@ -236,6 +236,8 @@ module tb_l1c_top;
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_timing[13]);
   ecal_and_hcal_rejected :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_timing[14]);
+  timing_lane_lost_masked_at_full_spread :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_timing[15]);
 
   initial begin
     l1c_tb_cfg cfg;
