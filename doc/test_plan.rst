@@ -291,7 +291,15 @@ Features and targets
      - ``ecal_and_hcal_rejected``
    * - ``RATE_REJECT_ECAL`` and ``RATE_REJECT_HCAL``
      - ``l1c_ctrl`` (sums of record word 23 over each interval, saturating), ``rates_reject``
-       (results read after every interval, compared with the model)
+       (results read after every interval, compared with the model). The testbench also counts
+       the rejected core deposits of every frame from the lane words it sent, with the rejection
+       settings and calibration of the bank that its own writes and switch requests make active
+       at crossing zero, and compares the count of each interval with the result read and with
+       the model's value. A frame whose bank in the model differs from the testbench's fails the
+       test. An interval that holds a frame with a CRC error beside a timing lane that was read,
+       or a frame the model did not predict, is not compared. Every top-level test compares its
+       final reads in this way. ``rates_reject`` and ``rates_reject_corners`` fail unless a
+       result above zero matched the testbench's count
      - ``rate_reject_result_read``, ``rate_rejected_ecal_counted``, ``rate_rejected_hcal_counted``
    * - Spy buffer of 27 lanes
      - ``l1c_spy`` (both halves of every timing lane word of the first and last crossing, and the
@@ -564,6 +572,15 @@ Corner cases
        crossings apart arrive up to the flip, and eight more read windows across it
      - ``reject_switch``
      - ``rejection_enabled_by_switch``, ``bank_switch_with_accepts_in_flight``
+   * - Rejected deposit rates with ceilings among the pileup deposits (ECAL 3, HCAL 2), ECAL
+       rejection off in chip columns 16 to 19 and HCAL rejection off in 4 to 7 and 28 to 31. The
+       ECAL calibration of chip column 8 reaches exactly 0xFFFF at raw 2 and clamps from raw 3,
+       and the HCAL calibration of column 12 does the same at raw 1 and 2, so a deposit at the
+       ceiling can be saturated. Every interval's result must equal the testbench's count from
+       the lane words and the model, and the test fails unless flagged core deposits lay at a
+       ceiling, one above it, saturated at or below it and in a disabled column
+     - ``rates_reject_corners``
+     - ``rate_reject_result_read``, ``rate_rejected_ecal_counted``, ``rate_rejected_hcal_counted``
    * - A timing lane lost and masked mid-orbit while the others sit at maximum skew. Lane 25 is
        cut inside crossing 100 of a 200-crossing orbit, which an accept reads, and masked 30
        crossings later, with every lane at 16 edges of skew

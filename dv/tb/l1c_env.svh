@@ -996,7 +996,10 @@ class l1c_env extends l1c_env_base;
     longint g;
     if (had_expected) rates.frame(e, sb.expected_words);
     else rates.frame(e, sb.actual_words);
-    if (!had_expected) return;
+    if (!had_expected) begin
+      rates.reject_frame(sb.capture_edge, -1, -1, '0, 0);
+      return;
+    end
     last_frame_header = sb.capture_edge;
     if (mask_edges) mask_edge_frame();
     link = sb.expected_words[0][9];
@@ -1004,6 +1007,7 @@ class l1c_env extends l1c_env_base;
     if (link[48] && sb.actual_words[0][0][27:16] >= 12'(cfg.orbit)) long_orbit_frames++;
     g = -1;
     if (link[48]) void'(sb.latency_of(sb.capture_edge, sb.expected_crossing, g));
+    rates.reject_frame(sb.expected_edge, sb.expected_crossing, g, link, 1);
     spy.frame(sb.capture_edge, sb.expected_crossing, sb.expected_serial, g, link);
     if (link[48] && link[47:0] == 0)
       sums_ref.check(sb.expected_serial, region_quadrant, g, sb.expected_words);
@@ -1431,7 +1435,8 @@ class l1c_env extends l1c_env_base;
     total += counter_scene_errors();
     total += busy_level_errors_at_end();
     total += readout.require_errors();
-    total += timing.require_errors(spy.last_lane_words, rates.reject_nonzero);
+    total += timing.require_errors(spy.last_lane_words, rates.reject_nonzero,
+                                   rates.reject_own_nonzero, rates.corners_reached());
     total += pending.require_errors();
     if (cfg.scene == "restart") begin
       $display("[tb] restart scene: first aligned frame at edge %0d, resyncs at %0d and %0d",

@@ -386,6 +386,7 @@ class l1c_env_base;
           $display("[apb] ERROR edge %0d: write 0x%04x = 0x%08x (%s) pslverr %0d, expected %0d",
                    txn.done_edge, txn.addr, txn.data, txn.origin, txn.slverr, pslverr);
         end
+        if (pslverr == 0) rates.register_written(txn);
         if (!txn.slverr) begin
           if (txn.addr == 'h0008 && txn.strb[0]) fc_ref.readout_enable = txn.data[0];
           if (txn.addr == 'h0024 && txn.strb[0]) fc_ref.relearn = txn.data & 'hF;

@@ -8,6 +8,8 @@ typedef enum int {
   RateEvents,
   RateDropped,
   RateBusy,
+  RateRejectEcal,
+  RateRejectHcal,
   RateCount
 } l1c_rate_e;
 
@@ -18,6 +20,9 @@ class l1c_rate_interval;
   int threshold[3];
   longint count[RateCount];
   int unresolved = 0;
+
+  // Frames whose rejected deposits the testbench cannot count from the lane words
+  int reject_unknown = 0;
 
   function new(longint start_edge, int length, int threshold[3]);
     this.start_edge = start_edge;
@@ -33,6 +38,8 @@ class l1c_rate_read;
   int rdata;
   longint done_edge;
   string origin;
+  bit model_known = 0;
+  int model_data = 0;
 
   function new(int addr, int rdata, longint done_edge, string origin);
     this.addr = addr;
@@ -203,6 +210,27 @@ class l1c_rate_test;
   int reject_nonzero = 0;
   bit cover_reject = 0;
 
+  // Rejection settings and calibration of both banks as written, 0x1000 to 0x15FF by word
+  localparam int BankWords = 'h180;
+  bit [31:0] bank_words[2][BankWords];
+  int active_bank = 0;
+  bit switch_pending = 0;
+  longint switch_request = -1;
+  longint pending_clear = -1;
+
+  // Rejected deposit counts made from the lane words
+  int reject_frames = 0;
+  int reject_frames_unknown = 0;
+  int bank_flips = 0;
+  int bank_errors = 0;
+  int reject_own_reads = 0;
+  int reject_own_nonzero = 0;
+  int reject_own_skipped = 0;
+  int at_ceiling = 0;
+  int above_ceiling = 0;
+  int saturated_kept = 0;
+  int column_kept = 0;
+
   function new(l1c_tb_cfg cfg, l1c_apb_driver apb, l1c_frame_checker sb);
     this.cfg = cfg;
     this.apb = apb;
@@ -214,10 +242,13 @@ class l1c_rate_test;
         "RATE_L1A",
         "RATE_EVENTS",
         "RATE_DROPPED",
-        "RATE_BUSY"
+        "RATE_BUSY",
+        "RATE_REJECT_ECAL",
+        "RATE_REJECT_HCAL"
     };
     threshold_register = '{0, 0, 0};
     planned_threshold = '{0, 0, 0};
+    reset_banks();
   endfunction
 
   function void fail(longint e, string text);
@@ -250,6 +281,7 @@ class l1c_rate_test;
     event_seen.delete();
     last_close = -1;
     frame_edge = -1;
+    reset_banks();
     if (reset_requested) begin
       after_reset = 1;
       reset_requested = 0;
@@ -425,7 +457,8 @@ class l1c_rate_test;
                                       txn.rdata, txn.model_data));
     end
 
-    // Rejected deposits come from the record words, which only the model follows
+    // Rejected deposits against the model here, and against the testbench's own counts with
+    // the other results
     if (a == 'h093C || a == 'h0940) begin
       if (!txn.data_known) fail(txn.done_edge, $sformatf("read 0x%04x (%s) not predicted", a, txn.origin));
       else begin
@@ -435,7 +468,6 @@ class l1c_rate_test;
           cover_reject = 1;
         end
       end
-      return;
     end
     case (a)
       'h0900: expect_read(txn, interval_register);
@@ -443,6 +475,8 @@ class l1c_rate_test;
       default: begin
         l1c_rate_read read;
         read = new(a, txn.rdata, txn.done_edge, txn.origin);
+        read.model_known = txn.data_known;
+        read.model_data = txn.model_data;
         reads.push_back(read);
       end
     endcase
@@ -465,6 +499,7 @@ class l1c_rate_test;
     if (closed > 0) begin
       want = intervals[closed-1].count[kind];
       if (kind == RateDropped) slack = intervals[closed-1].unresolved;
+      if (kind >= RateRejectEcal && intervals[closed-1].reject_unknown > 0) return 1;
     end
     if (want > 'hFFFF_FFFF) want = 'hFFFF_FFFF;
     return longint'(unsigned'(rdata)) <= want + slack && longint'(unsigned'(rdata)) >= want - slack;
@@ -489,6 +524,21 @@ class l1c_rate_test;
       name = kind < 0 ? "RATE_STATUS" : names[kind];
       ok = result_matches(kind, closed, read.rdata);
       checked++;
+      if (kind >= RateRejectEcal) begin
+        if (closed > 0 && intervals[closed-1].reject_unknown > 0) reject_own_skipped++;
+        else begin
+          reject_own_reads++;
+          if (ok && read.rdata != 0) reject_own_nonzero++;
+          if (read.model_known && !result_matches(kind, closed, read.model_data))
+            fail(read.done_edge, $sformatf(
+                 "%s of interval %0d: model %0d, lane words give %0d",
+                 name,
+                 closed - 1,
+                 unsigned'(read.model_data),
+                 closed > 0 ? intervals[closed-1].count[kind] : 0
+                 ));
+        end
+      end
       if (read.origin == "close edge") close_read(read, kind, closed_by_read);
       if (read.origin == "after close" && last_close >= 0) begin
         $display("[rate] %s read %0d edges after the close at %0d returns %0d, %0d closed before",
@@ -619,6 +669,135 @@ class l1c_rate_test;
     endcase
   endfunction
 
+  // Fewest flagged deposits found next to one condition of the rejection rule
+  function int corners_reached();
+    int fewest;
+    fewest = at_ceiling;
+    if (above_ceiling < fewest) fewest = above_ceiling;
+    if (saturated_kept < fewest) fewest = saturated_kept;
+    if (column_kept < fewest) fewest = column_kept;
+    return fewest;
+  endfunction
+
+  // Both banks at their reset values, bank 0 active
+  function void reset_banks();
+    bit [31:0] identity[4] = '{32'h8080_8080, 32'h2000_0000, 32'h6000_4000, 32'h00C0_8040};
+    for (int b = 0; b < 2; b++)
+    for (int w = 0; w < BankWords; w++) bank_words[b][w] = w >= 'h80 ? identity[w%4] : 32'h0;
+    bank_words[0]['h0E] = 'hFFFF;
+    bank_words[1]['h0E] = 'hFFFF;
+    active_bank = 0;
+    switch_pending = 0;
+    switch_request = -1;
+    pending_clear = -1;
+  endfunction
+
+  // Follow a write that the model accepted into the shadow bank, or a switch request
+  function void register_written(l1c_apb_txn txn);
+    int a;
+    a = txn.addr & 'hFFFC;
+    if (a == 'h0018) begin
+      if (!txn.strb[0] || !txn.data[0]) return;
+      if (switch_pending && (pending_clear < 0 || txn.done_edge < pending_clear)) return;
+      switch_pending = 1;
+      switch_request = txn.done_edge;
+      pending_clear = -1;
+      return;
+    end
+    if (a < 'h1000 || a >= 'h1600) return;
+    for (int i = 0; i < 4; i++)
+    if (txn.strb[i]) bank_words[1-active_bank][(a-'h1000)/4][8*i+:8] = txn.data[8*i+:8];
+  endfunction
+
+  // Rejected core deposits of input crossing g, ECAL and HCAL, with the settings of the bank.
+  // A missing lane reads as zero raw towers or zero bits.
+  function void rejected_deposits(longint g, int bank, bit [63:0] link, output int counts[2]);
+    bit [31:0] enable[2];
+    int ceiling[2];
+    bit corners;
+    enable  = '{bank_words[bank]['h0C], bank_words[bank]['h0D]};
+    corners = (enable[0] | enable[1]) != 0;
+    ceiling = '{int'(bank_words[bank]['h0E][7:0]), int'(bank_words[bank]['h0E][15:8])};
+    counts  = '{0, 0};
+    for (int r = 4; r <= 21; r++) begin
+      bit [63:0] bits;
+      if (link[l1c_lanes::missing_bit(l1c_lanes::Towers+r%3)]) continue;
+      bits = store.lane_word(g, l1c_lanes::Towers + r % 3, r / 3 + 1);
+      for (int c = 4; c < 32; c++) begin
+        bit [63:0] word;
+        int lane;
+        lane = (r % 3) * 8 + c / 4;
+        word = link[l1c_lanes::missing_bit(lane)] ? 64'h0 : store.lane_word(g, lane, r / 3 + 1);
+        for (int k = 0; k < 2; k++) begin
+          bit [31:0] table_q[4];
+          bit saturated;
+          int raw;
+          if (!bits[2*c+k]) continue;
+          if (!enable[k][c]) begin
+            if (corners) column_kept++;
+            continue;
+          end
+          raw = int'(word[16*(c%4)+8*k+:8]);
+          for (int w = 0; w < 4; w++) table_q[w] = bank_words[bank]['h80+'h80*k+4*c+w];
+          void'(l1c_sums_ref::calibrate(table_q, raw, saturated));
+          if (raw <= ceiling[k] && !saturated) counts[k]++;
+
+          // Follow the deposits next to each condition of the rule
+          if (saturated && raw <= ceiling[k]) saturated_kept++;
+          else if (raw == ceiling[k]) at_ceiling++;
+          else if (raw == ceiling[k] + 1) above_ceiling++;
+        end
+      end
+    end
+  endfunction
+
+  // Output frame of input crossing g with word 9 sent now: switch banks at its crossing zero and
+  // count its rejected deposits into the open interval
+  function void reject_frame(longint header_edge, int crossing, longint g, bit [63:0] link,
+                             bit known);
+    l1c_rate_interval open;
+    int counts[2];
+    bit timing_read;
+    if (intervals.size() == 0) return;
+    open = intervals[$];
+
+    // Flip at the first crossing zero whose header beat leaves the receiver three edges after the
+    // request, 37 edges before its output header
+    if (switch_pending && pending_clear < 0 && crossing == 0 &&
+        header_edge - 37 >= switch_request + 3) begin
+      active_bank = 1 - active_bank;
+      pending_clear = header_edge + 27;
+      bank_flips++;
+    end
+    if (!known) begin
+      open.reject_unknown++;
+      reject_frames_unknown++;
+      return;
+    end
+    if (int'(link[50]) != active_bank) begin
+      bank_errors++;
+      open.reject_unknown++;
+      fail(header_edge, $sformatf("crossing %0d: model bank %0d, the switch requests give bank %0d",
+                                  crossing, link[50], active_bank));
+      return;
+    end
+
+    // Leave out a CRC error beside a timing lane that was read, because the words as received
+    // are not kept here
+    timing_read = link[48] && !(link[51] && link[53] && link[55]);
+    if ((link[48] && g < 0) ||
+        (timing_read && ((link[47:0] & {24{2'b10}}) != 0 || link[52] || link[54] || link[56]))) begin
+      open.reject_unknown++;
+      reject_frames_unknown++;
+      return;
+    end
+    reject_frames++;
+    if (!timing_read) return;
+    rejected_deposits(g, active_bank, link, counts);
+    open.count[RateRejectEcal] += counts[0];
+    open.count[RateRejectHcal] += counts[1];
+  endfunction
+
   function void summary();
     string suffix;
     if (test_case != "") case_summary();
@@ -630,6 +809,15 @@ class l1c_rate_test;
     if (reject_reads > 0)
       $display("[rate] rejected deposit results read %0d, not zero and equal to the model %0d",
                reject_reads, reject_nonzero);
+    if (reject_frames_unknown > 0 || reject_own_reads + reject_own_skipped > 0 || bank_flips > 0)
+      $display(
+          "[rate] rejected deposits counted from the lane words in %0d frames (%0d not countable), bank flips %0d; results compared %0d, above zero %0d, skipped %0d",
+          reject_frames, reject_frames_unknown, bank_flips, reject_own_reads, reject_own_nonzero,
+          reject_own_skipped);
+    if (at_ceiling + above_ceiling + saturated_kept + column_kept > 0)
+      $display(
+          "[rate] flagged core deposits at the ceiling %0d, one above it %0d, saturated at or below it %0d, in a disabled column %0d",
+          at_ceiling, above_ceiling, saturated_kept, column_kept);
   endfunction
 
   // Take the environment's sources and plan the case given by +RATE_CASE=

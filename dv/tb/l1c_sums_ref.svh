@@ -71,7 +71,7 @@ class l1c_sums_ref;
   endfunction
 
   // Calibrated value with seven fraction bits, and its saturation flag
-  function int calibrate(bit [31:0] table_q[4], int raw, output bit saturated);
+  static function int calibrate(bit [31:0] table_q[4], int raw, output bit saturated);
     int breakpoint[4];
     int offset[4];
     int segment;

@@ -391,7 +391,8 @@ class l1c_timing_test;
   endfunction
 
   // Reach checks of the chosen case
-  function int require_errors(int spy_words, int rate_reads);
+  function int require_errors(int spy_words, int rate_reads, int rate_own_reads,
+                             int rate_corners);
     int total;
     total = 0;
     case (case_name)
@@ -456,10 +457,21 @@ class l1c_timing_test;
         total++;
         $display("[timing] ERROR: no lane 26 word with bits set was read back from the spy buffer");
       end
-      "rates":
-      if (rate_reads == 0) begin
-        total++;
-        $display("[timing] ERROR: no rejected deposit result read above zero");
+      "rates", "rates_corners": begin
+        if (rate_reads == 0) begin
+          total++;
+          $display("[timing] ERROR: no rejected deposit result read above zero");
+        end
+        if (rate_own_reads == 0) begin
+          total++;
+          $display(
+              "[timing] ERROR: no rejected deposit result above zero matched the count from the lane words");
+        end
+        if (case_name == "rates_corners" && rate_corners == 0) begin
+          total++;
+          $display(
+              "[timing] ERROR: no flagged deposit at a ceiling, one above it, saturated at or below it, or in a disabled column");
+        end
       end
       "oot":
       if (records_both_rejected == 0) begin
