@@ -524,7 +524,7 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | The units that this release changed have no gate-level run | The gate-level runs in Gate-level runs are of release 1.0 netlists. The link receiver, the calibration, the framer, the readout, the spy and the control unit changed for the timing lanes, and their new netlists have not run `jet_single` or the Icarus reset from X. A run of the control unit, readout, framer, spy and link receiver netlists was stopped before it finished. |
 | Two column groups of the calibration have no layout of this release | The calibration is laid out by column groups at the reduced geometry. The first two groups (FirstColumn 0 and 2) have clean layouts of this release's RTL. The last two (FirstColumn 4 and 6) have clean layouts only of release 1.0, before the rejection gate and the out-of-time counts. Their layouts of this release were stopped in detailed routing before they finished. The four groups are the same RTL with another column range, and the first two closed with +705 and +824 ps of setup slack. |
 | `make formal` has one set of proof sizes | The proofs run at the reduced sizes that each `dv/formal/*.sby` file states (and `bank_switch` at full size) whatever the geometry, so there is no separate run of them at the reduced geometry. The lane alignment proof has one tower lane beside the three timing lanes. |
-| Weak points of the timing lane tests | The top-level test `oot_rho` decides that rejection moved a tower across the pileup threshold from the lane words, assuming the identity calibration, and ρ itself is compared with the C model on every frame. |
+| Weak points of the timing lane tests | The top-level test `oot_rho` decides that rejection moved a tower across the pileup threshold from the lane words, assuming the identity calibration, and ρ itself is compared with the C model on every frame. The testbench's own count of rejected deposits per rate interval takes the aligned, missing and CRC bits of the link word, the crossing number and the header edge from the model's frame, which the scoreboard compares word for word with the block's. |
 | Rate results never saturate in a test | A 32-bit result cannot fill within one interval of at most 65,535 orbits (the rejected deposit results would need about 8.4 million crossings of 511 rejections), so only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
 | The testbench's own HT evaluation uses the frame's twelve jets | The C model computes HT over all 24 candidates and every sums word is compared with it. The testbench's cross-check of the model is exact only when a crossing has fewer than twelve jets, so it is skipped on the others. |
 | Some line and branch points cannot be counted | 19 line points and 17 branch arms of the RTL count nothing in `make coverage`. One arm, the saturation of the rate counters' shared add, could be reached from the block's ports by about 8.4 million crossings of 511 rejected deposits in one interval, far more than a test can run, and no input at the ports can reach the others. Seventeen of these points belong to constant functions of localparams in the jet finder and the jet sort, which `dv/coverage_exclusions.txt` does not list, unlike their neighbours. Fourteen belong to arms that the tests run but Verilator does not count: the four arms of a `case` in a function called with an unrolled loop index (the calibration table's read) and four `if` arms that end in a `return` (the cluster's ET clamp and the lane's header entry selection). The other four are a loop with no iteration in the rate counters, the all-ones hold of the lock wait counter, which the longest wait cannot reach, and the `default` arm of the readout copy state. The test plan lists each under Line and branch coverage. |
