@@ -91,6 +91,11 @@ UNIT_VEXTRA ?=
 # build time, which every mutant pays again.
 UNIT_CXX_OPT := OPT_FAST=-O0
 
+# Optimize the rate counter testbench, which builds in seconds but runs 86 million cycles, about
+# eight times slower without optimization
+OPTIMIZED_UNITS := l1c_rate_counters
+unit_cxx_opt = $(if $(filter $(1),$(OPTIMIZED_UNITS)),OPT_FAST=-O2,$(UNIT_CXX_OPT))
+
 # Rebuild the testbenches whenever their flags change
 VFLAGS_STAMP := $(BUILD)/vflags
 
@@ -185,7 +190,7 @@ $(BUILD)/unit/%/result: $(VFLAGS_STAMP) FORCE
 	else \
 		echo "[unit] $* build"; \
 		rm -f $$bin; \
-		$(call TIMED,$(BUILD)/unit/$*/build.time) $(VERILATOR) $(VFLAGS) --build-jobs $(VJOBS) -MAKEFLAGS $(UNIT_CXX_OPT) $(UNIT_VEXTRA) -F $(RTL_F) -F $(CHECK_F) -F dv/unit/$*/tb.f --top-module tb_$* \
+		$(call TIMED,$(BUILD)/unit/$*/build.time) $(VERILATOR) $(VFLAGS) --build-jobs $(VJOBS) -MAKEFLAGS $(call unit_cxx_opt,$*) $(UNIT_VEXTRA) -F $(RTL_F) -F $(CHECK_F) -F dv/unit/$*/tb.f --top-module tb_$* \
 			-Mdir $(BUILD)/unit/$*/obj -o ../tb_$* > $(BUILD)/unit/$*/build.log 2>&1; \
 	fi; \
 	if [ ! -x $$bin ]; then \

@@ -291,7 +291,12 @@ Features and targets
      - ``ecal_and_hcal_rejected``
    * - ``RATE_REJECT_ECAL`` and ``RATE_REJECT_HCAL``
      - ``l1c_ctrl`` (sums of record word 23 over each interval, saturating), ``rates_reject``
-       (results read after every interval, compared with the model)
+       (results read after every interval, compared with the model), ``l1c_rate_counters`` (the
+       rate counters alone, with 504 rejected ECAL and HCAL deposits on every crossing of an
+       interval of 2,400 orbits of 3,564 crossings, which fills both results after 8,521,761
+       crossings. Both must read 0xFFFFFFFF after the close and through the next interval of one
+       orbit, which must then read 3,564 times its own counts. ``RATE_STATUS`` must count every
+       interval, and the other results must stay at zero)
      - ``rate_reject_result_read``, ``rate_rejected_ecal_counted``, ``rate_rejected_hcal_counted``
    * - Spy buffer of 27 lanes
      - ``l1c_spy`` (both halves of every timing lane word of the first and last crossing, and the
@@ -1629,9 +1634,10 @@ counted. Written with a single ``return`` in a copy of the RTL, the arms of ``ou
        so the 20-bit counter never reaches all ones while the wait lasts
    * - ``l1c_rate_counters``, the saturating arm of the shared add of every rate result
      - 0, 1
-     - A 32-bit result fills only after about 8.4 million crossings of 511 rejected deposits in
-       one interval, far more than a test can run. The other results cannot fill within the
-       longest interval
+     - A rejected deposit result fills after 8,521,761 crossings of 504 rejected deposits in one
+       interval (2,392 orbits of 3,564 crossings), which no test ran when these figures were
+       taken. The ``l1c_rate_counters`` unit test now takes the arm 63,680 times in its own
+       counts. The other results cannot fill within the longest interval
    * - ``l1c_readout_copy``, line 137, the ``default`` arm of the copy state
      - 1, 1
      - The state has three values in two bits, and reset and every transition set one of them

@@ -1,0 +1,1 @@
+tb_l1c_rate_counters.sv

@@ -95,7 +95,7 @@ geometry of the package (`L1C_GEOMETRY_REDUCED`): 8 η columns (4 core columns),
 4 jet and 4 cluster slots, a 16-crossing spy buffer, an 8-entry descriptor queue and a 4-event
 derandomizer, with the rows, beats, pipelines and number formats unchanged. `make lint`,
 `make elab`, `make unit`, `make synth DESIGN=<unit>` and `make pnr` take it. `make unit
-GEOMETRY=reduced` runs every unit testbench except those of the control unit and the RAM wrappers, each against its own
+GEOMETRY=reduced` runs every unit testbench except those of the control unit, its rate counters and the RAM wrappers, each against its own
 reference. The C model and the top-level testbench cover the full geometry only.
 
 The test plan, in the doc folder, maps the features, corner cases, error cases and review
@@ -523,7 +523,7 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | Two column groups of the calibration have no layout of this release | The calibration is laid out by column groups at the reduced geometry. The first two groups (FirstColumn 0 and 2) have clean layouts of this release's RTL. The last two (FirstColumn 4 and 6) have clean layouts only of release 1.0, before the rejection gate and the out-of-time counts. Their layouts of this release were stopped with their machine, in detailed routing, so they are no attempt. The four groups are the same RTL with another column range, and the first two closed with +705 and +824 ps of setup slack. |
 | `make formal` has one set of proof sizes | The proofs run at the reduced sizes that each `dv/formal/*.sby` file states (and `bank_switch` at full size) whatever the geometry, so there is no separate run of them at the reduced geometry. The lane alignment proof has one tower lane beside the three timing lanes. |
 | Weak points of the timing lane tests | The calibration's unit testbench accepts the out-of-time counts anywhere from 4 to 16 cycles after a crossing's last beat, so their exact edge is held only by the calibration checker's assertions `count_once_per_crossing` and `count_serial` and, at the top, by the framer's four-entry counts store. The count tree of the calibration needs a power-of-two number of column groups, which both geometries have and nothing checks. In the link receiver's unit testbench the late and not-aligned cases reach a timing lane only through randomly chosen lanes, while masking, loss and CRC errors have cases aimed at a timing lane. The top-level test `oot_rho` decides that rejection moved a tower across the pileup threshold from the lane words, assuming the identity calibration, and ρ itself is compared with the C model on every frame. The rejected deposit rate results are compared with the C model only, not with the testbench's own interval counts. |
-| Rate results never saturate in a test | A 32-bit result cannot fill within one interval of at most 65,535 orbits (the rejected deposit results would need about 8.4 million crossings of 511 rejections), so only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
+| Rate results saturate in one unit test only | The rejected deposit results fill after 8,521,761 crossings of 504 rejected deposits, the most that the core can reject in a crossing. That is 2,392 orbits of 3,564 crossings, well within one interval of at most 65,535 orbits. The `l1c_rate_counters` unit test drives both past it on the rate counters alone, in about 3 CPU-minutes at 86 million cycles, which is too long for a top-level test. The other rate results cannot fill within one interval, so at the top only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
 | The testbench's own HT evaluation uses the frame's twelve jets | The C model computes HT over all 24 candidates and every sums word is compared with it. The testbench's cross-check of the model is exact only when a crossing has fewer than twelve jets, so it is skipped on the others. |
-| Some line and branch points cannot be counted | 19 line points and 17 branch arms of the RTL count nothing in `make coverage`. One arm, the saturation of the rate counters' shared add, could be reached from the block's ports by about 8.4 million crossings of 511 rejected deposits in one interval, far more than a test can run, and no input at the ports can reach the others. Seventeen of these points belong to constant functions of localparams in the jet finder and the jet sort, which `dv/coverage_exclusions.txt` does not list, unlike their neighbours. Fourteen belong to arms that the tests run but Verilator does not count: the four arms of a `case` in a function called with an unrolled loop index (the calibration table's read) and four `if` arms that end in a `return` (the cluster's ET clamp and the lane's header entry selection). The other four are a loop with no iteration in the rate counters, the all-ones hold of the lock wait counter, which the longest wait cannot reach, and the `default` arm of the readout copy state. The test plan lists each under Line and branch coverage. |
+| Some line and branch points cannot be counted | 19 line points and 17 branch arms of the RTL count nothing in `make coverage`. One arm, the saturation of the rate counters' shared add, is reached by 8,521,761 crossings of 504 rejected deposits in one interval (2,392 orbits of 3,564 crossings). No test ran that many when these figures were taken, and the `l1c_rate_counters` unit test now takes the arm in its own counts. No input at the ports can reach the others. Seventeen of these points belong to constant functions of localparams in the jet finder and the jet sort, which `dv/coverage_exclusions.txt` does not list, unlike their neighbours. Fourteen belong to arms that the tests run but Verilator does not count: the four arms of a `case` in a function called with an unrolled loop index (the calibration table's read) and four `if` arms that end in a `return` (the cluster's ET clamp and the lane's header entry selection). The other four are a loop with no iteration in the rate counters, the all-ones hold of the lock wait counter, which the longest wait cannot reach, and the `default` arm of the readout copy state. The test plan lists each under Line and branch coverage. |
 | Two guards are exercised by unit tests only | The framer reads a store miss as zero words and the energy sums skip a crossing whose first core beat came before reset ended. Neither happens in the block, whose one reset restarts every unit together, so no top-level test reaches them. The `l1c_out_framer` unit test withholds inputs from 32 crossings and checks that each missing input's words are zero, and the `l1c_energy_sums` unit test ends resets on every beat of a crossing and checks that a crossing whose first core beat is sampled before reset ends leaves no sums. The Output lanes section of the interface specification gives the framer's own rule for a frame that lacks an input (zero object and sums words, and a link quality word with only the bank bit, where a crossing read while not aligned has every lane missing). The framer test turns every assertion off over those 32 frames, because each store's serial-match assertion fires on the miss and Verilator applies `$assertoff` to the whole design, not to the named scope. The branch counters of the framer's three miss selections are hit on cycles without a read, so they do not show the guard. |
