@@ -253,8 +253,8 @@ report or section, an unparsed line, any violation, or a layout whose constraint
 | l1c_window_max3, part of l1c_window | Reduced geometry (4 core columns), centre towers and 3 × 3 maxima with their line buffer rows, 13,273 cells after synthesis | 14,939 | 2,212 | +380 | +36 | +1212 | +21 | 0 | routed | 6e1cf7f | `make pnr DESIGN=l1c_window_max3 GEOMETRY=reduced` |
 | l1c_tower_cal_columns (FirstColumn 0), part of l1c_tower_cal | Reduced geometry (4 core columns), columns 0 and 1 with their tables, one of four column groups, 12,508 cells after synthesis | 12,345 | 1,926 | +705 | +42 | +1332 | +34 | 0 | routed | 3b52473 | `make pnr DESIGN=l1c_tower_cal_columns PARAMS="FirstColumn 0" GEOMETRY=reduced` |
 | l1c_tower_cal_columns (FirstColumn 2), part of l1c_tower_cal | Reduced geometry (4 core columns), columns 2 and 3 with their tables, one of four column groups, 12,503 cells after synthesis | 12,337 | 1,921 | +824 | +49 | +1463 | +30 | 0 | routed | 3b52473 | `make pnr DESIGN=l1c_tower_cal_columns PARAMS="FirstColumn 2" GEOMETRY=reduced` |
-| l1c_tower_cal_columns (FirstColumn 4), part of l1c_tower_cal | Reduced geometry (4 core columns), columns 4 and 5 with their tables, one of four column groups, 11,664 cells after synthesis | 11,552 | 1,817 | +880 | +63 | +1461 | +31 | 0 | routed | 7fe241b | `make pnr DESIGN=l1c_tower_cal_columns PARAMS="FirstColumn 4" GEOMETRY=reduced` |
-| l1c_tower_cal_columns (FirstColumn 6), part of l1c_tower_cal | Reduced geometry (4 core columns), columns 6 and 7 with their tables, one of four column groups, 11,721 cells after synthesis | 11,605 | 1,820 | +923 | +68 | +1495 | +32 | 0 | routed | 7fe241b | `make pnr DESIGN=l1c_tower_cal_columns PARAMS="FirstColumn 6" GEOMETRY=reduced` |
+| l1c_tower_cal_columns (FirstColumn 4), part of l1c_tower_cal | Reduced geometry (4 core columns), columns 4 and 5 with their tables, one of four column groups, 12,819 cells after synthesis | 12,690 | 1,974 | +795 | +45 | +1437 | +30 | 0 | routed | cb2b0e9 | `make pnr DESIGN=l1c_tower_cal_columns PARAMS="FirstColumn 4" GEOMETRY=reduced` |
+| l1c_tower_cal_columns (FirstColumn 6), part of l1c_tower_cal | Reduced geometry (4 core columns), columns 6 and 7 with their tables, one of four column groups, 12,961 cells after synthesis | 12,815 | 1,990 | +878 | +45 | +1483 | +27 | 0 | routed | cb2b0e9 | `make pnr DESIGN=l1c_tower_cal_columns PARAMS="FirstColumn 6" GEOMETRY=reduced` |
 
 l1c_tower_cal is laid out in parts: l1c_tower_cal_columns (FirstColumn 0), l1c_tower_cal_columns (FirstColumn 2), l1c_tower_cal_columns (FirstColumn 4), l1c_tower_cal_columns (FirstColumn 6). Every part has a layout.
 
@@ -263,13 +263,12 @@ l1c_window is laid out in parts: l1c_window_row, l1c_window_sum9, l1c_window_max
 Each row names the commit whose checkout was laid out. The layouts are kept in the build folder
 of the machine that made them, so `make pnr-table` reads only those made on the machine it runs
 on, and a row of another machine is copied here from its table. The rows of commit 3b52473 (the
-control unit, the spy and the calibration's first two column groups) have the RTL, the SDC
-and the floorplan settings of this README's commit. The other rows are of release 1.0. Its RTL
-of those units is unchanged by this release, except for the framer and the calibration's last
-two column groups (FirstColumn 4 and 6). The framer's row is of its release 1.0 RTL, before it
-placed the timing lanes in the link quality word and stored the out-of-time counts. The rows of
-the last two column groups are of the release 1.0 calibration, before the rejection gate and the
-out-of-time counts. The layouts of the current RTL of these parts are listed in Known issues. Later commits of
+control unit, the spy and the calibration's first two column groups) and of commit cb2b0e9 (the
+calibration's last two column groups) have the RTL, the SDC and the floorplan settings of this
+README's commit. The other rows are of release 1.0. Its RTL of those units is unchanged by this
+release, except for the framer. The framer's row is of its release 1.0 RTL, before it placed the
+timing lanes in the link quality word and stored the out-of-time counts, and its layout of the
+current RTL is listed in Known issues. Later commits of
 release 1.0 moved shared constants into `rtl/l1c_pkg.sv`, which leaves every netlist's logic as
 it was. The jet sorter and the energy sums were resumed from global routing of the same netlists
 and constraints at commit 5596a91.
@@ -278,7 +277,9 @@ The units and parts without a row are listed in Known issues.
 
 For this release the flow took 23 minutes and 3.7 GB for the control unit, 42 minutes and 5.7 GB
 for the spy and 42 and 35 minutes at 5.2 and 5.0 GB for the first two column groups of the
-calibration, side by side with each other, syntheses, the top-level tests and a CI run. For
+calibration, side by side with each other, syntheses, the top-level tests and a CI run. The last
+two column groups took 108 and 110 minutes at 5.2 and 5.3 GB, side by side with each other,
+syntheses of every unit, test builds and a CI run. For
 release 1.0 it took 54 minutes and 3.1 GB for the control unit, 59 minutes and 5.6 GB for the spy,
 87 minutes and 5.1 GB for the jet finder and 124 minutes and 9.0 GB for the pileup unit, and,
 resumed from global routing, 52 minutes and 3.8 GB for the jet sorter and 70 minutes and 5.7 GB
@@ -522,7 +523,6 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | Some cover points are weak | The two plateau-edge cover points of the calibration checker count equal towers of at least 5 GeV across the core and halo boundary, which pileup scenes also hit. The testbench's cover points `jet_tie_won_across_phi_edge` to `jet_tie_inside_core` confirm plateaus with equal 9 × 9 sums at the ports in the `ties` tests. |
 | CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. A `.ci/run` of commit e4ad6d3 held to two cores (`taskset -c 6,7`, so that `nproc` gave 2), beside a layout and three gate-level builds, passed in 55 minutes and 76 CPU-minutes. |
 | The units that this release changed have no gate-level run | The gate-level runs in Gate-level runs are of release 1.0 netlists. The link receiver, the calibration, the framer, the readout, the spy and the control unit changed for the timing lanes, and their new netlists have not run `jet_single` or the Icarus reset from X. A run of the control unit, readout, framer, spy and link receiver netlists was stopped before it finished. |
-| Two column groups of the calibration have no layout of this release | The calibration is laid out by column groups at the reduced geometry. The first two groups (FirstColumn 0 and 2) have clean layouts of this release's RTL. The last two (FirstColumn 4 and 6) have clean layouts only of release 1.0, before the rejection gate and the out-of-time counts. Their layouts of this release were stopped in detailed routing before they finished. The four groups are the same RTL with another column range, and the first two closed with +705 and +824 ps of setup slack. |
 | `make formal` has one set of proof sizes | The proofs run at the reduced sizes that each `dv/formal/*.sby` file states (and `bank_switch` at full size) whatever the geometry, so there is no separate run of them at the reduced geometry. The lane alignment proof has one tower lane beside the three timing lanes. |
 | Weak points of the timing lane tests | The top-level test `oot_rho` decides that rejection moved a tower across the pileup threshold from the lane words, assuming the identity calibration, and ρ itself is compared with the C model on every frame. The testbench's own count of rejected deposits per rate interval takes the aligned, missing and CRC bits of the link word, the crossing number and the header edge from the model's frame, which the scoreboard compares word for word with the block's. |
 | Rate results saturate in one unit test only | The rejected deposit results fill after 8,521,761 crossings of 504 rejected deposits, the most that the core can reject in a crossing. That is 2,392 orbits of 3,564 crossings, well within one interval of at most 65,535 orbits. The `l1c_rate_counters` unit test drives both past it on the rate counters alone, in about 3 CPU-minutes at 86 million cycles, which is too long for a top-level test. The other rate results cannot fill within one interval, so at the top only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
