@@ -318,8 +318,8 @@ the matched object minus the truth ET.
      - Largest of these residuals, in LSB
 
 The run below, 20,000 crossings of seed 11 with ``cfg/oot.cfg`` on quadrant 0, side 0, took
-4.6 s on one core. ``make run SCENE=oot N=20000 SEED=11`` prints the same study over the 20,321
-crossings that the testbench sends, so its figures differ a little from these.
+4.6 s on one core. ``make run SCENE=oot N=20000 SEED=11`` prints the same study over the 20,496
+crossings that the testbench generates, so its figures differ a little from these.
 
 .. code-block:: text
 

@@ -1587,7 +1587,7 @@ the row inverts drives no logic. No row is waived.
 Results
 -------
 
-The figures below come from one ``.ci/run`` of commit 2922190 on a clean clone, the run that
+The figures below come from one ``.ci/run`` of commit a7efdea on a clean clone, the run that
 also gives the project's measured results.
 
 .. list-table::
@@ -1601,13 +1601,13 @@ also gives the project's measured results.
      - 97.6% (771 of 790 points)
      - ``make coverage``
    * - Branch coverage of the RTL
-     - 98.2% (949 of 966 arms)
+     - 98.3% (950 of 966 arms)
      - ``make coverage``
    * - Cover points
-     - 211 of 211 hit, none waived
+     - 212 of 212 hit, none waived
      - ``make coverage``
    * - Runs
-     - 146 unit and top-level runs passed
+     - 149 unit and top-level runs passed
      - ``make coverage``
    * - Formal proofs
      - nine of nine pass, all unbounded
@@ -1666,12 +1666,6 @@ counted. Written with a single ``return`` in a copy of the RTL, the arms of ``ou
      - 0, 1
      - The wait ends once the counter passes ten times ``LOCK_CONFIG.timeout``, at most 655,351,
        so the 20-bit counter never reaches all ones while the wait lasts
-   * - ``l1c_rate_counters``, the saturating arm of the shared add of every rate result
-     - 0, 1
-     - A rejected deposit result fills after 8,521,761 crossings of 504 rejected deposits in one
-       interval (2,392 orbits of 3,564 crossings), which no test ran when these figures were
-       taken. The ``l1c_rate_counters`` unit test now takes the arm 63,680 times in its own
-       counts. The other results cannot fill within the longest interval
    * - ``l1c_readout_copy``, line 137, the ``default`` arm of the copy state
      - 1, 1
      - The state has three values in two bits, and reset and every transition set one of them

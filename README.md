@@ -108,8 +108,8 @@ CI runs `.ci/run`, which calls `make formal`, `make lint`, `make elab`, `make te
 
 Every figure below was measured on this repository with the command in its row. The `make test`,
 `make mutants`, `make formal` and `make coverage` figures come from one `.ci/run` of commit
-2922190 on a clean clone with an empty HOME, and the `make run` figures from that clone after
-the run. Later commits change the documents, `syn/pnr_units.txt`, the help text of the Makefile and a comment in a test case file only. The unit tests of the readout, the framer, the
+a7efdea on a clean clone with an empty HOME, and the `make run` figures from that clone after
+the run. Later commits change the documents and `syn/pnr_units.txt` only. The unit tests of the readout, the framer, the
 control unit and the RAM wrapper draw every random number from streams of their own, seeded from
 the `seed` plusarg, so their stimulus depends on that seed alone, and not on `+verilator+seed` or
 on the order in which the simulator runs the processes of an edge.
@@ -130,12 +130,12 @@ accepts that the testbench draws differ with it. Every release test still passes
 | e/γ ET residual with out-of-time pileup | the same, on the out-of-time scene with rejection | 7,100 of 7,100 candidates (100%), 25,370 e/γ and 243,852 τ objects with no field mismatch | `make run SCENE=oot N=20000 SEED=11` |
 | Readout | nothing lost, busy never raised at one accept per 40 crossings | 392 events, nothing lost, busy never rose in traffic | `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50` |
 | Readout, three bursts within 39 crossings | busy never raised | 14 events pending with seed 1, busy low, the same with and without coverage counters | `make test` (`l1c_readout`), also `make unit COVERAGE=` |
-| Tests | every test passes | 147 of 147 (model self-test, 14 unit testbenches, 132 top-level tests) | `make test` |
+| Tests | every test passes | 150 of 150 (model self-test, 15 unit testbenches, 134 top-level tests) | `make test` |
 | Mutants | every one killed or proved equivalent, at most two waived | 62 rows: 60 killed, rows 19 and 65 proved equivalent, none waived, none surviving | `make mutants` |
-| Line and branch coverage | 90% each | 97.6% of 790 line points and 98.2% of 966 branch arms in the RTL | `make coverage` |
-| Cover points | every one hit or waived with a reason | 211 of 211 hit, none waived | `make coverage` |
+| Line and branch coverage | 90% each | 97.6% of 790 line points and 98.3% of 966 branch arms in the RTL | `make coverage` |
+| Cover points | every one hit or waived with a reason | 212 of 212 hit, none waived | `make coverage` |
 | Formal | ordering, nothing lost, progress, at small sizes | nine proofs pass, all unbounded: readout event order, drops only under busy and sink service, output frame order, the frame at its fixed slot and header spacing, lane alignment against skew with tower and timing lanes, bank switch at crossing zero, merge sorter rank placement | `make formal` |
-| CI time | half an hour on 8 cores, under 180 CPU-minutes | 18 minutes 37 seconds on this 8-core machine beside three layouts, the linked top's timing and test runs, 85 CPU-minutes (4,804 s user, 319 s system), peak 1.8 GB. The longest top-level tests took 252 s (`readout_overwrite_wrap`), 237 s (`rates_saturate`) and 233 s (`counters_saturate`) | `.ci/run` on a clean clone with an empty HOME |
+| CI time | half an hour on 8 cores, under 180 CPU-minutes | 29 minutes 49 seconds on this 8-core machine beside two layouts, the linked top's timing, a gate-level build and test runs, 150 CPU-minutes (8,663 s user, 324 s system), peak 1.8 GB. The longest top-level tests took 330 s (`readout_overwrite_wrap`), 290 s (`counters_saturate`) and 289 s (`rates_saturate`) | `.ci/run` on a clean clone with an empty HOME |
 
 ### Out-of-time study
 
@@ -143,7 +143,7 @@ accepts that the testbench draws differ with it. Every release test still passes
 out-of-time bits set, to the in-time pileup of each crossing, and rejects them as `cfg/oot.cfg`
 sets (every column, both ceilings at raw 16). The C model prints the jets and e/γ candidates above
 20 GeV against the in-time truth, the same crossings without their out-of-time deposits, once
-with rejection off and once with it on, over the 20,321 crossings that the testbench sends. This
+with rejection off and once with it on, over the 20,496 crossings that the testbench generates. This
 is a measurement of the rejection, not a target, and the model guide in the doc folder defines
 its columns and gives the same study run by the model alone.
 
@@ -527,5 +527,5 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | Weak points of the timing lane tests | The top-level test `oot_rho` decides that rejection moved a tower across the pileup threshold from the lane words, assuming the identity calibration, and ρ itself is compared with the C model on every frame. The testbench's own count of rejected deposits per rate interval takes the aligned, missing and CRC bits of the link word, the crossing number and the header edge from the model's frame, which the scoreboard compares word for word with the block's. |
 | Rate results saturate in one unit test only | The rejected deposit results fill after 8,521,761 crossings of 504 rejected deposits, the most that the core can reject in a crossing. That is 2,392 orbits of 3,564 crossings, well within one interval of at most 65,535 orbits. The `l1c_rate_counters` unit test drives both past it on the rate counters alone, in about 3 CPU-minutes at 86 million cycles, which is too long for a top-level test. The other rate results cannot fill within one interval, so at the top only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
 | The testbench's own HT evaluation uses the frame's twelve jets | The C model computes HT over all 24 candidates and every sums word is compared with it. The testbench's cross-check of the model is exact only when a crossing has fewer than twelve jets, so it is skipped on the others. |
-| Some line and branch points cannot be counted | 19 line points and 17 branch arms of the RTL count nothing in `make coverage`. One arm, the saturation of the rate counters' shared add, is reached by 8,521,761 crossings of 504 rejected deposits in one interval (2,392 orbits of 3,564 crossings). No test ran that many when these figures were taken, and the `l1c_rate_counters` unit test now takes the arm in its own counts. No input at the ports can reach the others. Seventeen of these points belong to constant functions of localparams in the jet finder and the jet sort, which `dv/coverage_exclusions.txt` does not list, unlike their neighbours. Fourteen belong to arms that the tests run but Verilator does not count: the four arms of a `case` in a function called with an unrolled loop index (the calibration table's read) and four `if` arms that end in a `return` (the cluster's ET clamp and the lane's header entry selection). The other four are a loop with no iteration in the rate counters, the all-ones hold of the lock wait counter, which the longest wait cannot reach, and the `default` arm of the readout copy state. The test plan lists each under Line and branch coverage. |
+| Some line and branch points cannot be counted | 19 line points and 16 branch arms of the RTL count nothing in `make coverage`. Seventeen of these points belong to constant functions of localparams in the jet finder and the jet sort, which `dv/coverage_exclusions.txt` does not list, unlike their neighbours. Fourteen belong to arms that the tests run but Verilator does not count: the four arms of a `case` in a function called with an unrolled loop index (the calibration table's read) and four `if` arms that end in a `return` (the cluster's ET clamp and the lane's header entry selection). The other four are a loop with no iteration in the rate counters, the all-ones hold of the lock wait counter, which the longest wait cannot reach, and the `default` arm of the readout copy state. The test plan lists each under Line and branch coverage. |
 | Two guards are exercised by unit tests only | The framer reads a store miss as zero words and the energy sums skip a crossing whose first core beat came before reset ended. Neither happens in the block, whose one reset restarts every unit together, so no top-level test reaches them. The `l1c_out_framer` unit test withholds inputs from 32 crossings and checks that each missing input's words are zero, and the `l1c_energy_sums` unit test ends resets on every beat of a crossing and checks that a crossing whose first core beat is sampled before reset ends leaves no sums. The Output lanes section of the interface specification gives the framer's own rule for a frame that lacks an input (zero object and sums words, and a link quality word with only the bank bit, where a crossing read while not aligned has every lane missing). The framer test turns every assertion off over those 32 frames, because each store's serial-match assertion fires on the miss and Verilator applies `$assertoff` to the whole design, not to the named scope. The branch counters of the framer's three miss selections are hit on cycles without a read, so they do not show the guard. |
