@@ -482,12 +482,14 @@ left, linked by its glue, and starts the netlist from X in Icarus through reset,
 control output to be known in reset and for 200 cycles after it. The linked top has 1,428,436
 cells, more than one Verilator build takes on this 24 GB machine, so each run takes a group of
 units from their netlists and the others, named in `GLS_RTL_UNITS`, from the elaborated RTL.
-Every unit's release 1.0 netlist has passed `jet_single` in one of the groups below. This release
-changed the link receiver, the calibration, the framer, the readout, the spy and the control
-unit, and their netlists of this release have not been run at gate level (see Known issues).
+Every unit's netlist has passed `jet_single` in one of the groups below. The first two rows are
+of this release, whose timing lanes changed the link receiver, the calibration, the framer, the
+readout, the spy and the control unit. The other rows are of release 1.0.
 
 | Units at gate level | Netlists from | Verilator build | `jet_single` | Icarus reset from X |
 |---|---|---|---|---|
+| `l1c_ctrl`, `l1c_spy`, `l1c_out_framer`, `l1c_readout`, `l1c_link_rx` | cb2b0e9 | 2,322 s, 4.8 GB | PASS, 2.7 s, 0.1 GB | PASS, build 520 s at 3.0 GB, run 65 s at 1.1 GB |
+| `l1c_tower_cal` | cb2b0e9 | 1,769 s, 4.8 GB | PASS, 14 s, 0.1 GB | not run |
 | `l1c_ctrl`, `l1c_readout`, `l1c_out_framer` | 7fe241b | 542 s, 2.6 GB | PASS, 1.5 s, 0.1 GB | PASS, build 98 s at 1.8 GB, run 25 s at 0.6 GB |
 | `l1c_tower_cal` | 7fe241b | 1,158 s, 4.6 GB | PASS, 3.8 s, 0.1 GB | not run |
 | `l1c_window` | 7fe241b | 4,028 s, 9.1 GB | PASS, 3.6 s, 0.1 GB | not run |
@@ -495,7 +497,10 @@ unit, and their netlists of this release have not been run at gate level (see Kn
 | `l1c_cluster`, both `l1c_merge_sort` | ab7c9c0 | 32 min, 6.2 GB | PASS, 18 s, 0.1 GB | not run |
 | `l1c_ctrl`, `l1c_spy`, `l1c_out_framer`, `l1c_readout`, `l1c_link_rx`, `l1c_jet_sort`, `l1c_energy_sums` | ab7c9c0 | 47 minutes front end at about 6 GB, with line counters | PASS, 12 s, 0.2 GB | PASS, build 687 s at 3.7 GB, run 75 s at 1.4 GB |
 
-The runs from commit 7fe241b are of the release RTL, built with
+The two runs of commit cb2b0e9 were built with `make gls COVERAGE=` and `GLS_MODE=all` or
+`GLS_MODE=verilator`, side by side with each other, two layouts, the linked top's timing and a
+CI run. The calibration's source later gained an elaboration check that adds no logic, and the
+other units of these runs are unchanged since. The runs from commit 7fe241b are of the release 1.0 RTL, built with
 `make gls GLS_MODE=verilator COVERAGE= GLS_RTL_UNITS="<the other units>"` (the Icarus run with
 `GLS_MODE=icarus`), beside each other, a CI run and test builds. The logic of the pileup unit,
 the jet finder, the cluster finder, the merge sorter, the jet sorter and the energy sums has not
@@ -522,7 +527,6 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | The lane alignment proof's skew properties have no simulation form | They rest on the proof's lane model (offsets, lock and mask held, orbits at least 160 cycles apart). In simulation the checker tests the window membership, the 16 quiet cycles before the window and the start of the first aligned crossing instead. |
 | Some cover points are weak | The two plateau-edge cover points of the calibration checker count equal towers of at least 5 GeV across the core and halo boundary, which pileup scenes also hit. The testbench's cover points `jet_tie_won_across_phi_edge` to `jet_tie_inside_core` confirm plateaus with equal 9 × 9 sums at the ports in the `ties` tests. |
 | CI limits are wall-clock limits | Each proof has 240 s and each top-level test 1,200 s. On a machine loaded by other jobs three readout proofs and `rates_saturate` ran past them, although they take 3 to 53 s and about 180 s alone. A `.ci/run` of commit e4ad6d3 held to two cores (`taskset -c 6,7`, so that `nproc` gave 2), beside a layout and three gate-level builds, passed in 55 minutes and 76 CPU-minutes. |
-| The units that this release changed have no gate-level run | The gate-level runs in Gate-level runs are of release 1.0 netlists. The link receiver, the calibration, the framer, the readout, the spy and the control unit changed for the timing lanes, and their new netlists have not run `jet_single` or the Icarus reset from X. A run of the control unit, readout, framer, spy and link receiver netlists was stopped before it finished. |
 | `make formal` has one set of proof sizes | The proofs run at the reduced sizes that each `dv/formal/*.sby` file states (and `bank_switch` at full size) whatever the geometry, so there is no separate run of them at the reduced geometry. The lane alignment proof has one tower lane beside the three timing lanes. |
 | Weak points of the timing lane tests | The top-level test `oot_rho` decides that rejection moved a tower across the pileup threshold from the lane words, assuming the identity calibration, and ρ itself is compared with the C model on every frame. The testbench's own count of rejected deposits per rate interval takes the aligned, missing and CRC bits of the link word, the crossing number and the header edge from the model's frame, which the scoreboard compares word for word with the block's. |
 | Rate results saturate in one unit test only | The rejected deposit results fill after 8,521,761 crossings of 504 rejected deposits, the most that the core can reject in a crossing. That is 2,392 orbits of 3,564 crossings, well within one interval of at most 65,535 orbits. The `l1c_rate_counters` unit test drives both past it on the rate counters alone, in about 3 CPU-minutes at 86 million cycles, which is too long for a top-level test. The other rate results cannot fill within one interval, so at the top only the 16-bit error counters are driven to saturation (`rates_saturate`). `CNT_DROPPED` is not driven to saturation, because the C model holds at most 4,096 pending accepts. |
