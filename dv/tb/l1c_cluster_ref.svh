@@ -67,10 +67,8 @@ class l1c_cluster_ref;
 
   // Raw tower of crossing index g, zero outside the chip grid
   function bit [15:0] raw_tower(longint g, int row, int column);
-    bit [63:0] word;
     if (row < 0 || row > 25 || column < 0 || column > 31) return '0;
-    word = store.lane_word(g, (row % 3) * 8 + column / 4, row / 3 + 1);
-    return word[16*(column%4)+:16];
+    return store.tower(g, row, column);
   endfunction
 
   function void load(longint g);

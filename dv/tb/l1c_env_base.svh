@@ -43,7 +43,6 @@ class l1c_env_base;
   int busy_levels = 'h1820;
   bit identity_cal = 1;
   int config_lane_mask = -1;
-  int identity[4] = '{32'h8080_8080, 32'h2000_0000, 32'h6000_4000, 32'h00C0_8040};
   longint g_zero;
 
   // Scene events by crossing index
@@ -288,7 +287,7 @@ class l1c_env_base;
       if (addr == 'h1000) seed_threshold = data & 'hFF;
       if (addr == 'h001C) config_lane_mask = data;
       if (addr == 'h0030) busy_levels = data & 'h3F3F;
-      if (addr >= 'h1200 && addr < 'h1600 && data != identity[(addr>>2)&3]) identity_cal = 0;
+      if (addr >= 'h1200 && addr < 'h1600 && data != IdentityTable[(addr>>2)&3]) identity_cal = 0;
     end
     $display("[tb] model configuration %s: %0d register writes", cfg.config_file, list_addr.size());
   endfunction

@@ -351,11 +351,9 @@ class l1c_frame_checker;
 
   // Tower total of the healthy input, identity calibration
   function int tower_total(longint g, int row, int column);
-    bit [63:0] word;
     bit [15:0] tower;
     if (row < 0 || row > 25 || column < 0 || column > 31) return 0;
-    word  = store.lane_word(g, (row % 3) * 8 + column / 4, row / 3 + 1);
-    tower = word[16*(column%4)+:16];
+    tower = store.tower(g, row, column);
     return 128 * (int'(tower[7:0]) + int'(tower[15:8]));
   endfunction
 

@@ -681,9 +681,8 @@ class l1c_rate_test;
 
   // Both banks at their reset values, bank 0 active
   function void reset_banks();
-    bit [31:0] identity[4] = '{32'h8080_8080, 32'h2000_0000, 32'h6000_4000, 32'h00C0_8040};
     for (int b = 0; b < 2; b++)
-    for (int w = 0; w < BankWords; w++) bank_words[b][w] = w >= 'h80 ? identity[w%4] : 32'h0;
+    for (int w = 0; w < BankWords; w++) bank_words[b][w] = w >= 'h80 ? IdentityTable[w%4] : 32'h0;
     bank_words[0]['h0E] = 'hFFFF;
     bank_words[1]['h0E] = 'hFFFF;
     active_bank = 0;
@@ -721,13 +720,12 @@ class l1c_rate_test;
     counts  = '{0, 0};
     for (int r = 4; r <= 21; r++) begin
       bit [63:0] bits;
-      if (link[l1c_lanes::missing_bit(l1c_lanes::Towers+r%3)]) continue;
-      bits = store.lane_word(g, l1c_lanes::Towers + r % 3, r / 3 + 1);
+      if (link[l1c_lanes::missing_bit(l1c_lanes::timing_lane(r))]) continue;
+      bits = store.timing_bits(g, r);
       for (int c = 4; c < 32; c++) begin
-        bit [63:0] word;
-        int lane;
-        lane = (r % 3) * 8 + c / 4;
-        word = link[l1c_lanes::missing_bit(lane)] ? 64'h0 : store.lane_word(g, lane, r / 3 + 1);
+        bit [15:0] tower;
+        tower = link[l1c_lanes::missing_bit(l1c_lanes::tower_lane(r, c))] ? 16'h0 :
+            store.tower(g, r, c);
         for (int k = 0; k < 2; k++) begin
           bit [31:0] table_q[4];
           bit saturated;
@@ -737,7 +735,7 @@ class l1c_rate_test;
             if (corners) column_kept++;
             continue;
           end
-          raw = int'(word[16*(c%4)+8*k+:8]);
+          raw = int'(tower[8*k+:8]);
           for (int w = 0; w < 4; w++) table_q[w] = bank_words[bank]['h80+'h80*k+4*c+w];
           void'(l1c_sums_ref::calibrate(table_q, raw, saturated));
           if (raw <= ceiling[k] && !saturated) counts[k]++;

@@ -26,18 +26,16 @@ class l1c_sums_ref;
   int saturated_masked = 0;
 
   function new(l1c_tb_cfg cfg, l1c_tower_store store);
-    bit [31:0] identity[4];
     real angle;
     this.cfg   = cfg;
     this.store = store;
-    identity   = '{32'h8080_8080, 32'h2000_0000, 32'h6000_4000, 32'h00C0_8040};
     for (int b = 0; b < 2; b++) begin
       sum_threshold[b] = 1;
       ht_threshold[b] = 60;
       et_mask[b] = '1;
       ht_mask[b] = '1;
       for (int k = 0; k < 2; k++)
-      for (int c = 0; c < 32; c++) for (int w = 0; w < 4; w++) cal[b][k][c][w] = identity[w];
+      for (int c = 0; c < 32; c++) for (int w = 0; w < 4; w++) cal[b][k][c][w] = IdentityTable[w];
     end
     for (int phi = 0; phi < 72; phi++) begin
       angle = (real'(phi) + 0.5) * 2.0 * 3.14159265358979323846 / 72.0;
@@ -129,13 +127,11 @@ class l1c_sums_ref;
       int phi;
       row_sum = 0;
       for (int c = 4; c < 32; c++) begin
-        bit [63:0] word;
         bit [15:0] tower;
         bit ecal_saturated;
         bit hcal_saturated;
         int t;
-        word = store.lane_word(g, (r % 3) * 8 + c / 4, r / 3 + 1);
-        tower = word[16*(c%4)+:16];
+        tower = store.tower(g, r, c);
         t = calibrate(cal[bank][0][c], int'(tower[7:0]), ecal_saturated) +
             calibrate(cal[bank][1][c], int'(tower[15:8]), hcal_saturated);
         if (t >= sum_threshold[bank] * 128 && et_mask[bank][c-4]) begin

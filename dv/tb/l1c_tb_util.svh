@@ -112,6 +112,9 @@ class l1c_fc_code;
   endfunction
 endclass
 
+// Calibration table words of the identity calibration, repeated over every column
+localparam bit [31:0] IdentityTable[4] = '{32'h8080_8080, 32'h2000_0000, 32'h6000_4000, 32'h00C0_8040};
+
 // Lane numbering of the timing lanes and their place in the link quality word
 class l1c_lanes;
   localparam int Towers = 24;
@@ -122,6 +125,15 @@ class l1c_lanes;
 
   static function int lane_mask(int unsigned towers);
     return int'((towers & 32'h00FF_FFFF) | timing_masked);
+  endfunction
+
+  // Tower lane and out-of-time lane that carry a chip row and column
+  static function int tower_lane(int row, int column);
+    return (row % 3) * 8 + column / 4;
+  endfunction
+
+  static function int timing_lane(int row);
+    return Towers + row % 3;
   endfunction
 
   static function int missing_bit(int lane);

@@ -180,17 +180,17 @@ class l1c_timing_test;
   // Core towers of input crossing g whose pileup membership rejection changes, by the file's
   // settings under the identity calibration, from the lane words sent
   function int towers_moved(longint g);
-    bit [63:0] word;
+    bit [15:0] tower;
     bit [63:0] bits;
     int raw[2];
     int kept[2];
     int moved;
     moved = 0;
     for (int r = 4; r <= 21; r++) begin
-      bits = store.lane_word(g, l1c_lanes::Towers + r % 3, r / 3 + 1);
+      bits = store.timing_bits(g, r);
       for (int c = 0; c < 32; c++) begin
-        word = store.lane_word(g, (r % 3) * 8 + c / 4, r / 3 + 1);
-        raw  = '{int'(word[16*(c%4)+:8]), int'(word[16*(c%4)+8+:8])};
+        tower = store.tower(g, r, c);
+        raw   = '{int'(tower[7:0]), int'(tower[15:8])};
         for (int k = 0; k < 2; k++)
         kept[k] = (bits[2*c+k] && reject_mask[k][c] && raw[k] <= ceiling[k] && raw[k] != 255) ?
               0 : raw[k];
@@ -203,17 +203,17 @@ class l1c_timing_test;
   // Flagged and rejected core deposits of input crossing g from the lane words sent, ECAL and
   // HCAL flagged, then ECAL and HCAL rejected, by the file's settings
   function void core_counts(longint g, output int counts[4]);
-    bit [63:0] word;
+    bit [15:0] tower;
     bit [63:0] bits;
     int raw;
     counts = '{0, 0, 0, 0};
     for (int r = 4; r <= 21; r++) begin
-      bits = store.lane_word(g, l1c_lanes::Towers + r % 3, r / 3 + 1);
+      bits = store.timing_bits(g, r);
       for (int c = 4; c < 32; c++) begin
-        word = store.lane_word(g, (r % 3) * 8 + c / 4, r / 3 + 1);
+        tower = store.tower(g, r, c);
         for (int k = 0; k < 2; k++) begin
           if (!bits[2*c+k]) continue;
-          raw = int'(word[16*(c%4)+8*k+:8]);
+          raw = int'(tower[8*k+:8]);
           counts[k]++;
           if (reject_mask[k][c] && raw <= ceiling[k] && raw != 255) counts[2+k]++;
         end

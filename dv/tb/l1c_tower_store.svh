@@ -53,4 +53,16 @@ class l1c_tower_store;
     make(g);
     return 64'(l1c_model_lane_word(g, lane, k));
   endfunction
+
+  // Healthy raw tower of a chip row and column, ECAL in the low byte
+  function bit [15:0] tower(longint g, int row, int column);
+    bit [63:0] word;
+    word = lane_word(g, l1c_lanes::tower_lane(row, column), row / 3 + 1);
+    return word[16*(column%4)+:16];
+  endfunction
+
+  // Healthy out-of-time bits of a chip row, ECAL and HCAL of each column
+  function bit [63:0] timing_bits(longint g, int row);
+    return lane_word(g, l1c_lanes::timing_lane(row), row / 3 + 1);
+  endfunction
 endclass
