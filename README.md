@@ -109,7 +109,9 @@ CI runs `.ci/run`, which calls `make formal`, `make lint`, `make elab`, `make te
 Every figure below was measured on this repository with the command in its row. The `make test`,
 `make mutants`, `make formal` and `make coverage` figures come from one `.ci/run` of commit
 a7efdea on a clean clone with an empty HOME, and the `make run` figures from that clone after
-the run. Later commits change the documents and `syn/pnr_units.txt` only. The unit tests of the readout, the framer, the
+the run. Later commits change the documents, `syn/pnr_units.txt` and the way the top-level
+testbench reads towers from its tower store, after which the 134 top-level tests passed again
+(`make test-top`). The unit tests of the readout, the framer, the
 control unit and the RAM wrapper draw every random number from streams of their own, seeded from
 the `seed` plusarg, so their stimulus depends on that seed alone, and not on `+verilator+seed` or
 on the order in which the simulator runs the processes of an edge.
