@@ -63,6 +63,15 @@ export HOLD_SLACK_MARGIN ?= 20
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(L1C_SYN_DIR)/reset_timing.tcl
 export PRE_CTS_TCL = $(L1C_SYN_DIR)/reset_timing.tcl
 
+# Port delays after clock tree synthesis
+#
+# The SDC bounds each port by the clock arrivals at its registers, which exist
+# only once the tree is built. This hook reads it again after clock tree
+# synthesis, and the SDC that the flow writes then carries the bounds into
+# global routing, whose repair fixes hold against them. The corner report reads
+# it again with the routed clock before it times the layout.
+export POST_CTS_TCL = $(L1C_SYN_DIR)/clock_bound.tcl
+
 export NUM_CORES ?= 2
 
 # Unit layouts at the reduced geometry

@@ -6,8 +6,10 @@
 set clk_period 2500
 set clk_port_name clk_i
 
-# Clock
-create_clock -name core_clock -period $clk_period [get_ports $clk_port_name]
+# Clock, kept when the layout hook reads this file again after clock tree synthesis
+if { [llength [get_clocks -quiet core_clock]] == 0 } {
+  create_clock -name core_clock -period $clk_period [get_ports $clk_port_name]
+}
 
 # Port groups of the top
 proc l1c_ports { patterns } {
@@ -48,7 +50,7 @@ foreach port [all_outputs] {
   }
 }
 
-# Input delays
+# Port delays
 #
 # Every data input comes from a register outside this block or unit: the lane
 # words from the deserializer registers at the die edge, the fast-command word
@@ -60,73 +62,124 @@ foreach port [all_outputs] {
 # the route: 500 ps for the lane words, the fast-command word, the reset and a
 # unit input (at most one buffered route across the block, 20 percent of the
 # period), and 1000 ps for APB and TREADY, whose sources decode before driving.
+# Every output goes to such a register. Its minimum delay is the negated hold
+# time of the capturing register, about 10 ps at the fast corner, with no
+# credit for the wire. Its maximum delay is the route to the capturing register
+# plus its setup time, sized as for the inputs.
 #
-# The driving registers sit on the same balanced clock tree as the registers
-# here, so a data input is timed from the clock at the first register it feeds
-# (from the first register of the design if it feeds none). Timed from the
-# ideal edge instead, every input would need a hold delay as long as the whole
-# propagated clock tree, more than the hold repair can give a unit with wide
-# inputs straight into registers. Before clock tree synthesis the clock is
-# ideal and nothing changes. The reset is timed from the ideal edge: it reaches
-# the registers through its own buffer tree, which has no such clock to match.
-proc l1c_input_delay { ports min max } {
-  if { [llength $ports] == 0 } {
-    return
-  }
-  set clock_pins [all_registers -edge_triggered -clock_pins]
-  if { [llength $clock_pins] == 0 } {
-    set_input_delay -clock core_clock -min $min $ports
-    set_input_delay -clock core_clock -max $max $ports
-    return
-  }
-  set clock_pin_of {}
-  foreach pin $clock_pins {
-    dict set clock_pin_of [get_full_name [get_cells -of_objects $pin]] $pin
-  }
-  foreach port $ports {
-    set reference [lindex $clock_pins 0]
-    foreach pin [get_fanout -from $port -flat -endpoints_only] {
-      # Skip output ports, which have no cell, on a path through the unit
-      if { [sta::Pin_is_top_level_port $pin] } {
-        continue
-      }
-      set cell [get_full_name [get_cells -of_objects $pin]]
-      if { [dict exists $clock_pin_of $cell] } {
-        set reference [dict get $clock_pin_of $cell]
-        break
-      }
+# The registers on the far side of a port sit on the same clock tree as the
+# registers here, so a port is timed against the clock arrivals at its own
+# registers rather than the ideal edge. Its far register is taken to be clocked
+# anywhere between the earliest and the latest of them: an input's minimum
+# delay counts from the earliest clock among the registers it feeds and its
+# maximum delay from the latest, and an output's minimum delay from the latest
+# clock among the registers that drive it and its maximum delay from the
+# earliest. One reference pin carries both delays of a port, so the difference
+# between the slow-corner arrivals is added to the maximum delay. A port with
+# no register on its side of the unit is bounded by every register's clock.
+# Before clock tree synthesis the clock is ideal and every reference adds
+# nothing. The layout hook clock_bound.tcl reads this file again once the
+# clock is propagated. The reset is timed from the ideal edge: it reaches the
+# registers through its own buffer tree, which has no such clock to match.
+
+# Arrival at every register clock pin, by cell: pin, fast and slow arrival
+proc l1c_register_clocks { } {
+  set clocks {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    set early [get_property $pin arrival_min_rise]
+    set late [get_property $pin arrival_max_rise]
+    if { $early eq "" || $late eq "" } {
+      set early 0.0
+      set late 0.0
     }
-    set_input_delay -clock core_clock -min $min -reference_pin $reference $port
-    set_input_delay -clock core_clock -max $max -reference_pin $reference $port
+    dict set clocks [get_full_name [get_cells -of_objects $pin]] [list $pin $early $late]
   }
+  return $clocks
 }
-proc l1c_output_delay { ports min max } {
-  if { [llength $ports] > 0 } {
-    set_output_delay -clock core_clock -min $min $ports
-    set_output_delay -clock core_clock -max $max $ports
+
+# Clock entries of the registers among pins, or of every register if none
+proc l1c_port_clocks { clocks pins } {
+  set found {}
+  foreach pin $pins {
+    if { [sta::Pin_is_top_level_port $pin] } {
+      continue
+    }
+    set cell [get_full_name [get_cells -of_objects $pin]]
+    if { [dict exists $clocks $cell] } {
+      dict set found $cell [dict get $clocks $cell]
+    }
+  }
+  if { [dict size $found] == 0 } {
+    return [dict values $clocks]
+  }
+  return [dict values $found]
+}
+
+# Reference entry by fast arrival, earliest or latest, and the slow-corner
+# difference to add to the maximum delay
+proc l1c_port_bound { entries reference_latest } {
+  set reference [lindex $entries 0]
+  set slow_low [lindex $reference 2]
+  set slow_high $slow_low
+  foreach entry $entries {
+    set fast [lindex $entry 1]
+    if { $reference_latest ? $fast > [lindex $reference 1] : $fast < [lindex $reference 1] } {
+      set reference $entry
+    }
+    set slow_low [expr { min($slow_low, [lindex $entry 2]) }]
+    set slow_high [expr { max($slow_high, [lindex $entry 2]) }]
+  }
+  if { $reference_latest } {
+    set spread [expr { [lindex $reference 2] - $slow_low }]
+  } else {
+    set spread [expr { $slow_high - [lindex $reference 2] }]
+  }
+  return [list [lindex $reference 0] $spread]
+}
+
+proc l1c_input_delay { clocks ports min max } {
+  foreach port $ports {
+    if { [dict size $clocks] == 0 } {
+      set_input_delay -clock core_clock -min $min $port
+      set_input_delay -clock core_clock -max $max $port
+      continue
+    }
+    set pins [get_fanout -from $port -flat -endpoints_only]
+    lassign [l1c_port_bound [l1c_port_clocks $clocks $pins] 0] reference spread
+    set_input_delay -clock core_clock -min $min -reference_pin $reference $port
+    set_input_delay -clock core_clock -max [expr { $max + $spread }] -reference_pin $reference $port
   }
 }
 
-l1c_input_delay $lane_inputs 50 500
-l1c_input_delay $command_inputs 50 500
-l1c_input_delay $apb_inputs 50 1000
-l1c_input_delay $stream_inputs 50 1000
-l1c_input_delay $unit_inputs 50 500
+proc l1c_output_delay { clocks ports min max } {
+  foreach port $ports {
+    if { [dict size $clocks] == 0 } {
+      set_output_delay -clock core_clock -min $min $port
+      set_output_delay -clock core_clock -max $max $port
+      continue
+    }
+    set pins [get_fanin -to $port -flat -startpoints_only]
+    lassign [l1c_port_bound [l1c_port_clocks $clocks $pins] 1] reference spread
+    set_output_delay -clock core_clock -min $min -reference_pin $reference $port
+    set_output_delay -clock core_clock -max [expr { $max + $spread }] -reference_pin $reference $port
+  }
+}
+
+set register_clocks [l1c_register_clocks]
+l1c_input_delay $register_clocks $lane_inputs 50 500
+l1c_input_delay $register_clocks $command_inputs 50 500
+l1c_input_delay $register_clocks $apb_inputs 50 1000
+l1c_input_delay $register_clocks $stream_inputs 50 1000
+l1c_input_delay $register_clocks $unit_inputs 50 500
 if { [llength $reset_ports] > 0 } {
   set_input_delay -clock core_clock -min 50 $reset_ports
   set_input_delay -clock core_clock -max 500 $reset_ports
 }
-
-# Output delays
-#
-# The min delay is the hold time of the capturing register, about 10 ps at the
-# fast corner, with no credit for the wire. The max delay is the route to the
-# capturing register plus its setup time, sized as for the inputs.
-l1c_output_delay $lane_outputs 10 500
-l1c_output_delay $busy_outputs 10 500
-l1c_output_delay $apb_outputs 10 1000
-l1c_output_delay $stream_outputs 10 1000
-l1c_output_delay $unit_outputs 10 500
+l1c_output_delay $register_clocks $lane_outputs -10 500
+l1c_output_delay $register_clocks $busy_outputs -10 500
+l1c_output_delay $register_clocks $apb_outputs -10 1000
+l1c_output_delay $register_clocks $stream_outputs -10 1000
+l1c_output_delay $register_clocks $unit_outputs -10 500
 
 # Port drive and load
 #

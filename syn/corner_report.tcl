@@ -1,6 +1,10 @@
 # Layout corner report
 
 # Hook after the flow's final report: worst slack at every corner, routing and size
+
+# Bound the ports by the routed clock arrivals
+source [file join [file dirname [info script]] clock_bound.tcl]
+
 set report_file $::env(REPORTS_DIR)/6_corners.rpt
 set_cmd_units -time ps
 set out [open $report_file w]

@@ -3,6 +3,8 @@
 #
 # Usage: [PARAMS="NAME VALUE ..."] synth.sh synth|report|pnr|hash DESIGN [FLOW_TARGET]
 #
+# synth and report exit with 2 when the netlist misses timing at the slow corner.
+#
 # PARAMS sets top parameters of a layout part. Each set of values gets a work
 # folder of its own, named after the design and the values.
 
@@ -117,10 +119,8 @@ case $step in
     fi
     sed -n '1,/^macro area/p' "$report"
     if awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then
-      echo "synth.sh: $design misses timing, worst setup slack $slack ps"
-      if [[ ${SLACK_FAILS:-0} == 1 ]]; then
-        exit 1
-      fi
+      echo "synth.sh: FAIL, $design misses timing, worst setup slack $slack ps"
+      exit 2
     else
       echo "synth.sh: $design meets timing, worst setup slack $slack ps"
     fi

@@ -22,9 +22,11 @@ measured() {
   local name=$1
   shift
   local stamp=$work/$name.time
-  if ! /usr/bin/time -f "%e s, %M KB" -o "$stamp" "$@"; then
-    echo "top.sh: FAIL, step $name stopped" >&2
-    return 1
+  local status=0
+  /usr/bin/time -q -f "%e s, %M KB" -o "$stamp" "$@" || status=$?
+  if ((status != 0)); then
+    echo "top.sh: step $name ended with status $status" >&2
+    return "$status"
   fi
   echo "$name: $(cat "$stamp")" | tee -a "$steps" >&2
 }
@@ -67,7 +69,25 @@ for unit in "$@"; do
     echo "top.sh: $unit copied from $SYN_REUSE_FROM, same inputs"
     echo "synth $unit: copied" >>"$steps"
   else
-    measured "synth_$unit" "$root/syn/synth.sh" synth "$unit"
+    # Go on past a unit that misses timing, so that the top is still linked and timed
+    status=0
+    measured "synth_$unit" "$root/syn/synth.sh" synth "$unit" || status=$?
+    if ((status != 0 && status != 2)); then
+      exit 1
+    fi
+  fi
+done
+
+# Collect the units that miss timing, reused ones included
+missed=()
+for unit in "$@"; do
+  unit_slack=$(sed -nE 's/^worst setup slack: (-?[0-9.]+) ps$/\1/p' "$root/build/syn/$unit/report.txt")
+  if [[ -z $unit_slack ]]; then
+    echo "top.sh: FAIL, no worst setup slack in the report of $unit" >&2
+    exit 1
+  fi
+  if awk -v s="$unit_slack" 'BEGIN { exit !(s < 0) }'; then
+    missed+=("$unit")
   fi
 done
 
@@ -169,9 +189,12 @@ fi
   cat "$steps"
 } >>"$report"
 sed -n '1,/^macros:/p' "$report"
-if awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then
-  echo "top.sh: l1c_top misses timing, worst setup slack $slack ps"
-  [[ ${SLACK_FAILS:-0} == 1 ]] && exit 1
-else
-  echo "top.sh: l1c_top meets timing, worst setup slack $slack ps"
+if ((${#missed[@]} > 0)); then
+  echo "top.sh: FAIL, units missing timing: ${missed[*]}"
+  exit 2
 fi
+if awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then
+  echo "top.sh: FAIL, l1c_top misses timing, worst setup slack $slack ps"
+  exit 2
+fi
+echo "top.sh: l1c_top meets timing, worst setup slack $slack ps"
