@@ -149,6 +149,8 @@ LSB. Row 26 does not exist and reads as zero.
 
 The region register gives the chip's φ quadrant ``q`` (0 to 3) and η side ``s`` (0 or 1). Objects
 are reported in core indices. Global positions are needed only by the seed order below.
+Each unit takes a ``REGION`` write as the crossings reach it, so frames whose output headers are
+sent within 60 edges after the write's ``pready_o`` may mix the old and the new value.
 
 
 Input lanes
@@ -229,10 +231,13 @@ apply to all 27 lanes.
 A good header has valid and control set, the marker and the lane's own id. Its crossing number
 is recorded with it. A locked lane's header that is present (valid set) but bad, a header whose
 crossing number is not the expected one, and a control word away from the expected cycle each
-increment the lane's header-error counter. The expected number is the previous one plus one, or
-0 when that sum reaches ``ORBIT_LENGTH``, so a previous number at or above ``ORBIT_LENGTH`` is
-also followed by 0. This check uses the register value as written, because the lanes number
-crossings with the system's orbit whether or not the block has aligned to it.
+increment the lane's header-error counter. The expected number is the previous recorded header's
+number plus one, or 0 when that sum reaches ``ORBIT_LENGTH``, so a previous number at or above
+``ORBIT_LENGTH`` is also followed by 0. A missed header is not recorded, so the good header after
+it counts a header error. The header that completes verification is not checked for its crossing
+number, and the check starts with the header after it. This check uses the register value as
+written, because the lanes number crossings with the system's orbit whether or not the block has
+aligned to it.
 
 A locked lane's frames are written into a 32-word elastic buffer. Headers are recorded from
 the one that completes verification onward, with their crossing numbers. Payload words that
@@ -377,7 +382,7 @@ Each lane gets two status bits per crossing, ``missing`` and ``crc_error``.
      - zero raw towers
      - missing
      - no
-   * - not locked, or no on-time header for crossing ``n``
+   * - not locked when header ``n`` arrived, or no on-time header for crossing ``n``
      - zero raw towers
      - missing
      - late crossings, when unmasked and aligned
@@ -408,7 +413,8 @@ after alignment, ``STATUS.realign_needed`` is set until the next alignment, beca
 resync can move the read timebase without breaking the fixed latency. Bit 49 of the link quality
 word is set in the frame of the 16th missing crossing and in every frame after it, with
 ``aligned`` set or clear, up to the frame of crossing ``k`` of the next alignment, where it is
-clear. Crossings read with ``aligned`` clear end a run of missing crossings.
+clear. Crossings read with ``aligned`` clear end a run of missing crossings, and so does a
+crossing in which the lane is masked.
 
 ``STATUS.aligned`` and ``STATUS.realign_needed`` belong to the link status of a crossing. A
 crossing read while the block is not aligned has ``aligned`` clear. Both bits change at the edge
@@ -491,8 +497,9 @@ busy are raised. After ``FC_CONFIG.relearn`` consecutive strobes on one new phas
 cycles after the last, the phase is learned again, the flag clears and the last of these
 strobes is decoded normally.
 
-The local crossing counter steps on every accepted strobe and wraps to zero when it would reach
-the orbit length. A strobe with BC0 sets it to zero and increments the orbit counter. A BC0 that
+The local crossing counter steps on every accepted strobe, and a counter at or above orbit
+length − 1 wraps to zero at the next strobe. A strobe with BC0 sets it to zero and increments
+the orbit counter. A BC0 that
 arrives when the counter was not at orbit length − 1 is counted in ``CNT_BC0``, except the first
 BC0 after reset or after a phase relearn. The orbit length here is the one that the BC0's own
 strobe wraps at, so a counter that a shorter length taken at that strobe leaves above orbit
@@ -526,7 +533,8 @@ accepts and BC0 strobes of every strobe up to the edge at which its ``pready_o``
      - the orbit counter ends at 0
    * - strobes back on the learned phase during a phase error
      - decoded, accepts still refused, and ``FC_CONFIG.relearn`` of them clear the flag
-       without waiting for a BC0
+       without waiting for a BC0. The strobe that clears the flag is decoded normally, so its
+       accept is taken
    * - relearn
      - ``CNT_FC_PHASE`` counts the ignored strobes only, so it grows by ``relearn − 1``
    * - ``FC_CONFIG.relearn`` of 0
@@ -1147,8 +1155,9 @@ and its event number is used up, so the loss shows in the event stream. Every ac
 while busy is low and is not refused (see Fast commands) yields exactly one event, in order.
 
 The readout target is judged with this L1 accept model: bursts of eight accepts spaced by the
-window length in crossings, burst starts drawn from a Poisson process with a mean spacing of
-eight times the mean accept spacing, a burst never starting inside another, and a sink ready
+window length in crossings, burst starts drawn from a Poisson process and spaced from one start
+to the next with a mean of eight times the mean accept spacing, a burst never starting inside
+another, and a sink ready
 on a random half of the cycles. At one accept per 40 crossings and five-crossing windows,
 busy never rises and nothing is lost.
 
@@ -1162,7 +1171,7 @@ APB access
 Every transfer has two wait states: ``pready_o`` is set in the third cycle of the access phase.
 ``pslverr_o`` is valid with ``pready_o``. An error has no effect, and a read with an error
 returns zero. Bytes not selected by ``pstrb_i`` keep their value. Any write to a counter clears
-it, whatever its data.
+it, whatever its data and strobes.
 
 The setup edge of a transfer is the edge at which ``psel_i`` is sampled high with ``penable_i``
 low, three edges before ``pready_o`` is sampled. A read returns every register as it stands after
@@ -1217,6 +1226,9 @@ whose ``pready_o`` is sampled at ``f + 2``.
      - PSLVERR
    * - write to ``BUSY_LEVELS`` with high above 32 or low not below high
      - PSLVERR
+
+The value checks of ``WINDOW``, ``ORBIT_LENGTH``, ``BUSY_LEVELS`` and ``SPY_ADDR`` apply to the
+register value after the strobes are merged.
 
 Banks
 ~~~~~
@@ -1296,7 +1308,7 @@ Register map
      - ``LOCK_CONFIG``
      - RW
      - 0x01000304
-     - 3:0 verify (1 to 15), 11:8 loss (1 to 15), 31:16 timeout in crossings
+     - 3:0 verify and 11:8 loss (1 to 15, 0 acts as 1), 31:16 timeout in crossings
    * - 0x0024
      - ``FC_CONFIG``
      - RW
@@ -1549,7 +1561,8 @@ read returns the word that the last capture stored at ``SPY_ADDR``, so you can r
 Stored words are read through ``SPY_DATA``, 32 bits at a time, at the position held in
 ``SPY_ADDR``. Each read of ``SPY_DATA`` advances ``SPY_ADDR`` to the next half word, then the next
 lane up to lane 26, then the next beat, then the next crossing, and from crossing 63 back to
-crossing 0.
+crossing 0. Crossing index 0 is the first captured crossing, the one that
+``SPY_STATUS.first_crossing`` gives.
 
 .. list-table:: Spy registers
    :header-rows: 1
@@ -1610,7 +1623,8 @@ Rate counters
 ~~~~~~~~~~~~~
 
 The rate counters count over an interval of ``RATE_INTERVAL`` orbits. An orbit ends at every
-decoded BC0 strobe, and the first interval starts when reset ends. The edge at which the BC0
+decoded BC0 strobe, and the first interval starts at ``R0`` (see Alignment), which ``RATE_BUSY``
+counts. The edge at which the BC0
 strobe that ends an interval is sampled at the ports is the closing edge of that interval. Each
 count is taken at an edge seen at the ports, and a count at the closing edge belongs to the
 closing interval.
@@ -1725,8 +1739,9 @@ after ``W``, so every interval is counted with one length and one set of thresho
 a closing edge therefore still applies to the next interval, and one at the edge after it waits
 for the end of the interval that has just opened. This holds for every decoded BC0 that closes an
 interval, also one that arrives before the local crossing counter reaches orbit length − 1.
-Writes to the result registers answer with PSLVERR. Counter reset does not affect the rate
-counters.
+A read of ``RATE_INTERVAL`` or a threshold returns the written value, also before the interval
+that uses it. Writes to the result registers answer with PSLVERR. Counter reset does not affect
+the rate counters.
 
 
 Reset and resync

@@ -93,7 +93,10 @@ the ASAP7 platform and Icarus Verilog.
 `COVERAGE=` gives a build without counters. `GEOMETRY=reduced` builds the reduced layout
 geometry of the package (`L1C_GEOMETRY_REDUCED`): 8 η columns (4 core columns), 6 tower lanes beside the 3 timing lanes,
 4 jet and 4 cluster slots, a 16-crossing spy buffer, an 8-entry descriptor queue and a 4-event
-derandomizer, with the rows, beats, pipelines and number formats unchanged. `make lint`,
+derandomizer, with the rows, beats, pipelines and number formats unchanged. The timing lanes are
+lanes 6 to 8, and the link quality word's fields follow the tower lanes: aligned in bit 12,
+realign needed in 13, the bank in 14, and timing lane `6 + t` missing in `15 + 2t` and CRC
+error in `16 + 2t`. `make lint`,
 `make elab`, `make unit`, `make synth DESIGN=<unit>` and `make pnr` take it. `make unit
 GEOMETRY=reduced` runs every unit testbench except those of the control unit, its rate counters and the RAM wrappers, each against its own
 reference. The C model and the top-level testbench cover the full geometry only.
@@ -523,7 +526,7 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 |---|---|
 | Units without a layout | `make pnr-table` fails, because it reads only the layouts made on the machine where it runs and no machine has held all of them, and because the link receiver and both parts of the readout have no layout. The framer's layout is of its release 1.0 RTL. Its layout of the current RTL was not started, because the release 1.0 layout needed 20 GB for 88 minutes, which cannot run beside the other syntheses, layouts and tests on this 24 GB machine. The link receiver, which now has 27 lanes, was not laid out for this release either. It changed after its clean layout, and its layout of the release 1.0 RTL was still in detailed routing, with 559 violations after its third iteration, when the run was stopped. It needs about 9 GB for several hours, and the machine's memory went to the heavier layouts, syntheses and gate-level builds first. A layout of commit 72c7646 was stopped before it finished. The readout is laid out in two parts (see Readout in parts). The ring part has no layout after three attempts, made on its release 1.0 RTL (6,164 cells and 12 macros, a core of 375 by 206 µm). The first two failed in detailed placement on cells trapped between the macros. The third passed placement, clock tree synthesis and global routing with no overflow and +778 ps of setup slack, but its detailed router grew from 1.4 GB to 6.7 GB at 10% and 11.4 GB at 20% of its first iteration, and the kernel ended it at 12.1 GB. Resumed under memory limits of 9.5 GB with two threads and 7 GB with one, it grew the same way, so the growth does not depend on the thread count. At that rate the first iteration needs about 55 GB. The events part has no layout after one attempt, at commit f19dd0e of release 1.0 (29,054 cells and 6 macros, 30% utilization, an aspect ratio of 0.35). It passed placement, clock tree synthesis and global routing with no overflow, +726 ps of setup slack and no hold violation, but its detailed router grew from 3.9 GB at 10% to 9.4 GB at 20% of its first iteration, as the ring's did, and the kernel ended it at 10.1 GB, when a gate-level build of 9 GB and four compile jobs ran beside it. At that rate its first iteration needs about 50 GB. Layouts whose router needs 11 to 20 GB (the framer, the window's 3 × 3 parts) must run alone beside small jobs on a 24 GB machine. |
 | No gate-level run has the whole top | The linked top (1,428,436 cells) does not fit one Verilator build on this 24 GB machine, so each gate-level run takes a group of units from their netlists and the rest from the elaborated RTL (see Gate-level runs). The Icarus reset from X has not been run with the calibration, the window, the pileup unit, the jet finder, the cluster finder or the merge sorters at gate level. |
-| The reduced build differs in its registers | The lane and crossing fields of `SPY_ADDR` take the widths of the reduced build (4 and 4 bits, for 9 lanes and 16 crossings), and the reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8), so that build does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
+| The reduced build differs in its registers | `SPY_ADDR` packs its fields for 9 lanes and 16 crossings, with the upper half in bit 0, the lane in 4:1, the beat in 8:5 and the crossing index in 12:9, and bits 15:13 read as zero. The reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8). The banked map is decoded in full. Entries of columns that the geometry lacks read as zero and ignore writes without PSLVERR, and `ET_MASK` and `HT_MASK` keep 4 bits and `REJECT_ECAL` and `REJECT_HCAL` keep 8. That build therefore does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
 | The readout unit test's accept model does not check the rate it reaches | Burst starts come from a Poisson process over 20,000 crossings, and the test checks that busy never rises and nothing is lost. With seed 1 it places 320 accepts (one per 62 crossings, below one per 40), while seeds 2, 3 and 4 place 480, 432 and 512 (the unit binary that `make unit` builds, run by hand with `+seed=<n>`). The rate of one accept per 40 crossings is measured at the top level by `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50`. |
 | The sink service bound is loose | The flow checker allows a complete event to wait 12 cycles in a row at a ready sink (`StallBound`, a derandomizer event's rows plus four). At the proof size it never waits more than four: `make formal FORMAL_SBY=dv/formal/readout_serve.sby`, with the bound edited in the proof's copy of the checker, passes at 4 and fails at 3. The failing trace, 38 cycles from reset, stalls while the copy engine's derandomizer writes hold off the record fetch and the record buffer drains. A fault that adds up to eight cycles of stall therefore passes the proof. |
 | The lane alignment proof's skew properties have no simulation form | They rest on the proof's lane model (offsets, lock and mask held, orbits at least 160 cycles apart). In simulation the checker tests the window membership, the 16 quiet cycles before the window and the start of the first aligned crossing instead. |
