@@ -1744,10 +1744,12 @@ edge after the ``CONTROL`` write (see Alignment). The resync ends, and busy fall
 is aligned and no event is pending.
 
 The resync starts at the start edge ``s`` of its realignment (see Alignment), where
-``STATUS.resync_active`` is set. It ends at the first edge at which ``STATUS.aligned`` is set,
-after having been clear at some edge after ``s``, and no event is pending, the last beat of every
-pending event having been taken at that edge or earlier. ``STATUS.resync_active`` clears at that
-edge. An accept whose strobe is sampled at ``s`` or later and before the end is refused. The
+``STATUS.resync_active`` is set. It ends at the first edge at which ``STATUS.aligned`` has been
+set by the link status of crossing ``k`` of the alignment that follows ``s`` and no event is
+pending, the last beat of every pending event having been taken at that edge or earlier.
+``STATUS.resync_active`` clears at that edge. The status of crossing ``k`` of the previous
+alignment, which a realignment from ``K − 2`` on leaves aligned, does not end the resync. An
+accept whose strobe is sampled at ``s`` or later and before the end is refused. The
 resync holds ``busy_o`` high from the value sampled at ``s + 3`` through the value sampled at the
 second edge after its end.
 

@@ -82,6 +82,7 @@ module l1c_out_order_formal
   assign status.realign_needed = 1'b0;
   assign status.bank = 1'b0;
   assign status.bank_flip = 1'b0;
+  assign status.align_done = 1'b0;
   assign counts.valid = 1'b0;
   assign counts.serial = '0;
   assign counts.counts = '0;

@@ -177,6 +177,7 @@ module l1c_ctrl
       .counter_reset_request_i(counter_reset_request),
       .orbit_length_i         (orbit_length),
       .aligned_i              (link.aligned),
+      .align_done_i           (link.align_done),
       .drained_i              (fc.drained),
       .crossing_next_o        (crossing_next),
       .orbit_next_o           (orbit_next),

@@ -15,6 +15,7 @@ module l1c_timebase
     input  logic                            counter_reset_request_i,
     input  crossing_t                       orbit_length_i,
     input  logic                            aligned_i,
+    input  logic                            align_done_i,
     input  logic                            drained_i,
     output crossing_t                       crossing_next_o,
     output logic      [OrbitCountWidth-1:0] orbit_next_o,
@@ -38,6 +39,7 @@ module l1c_timebase
   logic      [OrbitCountWidth-1:0] orbit_q;
   logic                            bc0_seen_q;
   logic                            resync_active_q;
+  logic                            realigned_q;
   logic                            aligned_low_q;
   logic                            realign_q;
   logic                            resync_q;
@@ -120,13 +122,16 @@ module l1c_timebase
     end
   end
 
-  // Run a resync until the receiver has realigned and the readout has drained
+  // Run a resync until the receiver has realigned and the readout has drained. Aligned must rise
+  // after the resync's own alignment completes, because the status of the previous alignment's
+  // first crossing can still arrive after the start and set it.
   assign resync_start = (event_i.strobe && event_i.cmd.resync) || resync_request_i;
-  assign resync_done  = resync_active_q && aligned_low_q && aligned_q && drained_i;
+  assign resync_done  = resync_active_q && realigned_q && aligned_low_q && aligned_q && drained_i;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       resync_active_q <= 1'b0;
+      realigned_q     <= 1'b0;
       aligned_low_q   <= 1'b0;
       realign_q       <= 1'b0;
       resync_q        <= 1'b0;
@@ -135,9 +140,17 @@ module l1c_timebase
       resync_q  <= resync_start;
       if (resync_start) begin
         resync_active_q <= 1'b1;
+        realigned_q     <= 1'b0;
         aligned_low_q   <= 1'b0;
       end else begin
-        aligned_low_q <= aligned_low_q || !aligned_q;
+        // Drop an alignment strobe taken with the realignment pulse. It belongs to the alignment
+        // that completed before the receiver restarted.
+        if (realign_q) begin
+          realigned_q <= 1'b0;
+        end else if (align_done_i) begin
+          realigned_q <= 1'b1;
+        end
+        aligned_low_q <= aligned_low_q || (realigned_q && !aligned_q);
         if (resync_done) begin
           resync_active_q <= 1'b0;
         end

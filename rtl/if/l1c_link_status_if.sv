@@ -11,6 +11,8 @@ interface l1c_link_status_if;
   logic realign_needed;
   logic bank;
   logic bank_flip;
+  // Strobe of a completed alignment, ahead of the status of its first crossing
+  logic align_done;
 
   modport source(
       output valid,
@@ -20,7 +22,8 @@ interface l1c_link_status_if;
       output aligned,
       output realign_needed,
       output bank,
-      output bank_flip
+      output bank_flip,
+      output align_done
   );
   modport framer(
       input valid,
@@ -31,5 +34,11 @@ interface l1c_link_status_if;
       input realign_needed,
       input bank
   );
-  modport ctrl(input aligned, input realign_needed, input bank, input bank_flip);
+  modport ctrl(
+      input aligned,
+      input realign_needed,
+      input bank,
+      input bank_flip,
+      input align_done
+  );
 endinterface

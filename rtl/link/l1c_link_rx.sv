@@ -246,6 +246,10 @@ module l1c_link_rx
     end
   end
 
+  // Send the alignment strobe without delay. The control unit tells an alignment that completes
+  // after a realignment from the one before it by the edge of this strobe.
+  assign status.align_done = align_done;
+
   // Show the spy buffer every word read, the header word on the header beat
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -176,6 +176,7 @@ module tb_l1c_ctrl;
   logic link_aligned = 1'b0;
   logic link_bank = 1'b0;
   logic link_bank_flip = 1'b0;
+  logic link_align_done = 1'b0;
   logic readout_busy = 1'b0;
   logic readout_drained = 1'b1;
 
@@ -187,6 +188,7 @@ module tb_l1c_ctrl;
   assign link.realign_needed = 1'b0;
   assign link.bank = link_bank;
   assign link.bank_flip = link_bank_flip;
+  assign link.align_done = link_align_done;
   assign fc.busy = readout_busy;
   assign fc.drained = readout_drained;
 
@@ -508,25 +510,47 @@ module tb_l1c_ctrl;
     fc_wait();
   endtask
 
-  // Stub receiver: realign on request, flip the bank on a switch request
+  // Stub receiver: realign on request, flip the bank on a switch request. An alignment completes
+  // DoneLead cycles before the status of its first crossing sets aligned. A realignment after the
+  // completion keeps that rise, which ends no resync, and clears aligned one crossing later.
+  localparam int DoneLead = 13;
   bit auto_realign = 1;
   int realign_drop_at = -1;
+  int realign_done_at = -1;
   int realign_rise_at = -1;
+  int kept_rise_at = -1;
+  int realign_seen_at = -1;
+  int done_seen_at = -1;
   int flip_delay = 25;
   int flip_countdown = -1;
   int flip_cycle = -1;
 
   always @(negedge clk) begin
-    link_bank_flip = 1'b0;
+    link_bank_flip  = 1'b0;
+    link_align_done = 1'b0;
     if (!rst_n) begin
       realign_drop_at = -1;
+      realign_done_at = -1;
       realign_rise_at = -1;
+      kept_rise_at    = -1;
       flip_countdown  = -1;
     end else begin
       if (cfg.realign && auto_realign) begin
-        realign_drop_at = cycle + 2;
-        realign_rise_at = cycle + 30;
+        realign_seen_at = cycle;
+        kept_rise_at = (realign_done_at < 0 && realign_rise_at > cycle) ? realign_rise_at : -1;
+        realign_drop_at = kept_rise_at < 0 ? cycle + 2 : kept_rise_at + StrobeSpacing;
+        realign_rise_at = realign_drop_at + 20 > cycle + 30 ? realign_drop_at + 20 : cycle + 30;
         while ((realign_rise_at - fc_phase) % StrobeSpacing != 5) realign_rise_at++;
+        realign_done_at = realign_rise_at - DoneLead;
+      end
+      if (cycle == realign_done_at) begin
+        link_align_done = 1'b1;
+        done_seen_at = cycle;
+        realign_done_at = -1;
+      end
+      if (cycle == kept_rise_at) begin
+        link_aligned = 1'b1;
+        m_length = m_length_reg;
       end
       if (cycle == realign_drop_at) link_aligned = 1'b0;
       if (cycle == realign_rise_at) begin
@@ -1629,6 +1653,36 @@ module tb_l1c_ctrl;
     if (busy) fail("busy stuck");
   endtask
 
+  // A second resync whose realignment starts after the first alignment has completed, and before
+  // the status of its first crossing sets aligned, lasts until its own alignment
+  task automatic test_resync_after_completion();
+    int latency;
+    int call;
+    int done_at;
+    $display("[%0d] resync after a completed alignment", cycle);
+    for (int delta = 1; delta < DoneLead; delta++) begin
+      fc_wait();
+
+      // Start the first resync just after a strobe, with an accept on every strobe from here
+      repeat (16) fc_send(fc_encode(CmdL1a));
+      @(negedge clk);
+      while ((cycle - fc_phase + StrobeSpacing) % StrobeSpacing != 1) @(negedge clk);
+      call = cycle;
+      reg_write(16'h0008, 32'h3);
+      latency = realign_seen_at - call;
+      done_at = realign_done_at;
+
+      // Time the second one against the completion of the first alignment
+      while (cycle != done_at + delta - latency) @(negedge clk);
+      reg_write(16'h0008, 32'h3);
+      if (realign_seen_at - done_seen_at != delta || kept_rise_at < 0) begin
+        fail($sformatf("second realignment %0d cycles after the completion, expected %0d",
+                       realign_seen_at - done_seen_at, delta));
+      end
+      check_state($sformatf("second resync %0d cycles after the completion", delta));
+    end
+  endtask
+
   task automatic test_phase();
     int phase_before;
     $display("[%0d] phase change", cycle);
@@ -1753,6 +1807,7 @@ module tb_l1c_ctrl;
     test_flip_edges();
     test_timebase();
     test_resync();
+    test_resync_after_completion();
     test_hamming();
     test_counter_edges();
     test_register_edges();
