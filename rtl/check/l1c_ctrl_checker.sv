@@ -55,17 +55,18 @@ module l1c_ctrl_checker
       psel_i && !penable_i
   ));
 
+  // The write data and strobes hold only in a write, a read may change them in its wait states
   access_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       psel_i && penable_i && !pready_i |=> psel_i && penable_i && $stable(
       paddr_i
   ) && $stable(
       pwrite_i
-  ) && $stable(
+  ) && (!pwrite_i || $stable(
       pwdata_i
   ) && $stable(
       pstrb_i
-  ));
+  )));
 
   // Exactly two wait states
   two_wait_states :

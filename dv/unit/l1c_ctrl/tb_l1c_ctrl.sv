@@ -731,6 +731,7 @@ module tb_l1c_ctrl;
   // APB driver. A read's expected value is taken from the model at its setup edge, after the
   // strobe of that edge, and a counter reset clears the model at the edge of pready.
   bit apb_abort = 0;
+  bit read_data_moves = 0;
   int apb_ready_cycle = 0;
   bit snap_request = 0;
   addr_info_t snap_info;
@@ -767,6 +768,7 @@ module tb_l1c_ctrl;
       if (waits > 6) break;
       @(negedge clk);
       if (apb_abort) return;
+      if (!write && read_data_moves && !pready) pwdata = ~pwdata;
     end
     if (waits != 2) fail($sformatf("%0d wait states at %h", waits, addr));
     apb_ready_cycle = cycle;
@@ -1047,6 +1049,16 @@ module tb_l1c_ctrl;
       if (classify(16'(addr)).cls != ClsUnmapped) reg_read(16'(addr));
     end
     if (cfg.orbit_length != 12'd3564) fail("orbit length output");
+  endtask
+
+  // Reads whose write data bus changes in their wait states
+  task automatic test_read_data_moves();
+    $display("[%0d] reads with changing write data", cycle);
+    read_data_moves = 1;
+    reg_read(16'h0000);
+    reg_read(16'h000C);
+    reg_read(16'h001C);
+    read_data_moves = 0;
   endtask
 
   task automatic test_access_errors();
@@ -1803,6 +1815,7 @@ module tb_l1c_ctrl;
     release_with_read();
     test_reset_values();
     test_access_errors();
+    test_read_data_moves();
     test_bank_switch();
     test_flip_edges();
     test_timebase();
