@@ -27,9 +27,11 @@ module l1c_tower_cal_columns_checker
   stage_bank_polarity :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stage_bank_i == ~stage_other_bank_i);
 
-  // Delay the bank with the beat
+  // Delay the bank with the beat, once no reset lies within the two stages
   stage_bank_delay :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) && $past(
       rst_ni, 2
   ) |-> stage_bank_i == {$past(
       bank_i, 2

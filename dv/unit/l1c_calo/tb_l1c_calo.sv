@@ -655,13 +655,14 @@ module tb_l1c_calo;
     planned_serial++;
   endfunction
 
-  function automatic void plan_gap(int cycles, bit reset = 0);
+  function automatic void plan_gap(int cycles, bit reset = 0, int bank = -1);
     item_t item;
     for (int index = 0; index < cycles; index++) begin
       item = '{default: '0, crossing: null};
       if (!reset) begin
         item.tag = tag_t'({$urandom, $urandom});
         item.tag.valid = 1'b0;
+        if (bank >= 0) item.tag.bank = bank[0];
       end
       item.reset = reset;
       add_item(item);
@@ -851,6 +852,14 @@ module tb_l1c_calo;
     plan_bank_writes(0, 0);
     plan_read_back();
     plan_crossings(crossings_per_phase, -1, -1);
+
+    // Reset for one edge while the idle tag holds bank 1
+    plan_crossings(4, 1, 0);
+    plan_gap(CountWindow + 1, 0, 1);
+    plan_gap(1, 1);
+    plan_gap(RhoLatency + 1);
+    plan_read_back();
+    plan_crossings(crossings_per_phase / 2, -1, 0);
 
     // Reset in the middle of traffic
     plan_gap(CountWindow + 1);
