@@ -976,7 +976,8 @@ record, is the value of ``ORBIT_LENGTH`` at the accept. After a write to ``ORBIT
 crossing counters keep the old length until the next alignment, so an accept taken in between
 mixes the two lengths. You must therefore resync after writing ``ORBIT_LENGTH`` and before you
 set ``CONTROL.readout_enable`` again. A window accepted before that alignment may be sent
-without data.
+without data. Until the first record of the new alignment is written, ``c_L`` can be at or above
+the new orbit length, and it is taken modulo the orbit like ``t``.
 
 Each record is checked when it is copied. When the stored crossing number or serial differs
 from the expected one, the whole event is sent with the no-data flag and no records, and

@@ -56,6 +56,16 @@ module l1c_readout_checker
     input logic header_no_record_i,
     input logic header_no_data_i,
 
+    // Window arithmetic after the crossing numbers are reduced, and at the distance
+    input logic      reduced_valid_i,
+    input crossing_t reduced_orbit_i,
+    input crossing_t reduced_latest_i,
+    input crossing_t reduced_local_i,
+    input logic      distance_valid_i,
+    input crossing_t distance_orbit_i,
+    input crossing_t distance_i,
+    input crossing_t distance_first_i,
+
     // Accept windows and outcomes
     input window_field_t length_i,
     input logic          drop_i,
@@ -243,6 +253,15 @@ module l1c_readout_checker
       header_write_i && header_no_record_i |-> header_no_data_i)
   else $error("window accepted before the first record sent with data");
 
+  // Keep every crossing number of the window arithmetic below the orbit length of the accept
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reduced_valid_i |-> reduced_latest_i < reduced_orbit_i && reduced_local_i < reduced_orbit_i)
+  else $error("latest or local crossing not reduced below the orbit length");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      distance_valid_i |-> distance_i < distance_orbit_i && distance_first_i < distance_orbit_i)
+  else $error("window distance or first crossing at or above the orbit length");
+
   // Count the cycles since the last accept
   localparam int unsigned SpacingWidth = 8;
 
@@ -365,6 +384,14 @@ bind l1c_readout l1c_readout_checker u_readout_checker (
     .header_write_i      (u_events.header_write),
     .header_no_record_i  (u_events.header.info.no_record),
     .header_no_data_i    (u_events.header.no_data),
+    .reduced_valid_i     (u_events.u_accept.stage_q[4].valid),
+    .reduced_orbit_i     (u_events.u_accept.stage_q[4].info.orbit),
+    .reduced_latest_i    (u_events.u_accept.stage_q[4].latest_crossing),
+    .reduced_local_i     (u_events.u_accept.stage_q[4].local_crossing),
+    .distance_valid_i    (u_events.u_accept.stage_q[6].valid),
+    .distance_orbit_i    (u_events.u_accept.stage_q[6].info.orbit),
+    .distance_i          (u_events.u_accept.stage_q[6].distance),
+    .distance_first_i    (u_events.u_accept.stage_q[6].info.first_crossing),
     .length_i            (u_events.length),
     .drop_i              (u_events.drop),
     .no_data_i           (u_events.no_data_sent)

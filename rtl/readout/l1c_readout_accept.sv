@@ -41,6 +41,7 @@ module l1c_readout_accept
 
   localparam int unsigned OffsetWidth = CrossingWidth + 1;
   localparam int unsigned Stages = 9;
+  localparam int unsigned ReduceStages = ReduceSteps / 2 + 1;
 
   typedef logic [OffsetWidth-1:0] offset_t;
 
@@ -49,6 +50,7 @@ module l1c_readout_accept
     event_info_t info;
     serial_t     latest_serial;
     crossing_t   latest_crossing;
+    crossing_t   local_crossing;
     offset_t     offset;
     crossing_t   end_crossing;
     crossing_t   distance;
@@ -66,6 +68,18 @@ module l1c_readout_accept
     divisor = (OffsetWidth + ReduceSteps)'(orbit) << shift;
     wide = (OffsetWidth + ReduceSteps)'(value);
     return (wide >= divisor) ? offset_t'(wide - divisor) : value;
+  endfunction
+
+  // Subtract the shifted orbit length from a crossing number when it fits
+  function automatic crossing_t reduce_crossing(crossing_t value, crossing_t orbit,
+                                                int unsigned shift);
+    return ((value >> shift) >= orbit) ? value - (orbit << shift) : value;
+  endfunction
+
+  // Take two steps of the crossing reduction, from the given shift down
+  function automatic crossing_t reduce_crossing_pair(crossing_t value, crossing_t orbit,
+                                                     int unsigned shift);
+    return reduce_crossing(reduce_crossing(value, orbit, shift), orbit, shift - 1);
   endfunction
 
   // Add the orbit length back to a negative difference
@@ -91,29 +105,36 @@ module l1c_readout_accept
     stage_d[0].info.no_record = !written_i;
     stage_d[0].latest_serial = latest_serial_i;
     stage_d[0].latest_crossing = latest_crossing_i;
+    stage_d[0].local_crossing = l1a_crossing_i;
     stage_d[0].offset = offset_t'(latency_i) + offset_t'(pre_i) + 1'b1 - offset_t'(length_i);
   end
 
-  // Bring a negative distance into range
-  always_comb begin
-    stage_d[1] = stage_q[0];
-    if (stage_q[0].offset[OffsetWidth-1]) begin
-      stage_d[1].offset = stage_q[0].offset + offset_t'(stage_q[0].info.orbit);
-    end
-  end
-
-  // Reduce the distance modulo the orbit length, two steps a stage. The latency can span several
-  // short orbits, so one conditional subtract is not enough.
-  for (genvar s = 0; s < ReduceSteps / 2; s++) begin : g_reduce
+  // Reduce the offset and both crossing numbers modulo the orbit length. The offset takes a stage
+  // to add back the orbit when negative, then two steps a stage, because the latency can span
+  // several short orbits. A crossing number can reach the orbit length after an alignment to a
+  // shorter orbit, from a record or a local count of the old one, so it takes two steps in every
+  // stage. Its eight steps cover any 12-bit number, whose quotient by an orbit of at least 16 is
+  // below 256.
+  for (genvar s = 1; s <= ReduceStages; s++) begin : g_reduce
     always_comb begin
-      stage_d[s+2] = stage_q[s+1];
-      stage_d[s+2].offset = reduce_step(
-        reduce_step(
-          stage_q[s+1].offset, stage_q[s+1].info.orbit, ReduceSteps - 1 - 2 * s
-        ),
-        stage_q[s+1].info.orbit,
-        ReduceSteps - 2 - 2 * s
-      );
+      stage_d[s] = stage_q[s-1];
+      if (s == 1) begin
+        if (stage_q[s-1].offset[OffsetWidth-1]) begin
+          stage_d[s].offset = stage_q[s-1].offset + offset_t'(stage_q[s-1].info.orbit);
+        end
+      end else begin
+        stage_d[s].offset = reduce_step(
+          reduce_step(
+            stage_q[s-1].offset, stage_q[s-1].info.orbit, 2 * (ReduceStages - s) + 1
+          ),
+          stage_q[s-1].info.orbit,
+          2 * (ReduceStages - s)
+        );
+      end
+      stage_d[s].latest_crossing = reduce_crossing_pair(
+          stage_q[s-1].latest_crossing, stage_q[s-1].info.orbit, 2 * (ReduceStages - s) + 1);
+      stage_d[s].local_crossing = reduce_crossing_pair(
+          stage_q[s-1].local_crossing, stage_q[s-1].info.orbit, 2 * (ReduceStages - s) + 1);
     end
   end
 
@@ -121,7 +142,7 @@ module l1c_readout_accept
   always_comb begin
     stage_d[5] = stage_q[4];
     stage_d[5].end_crossing = wrap_difference(
-        offset_t'(stage_q[4].info.accept_crossing) - stage_q[4].offset, stage_q[4].info.orbit);
+        offset_t'(stage_q[4].local_crossing) - stage_q[4].offset, stage_q[4].info.orbit);
   end
 
   // Measure the distance from the latest record and find the first crossing
@@ -140,8 +161,8 @@ module l1c_readout_accept
   // Turn the distance into the last serial, ahead or behind
   always_comb begin
     logic ahead;
-    ahead = (offset_t'(stage_q[6].distance) + offset_t'(AheadLimit)
-             >= offset_t'(stage_q[6].info.orbit)) && (stage_q[6].distance < stage_q[6].info.orbit);
+    ahead = offset_t'(stage_q[6].distance) + offset_t'(AheadLimit)
+        >= offset_t'(stage_q[6].info.orbit);
     stage_d[7] = stage_q[6];
     if (ahead) begin
       stage_d[7].last_serial = stage_q[6].latest_serial +
@@ -169,6 +190,7 @@ module l1c_readout_accept
       stage_q[s].info            <= stage_d[s].info;
       stage_q[s].latest_serial   <= stage_d[s].latest_serial;
       stage_q[s].latest_crossing <= stage_d[s].latest_crossing;
+      stage_q[s].local_crossing  <= stage_d[s].local_crossing;
       stage_q[s].offset          <= stage_d[s].offset;
       stage_q[s].end_crossing    <= stage_d[s].end_crossing;
       stage_q[s].distance        <= stage_d[s].distance;

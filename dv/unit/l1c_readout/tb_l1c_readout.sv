@@ -1383,6 +1383,51 @@ module tb_l1c_readout;
     if (no_data_sent != 1) fail("the window accepted before the first record was sent with data");
     check_counters(0, 1);
 
+    // Accepts on a shorter orbit while the latest record still counts crossings from reset, so
+    // that serial 24 holds crossing 24, at or above the new orbit length
+    start_phase("latest crossing past a shorter orbit");
+    reset_block(3, 0, 0, 1'b0);
+    configure(3, 1, 0, LevelHigh, LevelLow);
+    cfg.orbit_length <= 12'd22;
+    source_run = 1'b1;
+    wait_serial(24);
+    // Windows of crossing 0 and crossing 2, whose last serials are 22 and 24
+    accept_at(3);
+    accept_at(5);
+    tick(2);
+    if (expected_q.size() != 2 || expected_q[0].accept_serial != 24 ||
+        expected_q[0].first_serial != 22 || expected_q[1].first_serial != 24)
+      fail("windows not at serials 22 and 24");
+    drain();
+    if (no_data_sent != 2)
+      fail($sformatf("%0d no-data events, expected 2 on records of the old orbit", no_data_sent));
+    check_counters(0, 2);
+
+    // The same on orbit 20, with the window of crossings 16 to 0 lying ahead at serials 36 to
+    // 40, which the alignment at serial 31 numbers as the window expects. The last accept comes
+    // at local crossing 30, above the orbit length, and asks for crossings 3 to 7 at serials 23
+    // to 27, which still hold the old numbers.
+    reset_block(3, 0, 0, 1'b0);
+    configure(5, 5, 2, LevelHigh, LevelLow);
+    cfg.orbit_length <= 12'd20;
+    source_run = 1'b1;
+    wait_serial(24);
+    accept_at(3);
+    accept_at(23);
+    accept_at(30);
+    tick(2);
+    if (expected_q.size() != 3 || expected_q[0].accept_serial != 24 ||
+        expected_q[0].first_serial != 36 || expected_q[1].first_serial != 36 ||
+        expected_q[2].first_crossing != 3 || expected_q[2].first_serial != 23)
+      fail("windows not at serials 36 and 23");
+    wait_serial(30);
+    realign(11, 20, 0);
+    wait_serial(45);
+    drain();
+    if (no_data_sent != 1)
+      fail($sformatf("%0d no-data events, expected 1 of 3 on orbit 20", no_data_sent));
+    check_counters(0, 1);
+
     tick(10);
     $display(
         "coverage: ring wrap %0d/%0d, orbit wrap %0d/%0d (windows of 1/5), ahead %0d, CRC %0d (timing lane %0d), no data %0d, drops %0d, lost in queue %0d",
