@@ -188,7 +188,14 @@ Features and targets
        ``accept_kept_at_drop_edge``, ``accept_dropped_at_drop_edge``
    * - Readout loses nothing and never raises busy under the accept model
      - ``readout`` (4,000 crossings in CI) and ``make run SCENE=readout L1A_MEAN=40 BURST=8
-       WINDOW=5 SINK_READY=50``
+       WINDOW=5 SINK_READY=50``. Counted from 0 in crossings with accepts on, burst k of the
+       testbench's accept model starts at a crossing drawn uniformly from the last
+       B × (M − W) + 1 crossings up to crossing k × B × M + M − 1, for bursts of B accepts, a mean
+       spacing of M crossings and windows of W (281 crossings up to 320k + 39 at the target). Burst
+       starts are then M × B crossings apart on average from one start to the next, and any T
+       crossings from the first hold at least floor(T / M) accepts. Every run prints the rate its
+       accept model reached, and a readout run judged for the target (not ``HARSH``, reset busy
+       levels) fails when its T crossings with accepts on hold fewer than floor(T / M) accepts.
      - ``tready_low_inside_event``
    * - Fast-command decoding and the local timebase
      - ``l1c_ctrl``, ``commands``, ``orbit_change``, ``fc_words``, ``readout_orbit16``. The model

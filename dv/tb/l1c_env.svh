@@ -1409,6 +1409,13 @@ class l1c_env extends l1c_env_base;
         "[tb] accepts sent %0d, accepted %0d (while busy %0d), refused %0d, events %0d, dropped %0d",
         fc.sent_l1a, fc_ref.accepted, fc_ref.accepted_busy, fc_ref.refused, sb.events,
         sb.events_dropped);
+    if (fc.model_accepts > 0)
+      $display("[tb] accept model: %0d accepts in %0d crossings with accepts on, one per %.1f crossings, mean %0d",
+               fc.model_accepts, fc.model_crossings,
+               real'(fc.model_crossings) / real'(fc.model_accepts), fc.l1a_mean);
+    else
+      $display("[tb] accept model: no accepts in %0d crossings with accepts on, mean %0d",
+               fc.model_crossings, fc.l1a_mean);
     $display("[tb] busy rises in traffic %0d, busy edges %0d, resets %0d", busy_rises, busy_edges,
              resets);
     busy_summary();
@@ -1421,12 +1428,25 @@ class l1c_env extends l1c_env_base;
     total = errors();
     if (!sb.residual_ok()) total++;
 
-    // The readout target: nothing lost and busy never raised at the reset busy levels
-    if (cfg.scene == "readout" && !cfg.harsh && busy_levels == 'h1820 && !readout.raises_busy() &&
-        (busy_rises > 0 || sb.events_dropped > 0)) begin
-      total++;
-      $display("[tb] ERROR: readout target missed, busy rose %0d times, %0d events dropped",
-               busy_rises, sb.events_dropped);
+    // The readout target: nothing lost and busy never raised at the reset busy levels, with the
+    // accept model at its mean rate or above
+    if (cfg.scene == "readout" && !cfg.harsh && busy_levels == 'h1820 && !readout.raises_busy())
+    begin
+      if (busy_rises > 0 || sb.events_dropped > 0) begin
+        total++;
+        $display("[tb] ERROR: readout target missed, busy rose %0d times, %0d events dropped",
+                 busy_rises, sb.events_dropped);
+      end
+      if (fc.model_crossings == 0) begin
+        total++;
+        $display("[tb] ERROR: readout target not measured, the accept model never ran");
+      end
+      if (fc.model_accepts < fc.model_crossings / fc.l1a_mean) begin
+        total++;
+        $display(
+            "[tb] ERROR: readout target missed, %0d accepts in %0d crossings, below one per %0d",
+            fc.model_accepts, fc.model_crossings, fc.l1a_mean);
+      end
     end
 
     // Every tower saturated: one object per class on the chip of quadrant 3 and side 1 only

@@ -14,11 +14,16 @@ class l1c_fc_source;
   int glitch_length = 0;
   int glitch_by = 0;
 
-  // Accept model
+  // Accept model, timed in crossings with accepts enabled. Disabling accepts pauses it, so a
+  // burst cut short resumes where it stopped once accepts are enabled again.
   bit l1a_enable = 0;
   int l1a_mean = 40;
   int burst = 8;
   int spacing = 5;
+  longint model_crossings = 0;
+  int model_accepts = 0;
+  longint bursts_planned = 0;
+  longint burst_start = 0;
   int burst_left = 0;
   longint burst_next = 0;
 
@@ -42,21 +47,43 @@ class l1c_fc_source;
     this.rng   = rng;
   endfunction
 
-  // Draw the accept of crossing index g
-  function bit draw_l1a(longint g);
-    if (!l1a_enable) begin
-      burst_left = 0;
-      return 0;
+  // Place the next burst start. Burst k starts within the last P - L + 1 crossings up to
+  // k * P + l1a_mean - 1 (P the burst period, L the burst length), so starts average P apart
+  // and every T crossings from the first hold at least floor(T / l1a_mean) accepts. A mean
+  // below the window length cannot be reached, and the bursts then follow back to back.
+  function void plan_burst();
+    longint period;
+    longint length;
+    longint latest;
+    longint earliest;
+    period = longint'(burst) * l1a_mean;
+    length = longint'(burst) * spacing;
+    latest = bursts_planned * period + l1a_mean - 1;
+    earliest = latest - (period - length);
+    if (bursts_planned > 0 && earliest < burst_start + length) earliest = burst_start + length;
+    if (earliest < 0) earliest = 0;
+    if (latest < earliest) latest = earliest;
+    burst_start = earliest + longint'(rng.below(int'(latest - earliest + 1)));
+    bursts_planned++;
+  endfunction
+
+  // Draw the accept of the next crossing with accepts enabled
+  function bit draw_l1a();
+    longint now;
+    if (!l1a_enable) return 0;
+    now = model_crossings++;
+    if (now == 0) plan_burst();
+
+    // Start a burst and place the one after it
+    if (now == burst_start) begin
+      burst_left = burst;
+      burst_next = now;
+      plan_burst();
     end
-    if (burst_left > 0) begin
-      if (g < burst_next) return 0;
+    if (burst_left > 0 && now == burst_next) begin
       burst_left--;
-      burst_next = g + spacing;
-      return 1;
-    end
-    if (rng.uniform() * real'(burst * l1a_mean) < 1.0) begin
-      burst_left = burst - 1;
-      burst_next = g + spacing;
+      burst_next = now + spacing;
+      model_accepts++;
       return 1;
     end
     return 0;
@@ -88,7 +115,7 @@ class l1c_fc_source;
     g = t / 10;
     valid = 1;
     cmd[0] = store.crossing_of(g) == bc0_crossing;
-    cmd[1] = draw_l1a(g);
+    cmd[1] = draw_l1a();
     if (extra.exists(g)) cmd |= extra[g];
     sent_bc0 += int'(cmd[0]);
     sent_l1a += int'(cmd[1]);

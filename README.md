@@ -111,13 +111,15 @@ Every figure below was measured on this repository with the command in its row. 
 a7efdea on a clean clone with an empty HOME, and the `make run` figures from that clone after
 the run. Later commits change the documents, `syn/pnr_units.txt` and the way the top-level
 testbench reads towers from its tower store, after which the 134 top-level tests passed again
-(`make test-top`). The unit tests of the readout, the framer, the
+(`make test-top`). A later commit draws the testbench's accepts with the model that the test plan
+gives, after which the 134 top-level tests passed again (`make build/test/<name>/result
+COVERAGE=`) and the Readout row was measured. The unit tests of the readout, the framer, the
 control unit and the RAM wrapper draw every random number from streams of their own, seeded from
 the `seed` plusarg, so their stimulus depends on that seed alone, and not on `+verilator+seed` or
 on the order in which the simulator runs the processes of an edge.
 
-The `make run` figures of the pileup, readout and links scenes differ a little from those of
-release 1.0 (20,313 crossings and 400 readout events then). The testbench now writes the
+The `make run` figures of the pileup and links scenes and the crossings of the readout scene
+differ a little from those of release 1.0 (20,313 crossings then). The testbench now writes the
 rejection registers of both banks before traffic starts, 23 more register transfers, which moves
 the first aligned frame 10 cycles later (edge 1744 against 1734 in the pileup scene), and the
 accepts that the testbench draws differ with it. Every release test still passes against the C model.
@@ -130,7 +132,7 @@ accepts that the testbench draws differ with it. Every release test still passes
 | Jet ET residual with out-of-time pileup | the same, on the out-of-time scene with rejection | 65,960 of 65,960 jets (100%) among 71,466 jets, 20,321 crossings without a mismatch | `make run SCENE=oot N=20000 SEED=11` |
 | e/γ ET residual | same, with exact positions | 7,633 of 7,633 candidates (100%), 11,919 e/γ and 227,037 τ objects with no field mismatch | `make run SCENE=pileup N=20000 SEED=11` |
 | e/γ ET residual with out-of-time pileup | the same, on the out-of-time scene with rejection | 7,100 of 7,100 candidates (100%), 25,370 e/γ and 243,852 τ objects with no field mismatch | `make run SCENE=oot N=20000 SEED=11` |
-| Readout | nothing lost, busy never raised at one accept per 40 crossings | 392 events, nothing lost, busy never rose in traffic | `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50` |
+| Readout | nothing lost, busy never raised at one accept per 40 crossings | 20,321 crossings, 504 accepts in the 19,866 crossings with accepts on (one per 39.4 crossings), 504 events, none dropped, busy never rose after accepts started | `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50` |
 | Readout, three bursts within 39 crossings | busy never raised | 14 events pending with seed 1, busy low, the same with and without coverage counters | `make test` (`l1c_readout`), also `make unit COVERAGE=` |
 | Tests | every test passes | 150 of 150 (model self-test, 15 unit testbenches, 134 top-level tests) | `make test` |
 | Mutants | every one killed or proved equivalent, at most two waived | 62 rows: 60 killed, rows 19 and 65 proved equivalent, none waived, none surviving | `make mutants` |
@@ -524,7 +526,7 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | Units without a layout | `make pnr-table` fails, because it reads only the layouts made on the machine where it runs and no machine has held all of them, and because the link receiver and both parts of the readout have no layout. The framer's layout is of its release 1.0 RTL. Its layout of the current RTL was not started, because the release 1.0 layout needed 20 GB for 88 minutes, which cannot run beside the other syntheses, layouts and tests on this 24 GB machine. The link receiver, which now has 27 lanes, was not laid out for this release either. It changed after its clean layout, and its layout of the release 1.0 RTL was still in detailed routing, with 559 violations after its third iteration, when the run was stopped. It needs about 9 GB for several hours, and the machine's memory went to the heavier layouts, syntheses and gate-level builds first. A layout of commit 72c7646 was stopped before it finished. The readout is laid out in two parts (see Readout in parts). The ring part has no layout after three attempts, made on its release 1.0 RTL (6,164 cells and 12 macros, a core of 375 by 206 µm). The first two failed in detailed placement on cells trapped between the macros. The third passed placement, clock tree synthesis and global routing with no overflow and +778 ps of setup slack, but its detailed router grew from 1.4 GB to 6.7 GB at 10% and 11.4 GB at 20% of its first iteration, and the kernel ended it at 12.1 GB. Resumed under memory limits of 9.5 GB with two threads and 7 GB with one, it grew the same way, so the growth does not depend on the thread count. At that rate the first iteration needs about 55 GB. The events part has no layout after one attempt, at commit f19dd0e of release 1.0 (29,054 cells and 6 macros, 30% utilization, an aspect ratio of 0.35). It passed placement, clock tree synthesis and global routing with no overflow, +726 ps of setup slack and no hold violation, but its detailed router grew from 3.9 GB at 10% to 9.4 GB at 20% of its first iteration, as the ring's did, and the kernel ended it at 10.1 GB, when a gate-level build of 9 GB and four compile jobs ran beside it. At that rate its first iteration needs about 50 GB. Layouts whose router needs 11 to 20 GB (the framer, the window's 3 × 3 parts) must run alone beside small jobs on a 24 GB machine. |
 | No gate-level run has the whole top | The linked top (1,428,436 cells) does not fit one Verilator build on this 24 GB machine, so each gate-level run takes a group of units from their netlists and the rest from the elaborated RTL (see Gate-level runs). The Icarus reset from X has not been run with the calibration, the window, the pileup unit, the jet finder, the cluster finder or the merge sorters at gate level. |
 | The reduced build differs in its registers | The lane and crossing fields of `SPY_ADDR` take the widths of the reduced build (4 and 4 bits, for 9 lanes and 16 crossings), and the reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8), so that build does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
-| The readout unit test's accept model does not check the rate it reaches | Burst starts come from a Poisson process over 20,000 crossings, and the test checks that busy never rises and nothing is lost. With seed 1 it places 320 accepts (one per 62 crossings, below one per 40), while seeds 2, 3 and 4 place 480, 432 and 512 (the unit binary that `make unit` builds, run by hand with `+seed=<n>`). The rate of one accept per 40 crossings is measured at the top level by `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50`. |
+| The readout unit test's accept model does not check the rate it reaches | Each burst of eight accepts starts 40 crossings plus an exponential draw of mean 280 crossings after the one before, one accept per 40 crossings on average, and the test checks over 20,000 crossings that busy never rises and nothing is lost. The rate of a given seed varies. Seed 1 places 320 accepts (one per 62 crossings), and seeds 2 to 9 place 432 to 592 (the unit binary that `make unit` builds, run by hand with `+seed=<n>`). The rate is checked at the top level, where the accept model places at least one accept per 40 crossings by construction and a run of the readout target fails when it places fewer (`make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50`). |
 | The sink service bound is loose | The flow checker allows a complete event to wait 12 cycles in a row at a ready sink (`StallBound`, a derandomizer event's rows plus four). At the proof size it never waits more than four: `make formal FORMAL_SBY=dv/formal/readout_serve.sby`, with the bound edited in the proof's copy of the checker, passes at 4 and fails at 3. The failing trace, 38 cycles from reset, stalls while the copy engine's derandomizer writes hold off the record fetch and the record buffer drains. A fault that adds up to eight cycles of stall therefore passes the proof. |
 | The lane alignment proof's skew properties have no simulation form | They rest on the proof's lane model (offsets, lock and mask held, orbits at least 160 cycles apart). In simulation the checker tests the window membership, the 16 quiet cycles before the window and the start of the first aligned crossing instead. |
 | Some cover points are weak | The two plateau-edge cover points of the calibration checker count equal towers of at least 5 GeV across the core and halo boundary, which pileup scenes also hit. The testbench's cover points `jet_tie_won_across_phi_edge` to `jet_tie_inside_core` confirm plateaus with equal 9 × 9 sums at the ports in the `ties` tests. |
