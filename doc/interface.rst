@@ -1156,11 +1156,12 @@ and its event number is used up, so the loss shows in the event stream. Every ac
 while busy is low and is not refused (see Fast commands) yields exactly one event, in order.
 
 The readout target is judged with this L1 accept model: bursts of eight accepts spaced by the
-window length in crossings, burst starts drawn from a Poisson process and spaced from one start
-to the next with a mean of eight times the mean accept spacing, a burst never starting inside
-another, and a sink ready
-on a random half of the cycles. At one accept per 40 crossings and five-crossing windows,
-busy never rises and nothing is lost.
+window length ``w`` in crossings, and a sink ready on a random half of the cycles. With a mean
+accept spacing of ``m`` crossings, burst ``k`` starts at a crossing drawn uniformly from the
+``8(m − w) + 1`` crossings that end at crossing ``8km + m − 1``. The mean spacing of eight times
+the mean accept spacing is therefore from one burst start to the next, no burst starts inside
+another, and any ``T`` crossings hold at least ``floor(T/m)`` accepts. At one accept per 40
+crossings and five-crossing windows, busy never rises and nothing is lost.
 
 
 Configuration
