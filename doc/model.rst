@@ -403,14 +403,22 @@ testbench gives.
 ``STATUS.aligned`` and ``STATUS.realign_needed`` are bits 48 and 49 of the link quality word of
 the last crossing whose link status has left the receiver, which happens at the next crossing's
 read beat. ``STATUS.resync_active`` is set at the resync's start edge, one edge before the start
-of its realignment, and clears at the first later edge at which ``STATUS.aligned`` is set after
-it was clear and no event is pending, counting the events fetched at that edge. A dropped accept
-is not pending. The model refuses an accept whose strobe is at the start edge or later and
+of its realignment. It clears once the link status of crossing ``k`` of an alignment that started
+after that edge has set ``STATUS.aligned``, at the first edge with ``STATUS.aligned`` set and no
+event pending, counting the events fetched at that edge. Crossing ``k`` of an alignment that
+started earlier, as when a realignment from ``K − 2`` on keeps its switch, does not end the
+resync. A dropped accept is not pending. The model refuses an accept whose strobe is at the start edge or later and
 before the end, and takes one at the end edge, so the testbench reports the sink handshakes and
 the APB write that ends at an edge (``l1c_model_apb_ending``) before the strobe of that edge.
 The start edge of a ``CONTROL.resync`` write is the edge at which its ``pready_o`` is sampled,
 so an accept strobed at that edge is refused and one strobed at the edge before is taken,
 unless the same write clears ``CONTROL.readout_enable``.
+
+The model places each window from the latest record at the accept as the Accept windows section
+gives, with every crossing number reduced modulo ``ORBIT_LENGTH`` at the accept. A latest record
+read before the first alignment carries the free-running count, which can be at or above that
+length, so its number is reduced too, and the records of the window must hold the reduced
+crossing numbers that the window expects.
 
 The model copies the kept events one at a time, in accept order, as the Copy timing section
 gives. It computes every edge of the copy from three kinds of edge that the testbench reports:
@@ -626,6 +634,11 @@ Self-tests
        ``w0 + 17``, one edge before the free-running schedule's last read beat, keeps the slots
        and reads that crossing at its beat. In each case the next window aligns the block with
        the lanes' crossing numbers
+   * - resync on a kept switch
+     - A resync whose realignment starts at ``K − 2`` of the switch after reset keeps that switch,
+       and ``STATUS.aligned`` sets with its crossing ``k`` while ``STATUS.resync_active`` stays set.
+       The resync ends, and ``STATUS.resync_active`` reads clear, at the edge at which the link
+       status of crossing ``k`` of the next alignment leaves the receiver
    * - copy forms
      - On a 1,000-crossing orbit, an event whose header beat shows before any overwrite goes
        with data, so does one whose first record is overwritten after its copy edge and before

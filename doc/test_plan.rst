@@ -487,6 +487,28 @@ Corner cases
        fails unless the accepts straddle the first record
      - ``pending_first_record``
      - ``event_without_record_sent_without_data``
+   * - Accepts whose latest record is a crossing read before the first alignment, numbered by the
+       free-running count at or above ``ORBIT_LENGTH``. Each case resets the block 50 edges before
+       a crossing zero of the lanes, writes ``ORBIT_LENGTH``, ``WINDOW`` and ``L1A_LATENCY`` and a
+       ``CONTROL`` of 2, so that the block aligns on the next orbit's crossing zero, reads
+       ``STATUS`` until ``resync_active`` is clear, enables readout and sends an accept on each of
+       the next eight crossings. The first accepts see records numbered 24 to 27 (serial and
+       crossing number alike), and the distance to the window is taken modulo the orbit length
+       of the accept. Every ``L1A_LATENCY`` from 0 to 5 is run with six windows of one to five
+       crossings and ``pre`` 0 to 4. On the 22-crossing orbit the windows lie behind and their
+       records hold other crossing numbers, so they go without data. On the 20-crossing orbit
+       some lie 11 to 16 crossings ahead, so the copy waits for their records and checks them.
+       ``CNT_NODATA`` is read after each case, and the test fails unless windows behind and,
+       on 20 crossings, ahead were reached from a latest record at least an orbit length above
+       the window's last crossing
+     - ``readout_free_count22``, ``readout_free_count20``
+     - ``window_behind_free_count_record``, ``window_ahead_of_free_count_record``
+   * - APB reads whose ``pwdata_i`` changes on every cycle of the transfer, setup and the three
+       access cycles, while ``pstrb_i`` stays low. AMBA APB4 requires ``pwdata_i`` to hold in
+       writes only, and a read must return the same value as with a steady bus. Every read of
+       the register test, at least 100 of them, is compared with the model
+     - ``registers_read_wdata``
+     - ``read_wdata_changed_in_wait_state``
    * - ``RATE_INTERVAL`` and threshold writes whose ``pready_o`` is sampled three, two and one
        edges before a closing edge, at it, and one, two and three edges after it, each placement
        with both kinds of write. Lengths alternate between one and two orbits and thresholds
@@ -744,6 +766,12 @@ and they are tested in the same way: alone, in mid-traffic, followed by an acces
        ``l1c_merge_sort``, ``l1c_energy_sums``, ``l1c_spy``
      - ``reset_during_readout``, ``apb_access_first_cycle_after_reset``,
        ``spy_reset_while_capturing``
+   * - ``rst_ni`` low for exactly one edge in mid-traffic, with bank 1 active after the switch of
+       the configuration and no switch pending (``BANK_SWITCH`` is read until it shows both), and
+       an APB access in the first cycle after it. Traffic then runs on, and every frame and event
+       is compared with the model
+     - ``reset_one_edge``
+     - ``one_edge_reset_on_bank_one``, ``apb_access_first_cycle_after_reset``
    * - A crossing cut by reset: the frame on the lanes is cut, and a unit whose input bus runs on
        through reset drops the crossing, so that the energy sums store misses the crossing's jets
        before its first write
@@ -819,6 +847,19 @@ and they are tested in the same way: alone, in mid-traffic, followed by an acces
      - ``alignment_done``, ``switch_cancelled_while_idle``, ``switch_cancelled_at_gap_start``,
        ``switch_cancelled_at_gap_end``, ``switch_kept_two_before_beat``,
        ``switch_cancelled_before_last_old_beat``
+   * - A second resync whose realignment keeps the switch that the first one brought. With
+       readout enabled and nothing pending on a 16-crossing orbit, a ``CONTROL`` write of 3 opens
+       a window at ``w0``, and a second one, with ``pready_o`` sampled at ``A − 1``, starts a
+       realignment at ``A`` from ``K − 2`` to ``K + 9``, one case per edge, where ``K`` is the
+       edge at which the header beat of the first alignment's crossing ``k`` leaves the receiver.
+       From the second write on an accept is sent on every crossing, and ``STATUS`` is read back to
+       back. Crossing ``k`` of the first alignment sets ``STATUS.aligned``, but the resync must
+       last, with busy set and accepts refused, until the link status of crossing ``k`` of the
+       alignment that its own realignment completes, one orbit later. ``busy_o``, every
+       ``STATUS`` read, frame and event are compared with the model, and every case must hold
+       the resync past the kept switch
+     - ``resync_twice_edges``
+     - ``resync_held_past_kept_switch``
    * - Resync with accepts dropped on a full descriptor queue
      - ``resync_drop_status`` (three times, the sink stalls while 58 accepts arrive one per
        crossing and a 59th comes in the word of a fast-command resync, so that it is dropped at
@@ -1272,6 +1313,23 @@ then showed, so they confirm a case at the ports rather than a condition inside 
      - a ``LANE_MASK`` write whose ``pready_o`` is sampled two edges before a read beat leaves that
        crossing with the previous mask and shows from the next crossing on, and both frames equal
        the model's
+   * - ``resync_held_past_kept_switch``
+     - ``tb_l1c_top``
+     - a resync whose realignment starts two edges before the first read beat of the switch that
+       an earlier resync brought ends with crossing ``k`` of its own alignment, and every frame,
+       event, ``STATUS`` read and ``busy_o`` edge of the case equals the model's
+   * - ``one_edge_reset_on_bank_one``
+     - ``tb_l1c_top``
+     - the first aligned frame after a reset of one edge, taken with bank 1 active, equals the
+       model's, as every frame before it does
+   * - ``read_wdata_changed_in_wait_state``
+     - ``tb_l1c_top``
+     - a read whose ``pwdata_i`` changed after its first access cycle returns the model's value
+   * - ``window_behind_free_count_record``, ``window_ahead_of_free_count_record``
+     - ``tb_l1c_top``
+     - an event whose latest record at the accept carried a free-running crossing number at least
+       an orbit length above the window's last crossing equals the model's, with the window
+       behind that record or ahead of it
    * - ``accept_window_older_than_ring``
      - ``tb_l1c_top``
      - an event whose first crossing was 512 or more serials behind the latest record at its

@@ -267,6 +267,10 @@ long long l1c_model_event_word(int beat, int word);
 #define L1C_MODEL_NO_RECORD (-1000000000)
 int l1c_model_event_behind(void);
 
+/* Serial of the latest record in the ring at the accept of the event just fetched, with its
+ * crossing number in *crossing, or -1 for both when the ring held no record then. */
+long long l1c_model_event_latest(int *crossing);
+
 /* Reports the edge at which the header beat of event_number first appears
  * on m_axis_tdata_o, before l1c_model_next_event of that event. */
 void l1c_model_event_header(long long edge, int event_number);

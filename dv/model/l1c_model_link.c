@@ -93,7 +93,7 @@ typedef struct {
 } lane_state;
 
 typedef struct {
-  long long serial, beat, edge;
+  long long serial, beat, edge, align_start;
   int crossing, bank, aligned, epoch_first, evaluated;
   uint32_t mask;
   int quadrant, side;
@@ -106,7 +106,7 @@ typedef struct {
 typedef struct {
   long long edge, orbit_count, last_serial, latest_serial, header_edge;
   long long copy_start, copy_edge, first_over, lifetime_from;
-  int local_crossing, event_number, first_crossing, length, orbit, quadrant, side;
+  int local_crossing, event_number, first_crossing, length, orbit, quadrant, side, latest_crossing;
   int no_record, behind, dropped, window_bad, reads;
 } accept_entry;
 
@@ -154,6 +154,9 @@ static struct {
   int next_crossing, read_orbit, epoch_aligned, epoch_first_pending;
   int schedule_switch;
   long long switch_after_beat, new_beat, orbit_take_edge;
+
+  /* realignment start of the alignment that the schedule follows, and of the one it switches to */
+  long long epoch_align_start, switch_align_start;
   int new_crossing;
 
   /* crossings read with aligned clear from unaligned_from until the next switch */
@@ -177,7 +180,8 @@ static struct {
   int accept_head, accept_count;
   int event_counter;
   uint64_t event_words[1 + 6 * 5][4];
-  int event_beats, event_behind, event_forms;
+  int event_beats, event_behind, event_forms, event_latest_crossing;
+  long long event_latest_serial;
   long long event_copy_start, event_copy_edge, event_over, event_header_edge;
   int ring_younger_only;
 
@@ -197,7 +201,7 @@ static struct {
 
   /* STATUS: link status of the last crossing that left the receiver, and the resync */
   int status_aligned, status_realign;
-  int resync_active, resync_saw_unaligned;
+  int resync_active, resync_saw_alignment;
   long long resync_start, accept_edge, resync_end;
   int accepts_at_edge;
 
@@ -465,6 +469,7 @@ static void finish_alignment(long long edge) {
   m.new_crossing = (int)((first - m.latest_zero - 4) / 10);
   m.orbit_take_edge = first + 9;
   m.switch_waiting = 1;
+  m.switch_align_start = m.align_start;
   m.last_old_beat = last_old;
   if (m.next_beat > window_open + 18) {
     m.old_crossing = m.next_crossing;
@@ -474,6 +479,7 @@ static void finish_alignment(long long edge) {
     m.next_crossing = m.new_crossing;
     m.epoch_aligned = 1;
     m.epoch_first_pending = 1;
+    m.epoch_align_start = m.switch_align_start;
     m.schedule_switch = 0;
   } else {
     m.schedule_switch = 1;
@@ -563,7 +569,7 @@ static void start_realignment(long long edge) {
 
 static void schedule_realignment(long long edge) {
   m.resync_active = 1;
-  m.resync_saw_unaligned = 0;
+  m.resync_saw_alignment = 0;
   m.resync_start = edge - 1;
   if (m.realign_count == REALIGN_QUEUE) {
     fprintf(stderr, "l1c_model: realignment queue full\n");
@@ -585,11 +591,14 @@ static void create_slot(long long beat) {
     m.unaligned_from = m.unaligned_after;
     m.realign_after_switch = 0;
   }
-  /* The link status of the previous crossing leaves the receiver with this header beat */
+  /* The link status of the previous crossing leaves the receiver with this header beat. The
+   * first crossing of an alignment that a resync's own realignment started lets the resync end. */
   if (m.next_serial > 0) {
     const slot_entry *previous = &m.slots[(m.next_serial - 1) % SLOT_HISTORY];
     m.status_aligned = (int)((previous->words[0][9] >> 48) & 1);
     m.status_realign = (int)((previous->words[0][9] >> 49) & 1);
+    if (m.resync_active && previous->epoch_first && previous->align_start > m.resync_start && m.status_aligned)
+      m.resync_saw_alignment = 1;
   }
   memset(slot, 0, sizeof(*slot));
   slot->serial = m.next_serial;
@@ -598,6 +607,7 @@ static void create_slot(long long beat) {
   slot->crossing = m.next_crossing % m.read_orbit;
   slot->aligned = m.epoch_aligned && !(m.realign_active && beat >= m.unaligned_from);
   slot->epoch_first = m.epoch_first_pending;
+  slot->align_start = m.epoch_align_start;
   m.epoch_first_pending = 0;
   if (m.mask_due_edge >= 0 && beat >= m.mask_due_edge + 3) {
     m.read_mask = m.mask_due_value;
@@ -627,6 +637,7 @@ static void create_slot(long long beat) {
     m.next_crossing = m.new_crossing;
     m.epoch_aligned = 1;
     m.epoch_first_pending = 1;
+    m.epoch_align_start = m.switch_align_start;
     m.schedule_switch = 0;
   }
 }
@@ -773,18 +784,16 @@ static void evaluate_slot(slot_entry *slot) {
   readout_slot_written(slot);
 }
 
-/* The resync ends at the first edge after its start with STATUS.aligned set, after it was clear,
- * and no event pending. Judge the edge before this one, whose reports are all in, leaving out
- * the accepts of this edge. */
+/* The resync ends once the link status of the first crossing of an alignment that its realignment
+ * started has set STATUS.aligned, at the first edge with STATUS.aligned set and no event pending.
+ * Crossing k of an alignment that began before the start does not end it. Judge the edge before
+ * this one, whose reports are all in, leaving out the accepts of this edge. */
 static void resync_end_step(long long edge) {
   long long last = edge - 1;
   if (!m.resync_active || last <= m.resync_start) return;
-  if (!m.status_aligned) {
-    m.resync_saw_unaligned = 1;
-    return;
-  }
+  if (!m.status_aligned || !m.resync_saw_alignment) return;
   int pending = m.pending - (m.accept_edge > last ? m.accepts_at_edge : 0);
-  if (m.resync_saw_unaligned && pending <= 0) {
+  if (pending <= 0) {
     m.resync_active = 0;
     m.resync_end = last;
   }
@@ -1027,7 +1036,8 @@ void l1c_model_reset(long long edge_r0) {
   cause_note(CAUSE_DISABLED, 1, edge_r0 - CAUSE_BEFORE_RESET);
   cause_note(CAUSE_NO_BC0, 1, edge_r0 - CAUSE_BEFORE_RESET);
   m.status_aligned = m.status_realign = 0;
-  m.resync_active = m.resync_saw_unaligned = 0;
+  m.resync_active = m.resync_saw_alignment = 0;
+  m.epoch_align_start = m.switch_align_start = edge_r0;
   m.accept_edge = -1;
   m.accepts_at_edge = 0;
   m.resync_end = -1;
@@ -1576,6 +1586,7 @@ int l1c_model_l1a(long long edge, int local_crossing, long long orbit_count, int
   int d = ((latest->crossing - last_crossing) % orbit + orbit) % orbit;
   a->last_serial = d >= orbit - 16 ? latest->serial + (orbit - d) : latest->serial - d;
   a->latest_serial = latest->serial;
+  a->latest_crossing = latest->crossing;
   a->behind = (int)(latest->serial - (a->last_serial - (length - 1)));
 
   /* Records written before the accept */
@@ -1677,6 +1688,8 @@ int l1c_model_next_event(int seen_event_number, int *beats, int *event_number) {
   m.event_forms = event_forms(a, a->copy_edge >= 0 ? a->copy_edge : m.done);
   build_event(a, m.event_forms == L1C_MODEL_WITHOUT_DATA);
   m.event_behind = a->behind;
+  m.event_latest_serial = a->no_record ? -1 : a->latest_serial;
+  m.event_latest_crossing = a->no_record ? -1 : a->latest_crossing;
   m.event_header_edge = a->header_edge;
   *beats = m.event_beats;
   *event_number = a->event_number;
@@ -1686,6 +1699,11 @@ int l1c_model_next_event(int seen_event_number, int *beats, int *event_number) {
 }
 
 int l1c_model_event_behind(void) { return m.event_behind; }
+
+long long l1c_model_event_latest(int *crossing) {
+  *crossing = m.event_latest_crossing;
+  return m.event_latest_serial;
+}
 
 int l1c_model_event_forms(void) { return m.event_forms; }
 

@@ -953,6 +953,58 @@ static void test_cancel(const char *cfg) {
   test_cancel_case(cfg, CANCEL_BEFORE_BEAT);
 }
 
+/* A resync whose realignment starts two edges before the first read beat of a switch keeps the
+ * switch, and lasts until the first crossing of the alignment that its own realignment completes */
+static void test_kept_switch(const char *cfg) {
+  printf("resync on a kept switch\n");
+  const long long r0 = 13, base = 5;
+  const int orbit = 64, start = 30, crossings = 300;
+  int apb_errors = start_model(cfg, "readout", 4, 0, 0, r0, &(reg_write){0x0014, orbit}, 1);
+  if (apb_errors < 0) return;
+  long long resync_edge = -1, window_close = -1, first_new = -1, second_new = -1;
+  long long end_seen = -1;
+  int made = 0, windows = 0, active_past_kept = 0, active_at_end = -1, kept_aligned = -1;
+  for (long long edge = r0; edge < base + 10LL * crossings; edge++) {
+    if ((edge - base) % 10 == 0) {
+      long long seq = (edge - base) / 10;
+      for (; made <= seq; made++) l1c_model_make_crossing(made, (made + start) % orbit);
+      for (int l = 0; l < L1C_TOWER_LANES; l++)
+        l1c_model_lane_frame(seq, l, edge, 0x3FF, 1, (int)((seq + start) % orbit), -1, -1);
+    }
+    if (edge == resync_edge) l1c_model_resync(edge);
+    l1c_model_advance(edge);
+
+    /* Resync so that the realignment starts at K - 2 of the first switch */
+    long long close, last, first;
+    if (l1c_model_switch_waiting(&close, &last, &first) && close != window_close) {
+      window_close = close;
+      windows++;
+      if (windows == 1) {
+        first_new = first;
+        resync_edge = first - 4;
+      } else {
+        second_new = first;
+      }
+    }
+
+    /* Read STATUS set up at each edge after the kept crossing's link status leaves */
+    int data, pslverr;
+    if (first_new > 0 && edge >= first_new + 10 && (second_new < 0 || edge <= second_new + 10)) {
+      l1c_model_apb_read(edge, 0x000C, &data, &pslverr);
+      if (edge == first_new + 10) kept_aligned = data & 1;
+      if (second_new < 0 && (data >> 7) & 1) active_past_kept++;
+      if (second_new > 0 && edge == second_new + 10) active_at_end = (data >> 7) & 1;
+    }
+    if (end_seen < 0 && l1c_model_resync_end() >= 0) end_seen = l1c_model_resync_end();
+  }
+  printf("    first new read beat %lld, realignment at %lld, next first read beat %lld, resync ended at %lld\n",
+         first_new, resync_edge + 2, second_new, end_seen);
+  check(apb_errors == 0 && windows == 2 && kept_aligned == 1 && active_past_kept > 0,
+        "the switch kept, STATUS.aligned set by its first crossing, and the resync still active");
+  check(end_seen == second_new + 10 && active_at_end == 0,
+        "the resync ends with the first crossing of its own alignment");
+}
+
 /* Copy forms and busy from the ring lifetime through the DPI functions */
 static void test_copy_forms(const char *cfg) {
   printf("copy forms\n");
@@ -1891,6 +1943,7 @@ int main(int argc, char **argv) {
     test_pipeline(cfg);
     test_alignment(cfg);
     test_cancel(cfg);
+    test_kept_switch(cfg);
     test_copy_forms(cfg);
     test_full_derandomizer(cfg);
     test_full_queue(cfg);

@@ -15,6 +15,9 @@ class l1c_apb_txn;
   bit model_slverr = 0;
   int model_counter = -1;
 
+  // PWDATA of a read changed after its first access cycle
+  bit wdata_changed = 0;
+
   // Response
   longint setup_edge;
   longint done_edge;
@@ -43,13 +46,30 @@ class l1c_apb_driver;
   bit [31:0] pwdata;
   bit [3:0] pstrb;
 
+  // New PWDATA on every cycle of a read, which only a write must hold
+  l1c_rng read_data_rng;
+
   // Results
   int transfers = 0;
+  int reads_varied = 0;
   int protocol_errors = 0;
   int idle_ready_warnings = 0;
 
   function void push(l1c_apb_txn txn);
     queue_q.push_back(txn);
+  endfunction
+
+  function void vary_read_data(longint seed);
+    read_data_rng = new(seed);
+  endfunction
+
+  // Draw the PWDATA of a read for the next edge, noting a change within the access phase
+  function void next_read_data();
+    if (read_data_rng == null || current == null || current.write) return;
+    pwdata = 32'(read_data_rng.next());
+    if (!penable || current.wdata_changed) return;
+    current.wdata_changed = 1;
+    reads_varied++;
   endfunction
 
   function bit idle();
@@ -100,10 +120,14 @@ class l1c_apb_driver;
   // Set up the port values of edge e + 1
   function void drive(longint e);
     if (current != null && psel && !penable) begin
+      next_read_data();
       penable = 1;
       return;
     end
-    if (current != null) return;
+    if (current != null) begin
+      next_read_data();
+      return;
+    end
     psel = 0;
     penable = 0;
     if (queue_q.size() == 0) return;
@@ -115,5 +139,6 @@ class l1c_apb_driver;
     paddr = 16'(current.addr);
     pwdata = current.write ? 32'(current.data) : 32'h0;
     pstrb = current.write ? 4'(current.strb) : 4'h0;
+    next_read_data();
   endfunction
 endclass

@@ -27,11 +27,17 @@ class l1c_env extends l1c_env_base;
     void'($value$plusargs("STATUS_REACH=%d", status_reach));
     end_accepts = $test$plusargs("END_ACCEPTS=1");
     void'($value$plusargs("RESYNC_CASE=%s", resync_case));
+    void'($value$plusargs("RESET_EDGES=%d", reset_edges));
+    if (reset_edges < 1) reset_edges = 1;
+    reset_after_switch = $test$plusargs("RESET_AFTER_SWITCH=1");
 
-    // Place crossing zero after the configuration and the lock wait
+    // Place crossing zero after the configuration and the lock wait, or for the free-count cases
+    // so that the first case runs from the reset of the run
     guard = 10 + 4 * (list_addr.size() + 6) + 400;
     if (cfg.scene == "links") guard += 10 * lock_timeout + 600;
     g_zero = (r0 + guard - LaneStart) / 10;
+    free_count = new(cfg.scene == "free_count", cfg.orbit, LaneStart);
+    if (free_count.active) r0 = free_count.first_r0(g_zero);
     store = new(cfg.orbit, int'((longint'(cfg.orbit) - g_zero % cfg.orbit) % cfg.orbit));
     g_l1a_on = g_zero + l1a_latency + 12;
 
@@ -86,6 +92,10 @@ class l1c_env extends l1c_env_base;
     fc.spacing = cfg.window;
     fc_ref = new();
     apb = new();
+    if ($test$plusargs("READ_WDATA=1")) begin
+      apb.vary_read_data(longint'(cfg.seed) * 7919 + 3);
+      $display("[tb] PWDATA of every read changes on every cycle of the transfer");
+    end
     sink = new(rng, cfg.sink_ready);
     sb = new(cfg, store);
     sb.lanes = lanes;
@@ -120,6 +130,11 @@ class l1c_env extends l1c_env_base;
     switches = new(apb, store, sb);
     switches.active = cfg.scene == "switch_gap";
     switches.plan(LaneStart, cfg.skew, list_addr.size());
+    free_count.plan(fc, apb, store, sb, r0);
+    twice = new(apb, sb);
+    twice.active = cfg.scene == "resync_twice";
+    twice.lanes = lanes;
+    twice.plan(fc, LaneStart, g_l1a_on + 50, cfg.orbit);
     lock_wait = new(apb, store, sb);
     lock_wait.active = cfg.scene == "lock_wait";
     foreach (list_addr[i])
@@ -142,7 +157,7 @@ class l1c_env extends l1c_env_base;
              sb.seed_check ? "on" : "off");
 
     // Open with one burst of accepts so that short runs read out too
-    if (cfg.scene != "readout")
+    if (cfg.scene != "readout" && !free_count.active)
       for (int i = 0; i < cfg.burst; i++) fc.extra[g_l1a_on+2+i*cfg.window] = 4'b0010;
 
     // Scene faults and events
@@ -585,9 +600,12 @@ class l1c_env extends l1c_env_base;
       $display("[tb] bank switch to %s requested from edge %0d (%0d writes)", switch_files[i], e,
                l1c_model_apb_count());
     end
-    if (g == g_reset) begin
+    if (g == g_reset && reset_after_switch) begin
+      txn = new(0, 'h0018, 0, "bank before reset");
+      apb.push(txn);
+    end else if (g == g_reset) begin
       reset_start = e + 1;
-      r0 = e + 1 + 6;
+      r0 = e + 1 + reset_edges;
       $display("[tb] reset from edge %0d to %0d", reset_start, r0 - 1);
     end
   endfunction
@@ -951,14 +969,14 @@ class l1c_env extends l1c_env_base;
 
   // A reset that the spy or rate test asks for, in mid-capture or mid-interval
   function void unit_reset_step();
-    if (switches.reset_at == e) begin
+    if (switches.reset_at == e || free_count.reset_at == e) begin
       reset_start = e + 1;
       r0 = e + 7;
       return;
     end
     if (!(spy.reset_requested || rates.reset_requested)) return;
     reset_start = e + 1;
-    r0 = e + 1 + 6;
+    r0 = e + 1 + reset_edges;
     if (spy.reset_requested)
       $display("[tb] reset from edge %0d to %0d for the spy test", reset_start, r0 - 1);
     else $display("[tb] reset from edge %0d to %0d for the rate test", reset_start, r0 - 1);
@@ -1005,6 +1023,17 @@ class l1c_env extends l1c_env_base;
     last_frame_header = sb.capture_edge;
     if (mask_edges) mask_edge_frame();
     link = sb.expected_words[0][9];
+
+    // Note whether the first aligned frame after a reset on bank 1 came with no mismatch since it
+    if (check_after_reset && link[48]) begin
+      check_after_reset = 0;
+      if (sb.failures() == failures_at_reset) begin
+        frames_after_short_reset++;
+        if (reset_edges == 1) cover_bits[23] = 1;
+      end
+      $display("[tb] first aligned frame after the reset on bank 1 at edge %0d, %0d mismatches since the reset",
+               sb.capture_edge, sb.failures() - failures_at_reset);
+    end
     if (link[48] && first_aligned_edge < 0) first_aligned_edge = sb.capture_edge;
     if (link[48] && sb.actual_words[0][0][27:16] >= 12'(cfg.orbit)) long_orbit_frames++;
     g = -1;
@@ -1022,6 +1051,8 @@ class l1c_env extends l1c_env_base;
         (!strobes.active || strobes.finished) && (!regs.active || regs.finished) &&
         (!switches.active || switches.finished) && (!lock_wait.active || lock_wait.finished) &&
         (!enable_edges.active || enable_edges.finished) &&
+        (!free_count.active || free_count.finished) && (!twice.active || twice.finished) &&
+        (!reset_after_switch || resets_on_bank_one > 0) &&
         readout.finished && pending.finished;
   endfunction
 
@@ -1163,6 +1194,10 @@ class l1c_env extends l1c_env_base;
     vif.pwdata_i <= apb.pwdata;
     vif.pstrb_i <= apb.pstrb;
     vif.m_axis_tready_i <= sink.ready;
+    cover_bits[21:20] |= free_count.cover_bits;
+    cover_bits[22] |= twice.cover_bit;
+    free_count.cover_bits = '0;
+    twice.cover_bit = 0;
     vif.tb_cover <= cover_bits;
     cover_bits = '0;
     vif.tb_cover_readout <= readout.cover_bits;
@@ -1255,6 +1290,12 @@ class l1c_env extends l1c_env_base;
           epoch_events   = sb.events + sb.events_dropped;
           epoch_dropped  = sb.events_dropped;
           $display("[tb] reset released, R0 = edge %0d", r0);
+          if (reset_on_bank_one) begin
+            resets_on_bank_one++;
+            reset_on_bank_one = 0;
+            check_after_reset = 1;
+            failures_at_reset = sb.failures();
+          end
           if (resets > 0) begin
             longint g;
             g = tx_index(e) + 1;
@@ -1292,6 +1333,7 @@ class l1c_env extends l1c_env_base;
           timing.event_done(sink.event_q, sb.failures() == failures_before);
           readout.event_done(e, sink.event_q[0], sb.last_forms);
           pending.event_done(e, sink.event_q[0], sb.last_forms, sb.failures() == failures_before);
+          free_count.event_done(e, sink.event_q[0], sb.failures() == failures_before);
           last_event_edge = e;
         end
         fc_ref.strobe_enable = readout_enable_after(e + 1);
@@ -1330,6 +1372,8 @@ class l1c_env extends l1c_env_base;
         if (mask_edges) mask_edge_step();
         if (window_case >= 0) window_edge_step();
         if (start_case >= 0) start_edge_step();
+        free_count.step(e);
+        twice.step(e, fc_ref.readout_enable && fc_ref.bc0_seen && !fc_ref.phase_error);
         restart_step();
         spy.step(e, LaneStart + 10 * (g_l1a_on + 20));
         rates.sequence_step(e);
@@ -1404,6 +1448,13 @@ class l1c_env extends l1c_env_base;
     lock_wait.summary();
     enable_edges.summary();
     timing.summary();
+    free_count.summary();
+    twice.summary();
+    if (apb.read_data_rng != null)
+      $display("[tb] %0d reads with PWDATA changed inside the access phase", apb.reads_varied);
+    if (reset_after_switch)
+      $display("[tb] %0d resets of %0d edge%s on bank 1, %0d followed by an aligned frame equal to the model",
+               resets_on_bank_one, reset_edges, sb.pick(reset_edges == 1, "", "s"), frames_after_short_reset);
     if (cfg.scene == "oot") l1c_model_study_print();
     $display(
         "[tb] accepts sent %0d, accepted %0d (while busy %0d), refused %0d, events %0d, dropped %0d",
@@ -1440,6 +1491,16 @@ class l1c_env extends l1c_env_base;
     total += timing.require_errors(spy.last_lane_words, rates.reject_nonzero,
                                    rates.reject_own_nonzero, rates.corners_reached());
     total += pending.require_errors();
+    total += free_count.require_errors();
+    if (reset_after_switch && frames_after_short_reset == 0) begin
+      total++;
+      $display("[tb] ERROR: no aligned frame after a reset on bank 1 matched the model");
+    end
+    if (apb.read_data_rng != null && apb.reads_varied < 100) begin
+      total++;
+      $display("[tb] ERROR: %0d reads with PWDATA changed in the access phase, at least 100 wanted",
+               apb.reads_varied);
+    end
     if (cfg.scene == "restart") begin
       $display("[tb] restart scene: first aligned frame at edge %0d, resyncs at %0d and %0d",
                first_aligned_edge, restart_at[0], restart_at[1]);

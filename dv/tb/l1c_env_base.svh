@@ -22,6 +22,8 @@ class l1c_env_base;
   l1c_lock_wait_test lock_wait;
   l1c_enable_test enable_edges;
   l1c_timing_test timing;
+  l1c_free_count_test free_count;
+  l1c_resync_twice_test twice;
   l1c_rng timing_rng;
 
   // Time and reset
@@ -29,6 +31,7 @@ class l1c_env_base;
   longint reset_start = 1;
   longint r0 = 9;
   int resets = 0;
+  int reset_edges = 6;
   localparam longint LaneStart = 5;
 
   // Settings taken from the model's configuration
@@ -56,6 +59,15 @@ class l1c_env_base;
   int resync_state = 0;
   longint resync_edge = 0;
   longint fc_resync_at[$];
+
+  // Reset scene: the reset waits until BANK_SWITCH reads bank 1 active with nothing pending, and
+  // the first aligned frame after it is noted
+  bit reset_after_switch = 0;
+  bit reset_on_bank_one = 0;
+  int resets_on_bank_one = 0;
+  bit check_after_reset = 0;
+  int failures_at_reset = 0;
+  int frames_after_short_reset = 0;
 
   // Resync scene: status reads, the orbit length write and the end of the cases
   longint g_resync_status[$];
@@ -161,7 +173,7 @@ class l1c_env_base;
   l1c_apb_txn window_txn[3];
 
   // Testbench cover events for the next edge
-  bit [19:0] cover_bits = '0;
+  bit [24:0] cover_bits = '0;
   bit [7:0] edge_cover = '0;
 
   // Alignments and cancelled switches of the model seen so far, and the cases they reached
@@ -227,7 +239,7 @@ class l1c_env_base;
         cfg.scene == "cancel" || cfg.scene == "restart" || cfg.scene == "orbit_take" ||
         cfg.scene == "window_edge" || cfg.scene == "mask_edge" || cfg.scene == "switch_gap" ||
         cfg.scene == "lock_wait" || cfg.scene == "resync_edge" || cfg.scene == "enable_edge" ||
-        cfg.scene == "resync_accept")
+        cfg.scene == "resync_accept" || cfg.scene == "free_count" || cfg.scene == "resync_twice")
       return cfg.timing ? "oot" : "pileup";
     return cfg.scene;
   endfunction
@@ -298,6 +310,10 @@ class l1c_env_base;
     int control;
     control = 1;
     l1c_lanes::timing_masked = 'h0700_0000;
+    if (free_count.active) begin
+      free_count.first_writes();
+      return;
+    end
     pending.first_writes();
     txn = new(1, 'h0014, cfg.orbit, "orbit");
     apb.push(txn);
@@ -432,11 +448,34 @@ class l1c_env_base;
         if (txn.addr == 'h000C && txn.origin == "alignment 0" && !txn.slverr && txn.rdata[0] &&
             txn.rdata == txn.model_data)
           edge_cover[3] = 1;
+        if (txn.wdata_changed && txn.rdata == txn.model_data && txn.slverr == txn.model_slverr &&
+            txn.data_known)
+          cover_bits[24] = 1;
+        if (txn.addr == 'h0018 && txn.origin == "bank before reset") bank_before_reset(txn);
         if (txn.addr == 'h000C && txn.origin == "resync") check_resync_status(txn);
         else if (txn.addr == 'h000C && txn.origin == "resync over") check_resync_over(txn);
         else if (txn.addr == 'h000C && txn.origin == "status") check_status(txn);
       end
     end
+  endfunction
+
+  // Reset once bank 1 is active and no switch is pending, or request a switch to it first
+  function void bank_before_reset(l1c_apb_txn txn);
+    l1c_apb_txn next;
+    if (!txn.slverr && !txn.rdata[0] && txn.rdata[1]) begin
+      reset_start = e + 1;
+      r0 = e + 1 + reset_edges;
+      reset_on_bank_one = 1;
+      $display("[tb] bank 1 active at edge %0d, reset for %0d edge%s from edge %0d", e, reset_edges,
+               sb.pick(reset_edges == 1, "", "s"), reset_start);
+      return;
+    end
+    if (!txn.slverr && !txn.rdata[0]) begin
+      next = new(1, 'h0018, 1, "bank switch");
+      apb.push(next);
+    end
+    next = new(0, 'h0018, 0, "bank before reset");
+    apb.push(next);
   endfunction
 
   function void check_counter(l1c_apb_txn txn);
@@ -796,7 +835,7 @@ class l1c_env_base;
     return sb.failures() + reset_errors + apb_errors + apb.protocol_errors + sink.protocol_errors +
         counter_errors + status_errors + run_errors + int'(watchdog_fired) + sums_ref.errors +
         spy.errors + rates.errors + strobes.errors + regs.errors + switches.errors + lock_wait.errors +
-        enable_edges.errors + timing.errors +
+        enable_edges.errors + timing.errors + free_count.errors + twice.errors +
         busy_errors +
         fc_ref.model_errors + readout.errors + pending.errors;
   endfunction

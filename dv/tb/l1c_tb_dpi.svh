@@ -114,6 +114,7 @@ import "DPI-C" function longint l1c_model_event_word(
   input int word
 );
 import "DPI-C" function int l1c_model_event_behind();
+import "DPI-C" function longint l1c_model_event_latest(output int crossing);
 import "DPI-C" function void l1c_model_event_header(
   input longint at_edge,
   input int event_number

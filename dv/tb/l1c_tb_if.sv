@@ -29,7 +29,7 @@ interface l1c_tb_if;
   logic                                       pslverr_o;
 
   // Testbench cover events
-  logic [            19:0]                    tb_cover;
+  logic [            24:0]                    tb_cover;
   logic [             9:0]                    tb_cover_readout;
   logic [             3:0]                    tb_cover_rates;
   logic [             9:0]                    tb_cover_pending;

@@ -25,6 +25,8 @@ package l1c_tb_pkg;
   `include "l1c_lock_wait_test.svh"
   `include "l1c_enable_test.svh"
   `include "l1c_timing_test.svh"
+  `include "l1c_free_count_test.svh"
+  `include "l1c_resync_twice_test.svh"
   `include "l1c_env_base.svh"
   `include "l1c_env.svh"
 endpackage

@@ -53,6 +53,19 @@ module tb_l1c_top;
   lane_mask_left_two_before_beat :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[19]);
 
+  // Cover points of free-running records, a resync on a kept switch, a one-edge reset and reads
+  // whose write data moves
+  window_behind_free_count_record :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[20]);
+  window_ahead_of_free_count_record :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[21]);
+  resync_held_past_kept_switch :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[22]);
+  one_edge_reset_on_bank_one :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[23]);
+  read_wdata_changed_in_wait_state :
+  cover property (@(posedge tb_if.clk_i) tb_if.tb_cover[24]);
+
   // Cover points of the readout cases
   accept_window_older_than_ring :
   cover property (@(posedge tb_if.clk_i) tb_if.tb_cover_readout[0]);
