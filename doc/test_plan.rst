@@ -488,25 +488,25 @@ Corner cases
      - ``pending_first_record``
      - ``event_without_record_sent_without_data``
    * - Accepts whose latest record is a crossing read before the first alignment, numbered by the
-       free-running count at or above ``ORBIT_LENGTH``. Each case resets the block 50 edges before
-       a crossing zero of the lanes, writes ``ORBIT_LENGTH``, ``WINDOW`` and ``L1A_LATENCY`` and a
-       ``CONTROL`` of 2, so that the block aligns on the next orbit's crossing zero, reads
-       ``STATUS`` until ``resync_active`` is clear, enables readout and sends an accept on each of
-       the next eight crossings. The first accepts see records numbered 24 to 27 (serial and
-       crossing number alike), and the distance to the window is taken modulo the orbit length
-       of the accept. Every ``L1A_LATENCY`` from 0 to 5 is run with six windows of one to five
-       crossings and ``pre`` 0 to 4. On the 22-crossing orbit the windows lie behind and their
-       records hold other crossing numbers, so they go without data. On the 20-crossing orbit
-       some lie 11 to 16 crossings ahead, so the copy waits for their records and checks them.
-       ``CNT_NODATA`` is read after each case, and the test fails unless windows behind and,
-       on 20 crossings, ahead were reached from a latest record at least an orbit length above
-       the window's last crossing
+       free-running count at or above ``ORBIT_LENGTH``. Each case releases reset 50 edges before a
+       crossing zero of the lanes, which comes too soon after the lock wait to open a window, writes
+       ``ORBIT_LENGTH``, ``WINDOW`` and ``L1A_LATENCY`` and a ``CONTROL`` of 2, so that the block
+       aligns on the next orbit's crossing zero, reads ``STATUS`` until ``resync_active`` is clear,
+       enables readout and sends an accept on each of the next eight crossings. The first accepts
+       see records numbered 24 to 27 (serial and crossing number alike), and the distance to the
+       window is taken modulo the orbit length of the accept. Every ``L1A_LATENCY`` from 0 to 5 is
+       run with six windows of one to five crossings and ``pre`` 0 to 4. On the 22-crossing orbit a
+       window that ends an orbit length or more below that record lies behind it, finds records of
+       other crossing numbers and goes without data. On the 20-crossing orbit some such windows lie
+       11 to 16 crossings ahead, so the copy waits for their records and checks them. ``CNT_NODATA``
+       is read after each case, and the test fails unless windows behind and, on 20 crossings, ahead
+       were reached from a latest record at least an orbit length above the window's last crossing
      - ``readout_free_count22``, ``readout_free_count20``
      - ``window_behind_free_count_record``, ``window_ahead_of_free_count_record``
    * - APB reads whose ``pwdata_i`` changes on every cycle of the transfer, setup and the three
-       access cycles, while ``pstrb_i`` stays low. AMBA APB4 requires ``pwdata_i`` to hold in
-       writes only, and a read must return the same value as with a steady bus. Every read of
-       the register test, at least 100 of them, is compared with the model
+       access cycles, while ``pstrb_i`` stays low as AMBA APB4 requires in a read. Only a write
+       must hold ``pwdata_i``. Every read of the register test, at least 100 of them, is compared
+       with the model
      - ``registers_read_wdata``
      - ``read_wdata_changed_in_wait_state``
    * - ``RATE_INTERVAL`` and threshold writes whose ``pready_o`` is sampled three, two and one

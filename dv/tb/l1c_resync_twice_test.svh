@@ -43,6 +43,7 @@ class l1c_resync_twice_test;
   int current = 0;
   int state = 0;
   longint quiet_until = -1;
+  bit accepting = 0;
   longint accept_until = -1;
   longint last_accept = -1;
   bit drain_failed = 0;
@@ -104,7 +105,7 @@ class l1c_resync_twice_test;
 
   function void keep_accepting(longint e);
     longint g;
-    if (e > accept_until) return;
+    if (!accepting || (accept_until >= 0 && e > accept_until)) return;
     g = next_index(e) + 1;
     if (!fc.extra.exists(g) || !fc.extra[g][1]) begin
       fc.extra[g] = fc.extra.exists(g) ? fc.extra[g] | 4'b0010 : 4'b0010;
@@ -167,7 +168,8 @@ class l1c_resync_twice_test;
         if (e != entry.start - 5) return;
         if (!apb.idle()) fail(e, $sformatf("APB busy, case %0d cannot be placed", current));
         apb.push(entry.second_txn);
-        accept_until = e + 1000000;
+        accepting = 1;
+        accept_until = -1;
         state = 3;
       end
 
@@ -191,11 +193,15 @@ class l1c_resync_twice_test;
           entry.polls++;
           poll_txn = null;
         end
-        if (entry.second_txn.done_edge > 0 && poll_txn == null && apb.idle() && e <= accept_until) begin
+        if (entry.second_txn.done_edge > 0 && poll_txn == null && apb.idle() &&
+            (accept_until < 0 || e <= accept_until)) begin
           poll_txn = new(0, 'h000C, 0, "twice poll");
           apb.push(poll_txn);
         end
-        if (entry.ended >= 0 && e > accept_until && apb.idle()) state = 4;
+        if (entry.ended >= 0 && e > accept_until && apb.idle()) begin
+          accepting = 0;
+          state = 4;
+        end
       end
 
       // Drain, then go on to the next case. A block that took accepts the model refused leaves
