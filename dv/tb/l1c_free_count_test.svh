@@ -33,7 +33,9 @@ class l1c_free_count_test;
   int orbit;
   longint lane_start;
 
-  // Edges from R0 to the crossing-zero header of the earliest lane on which the block aligns
+  // Edges from R0 to the crossing-zero header of the earliest lane on which the block aligns.
+  // The zero an orbit before it, 50 edges after R0, comes within 16 edges of the end of the lock
+  // wait and opens no window, so the free-running count passes the orbit length first.
   int zero_after_r0;
 
   l1c_free_count_case cases[$];
