@@ -508,13 +508,13 @@ Corner cases
        11 to 16 crossings ahead, so the copy waits for their records and checks them. ``CNT_NODATA``
        is read after each case, and the test fails unless windows behind and, on 20 crossings, ahead
        were reached from a latest record at least an orbit length above the window's last crossing
-     - ``readout_free_count22``, ``readout_free_count20``
+     - ``l1c_readout``, ``readout_free_count22``, ``readout_free_count20``
      - ``window_behind_free_count_record``, ``window_ahead_of_free_count_record``
    * - APB reads whose ``pwdata_i`` changes on every cycle of the transfer, setup and the three
        access cycles, while ``pstrb_i`` stays low as AMBA APB4 requires in a read. Only a write
        must hold ``pwdata_i``. Every read of the register test, at least 100 of them, is compared
        with the model
-     - ``registers_read_wdata``
+     - ``l1c_ctrl``, ``registers_read_wdata``
      - ``read_wdata_changed_in_wait_state``
    * - ``RATE_INTERVAL`` and threshold writes whose ``pready_o`` is sampled three, two and one
        edges before a closing edge, at it, and one, two and three edges after it, each placement
@@ -777,7 +777,7 @@ and they are tested in the same way: alone, in mid-traffic, followed by an acces
        the configuration and no switch pending (``BANK_SWITCH`` is read until it shows both), and
        an APB access in the first cycle after it. Traffic then runs on, and every frame and event
        is compared with the model
-     - ``reset_one_edge``
+     - ``l1c_calo``, ``reset_one_edge``
      - ``one_edge_reset_on_bank_one``, ``apb_access_first_cycle_after_reset``
    * - A crossing cut by reset: the frame on the lanes is cut, and a unit whose input bus runs on
        through reset drops the crossing, so that the energy sums store misses the crossing's jets
@@ -865,7 +865,7 @@ and they are tested in the same way: alone, in mid-traffic, followed by an acces
        alignment that its own realignment completes, one orbit later. ``busy_o``, every
        ``STATUS`` read, frame and event are compared with the model, and every case must hold
        the resync past the kept switch
-     - ``resync_twice_edges``
+     - ``l1c_ctrl``, ``resync_twice_edges``
      - ``resync_held_past_kept_switch``
    * - Resync with accepts dropped on a full descriptor queue
      - ``resync_drop_status`` (three times, the sink stalls while 58 accepts arrive one per
