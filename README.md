@@ -310,12 +310,17 @@ placement, at a placement density of 0.40. Its three earlier layouts, at 40% and
 without padding, left thousands of M2 end-of-line violations. With the padding, detailed routing
 went from 5,307 violations after its first iteration to 583, 158 and none after its fourth.
 
-Every data input except the reset is timed from the clock at the first register it feeds, because
-its driver (a register in a neighbouring unit or next to the block) sits on the same clock tree.
-Timed from the ideal clock edge, the inputs that go straight into wide register banks needed more
-hold delay than the repair could insert. The readout's first attempt failed that way in clock
-tree synthesis, with `m_axis_tready_i` still timed from the ideal edge and the other inputs from
-one arbitrary register whose clock came about 150 ps before the record registers'.
+Every data port except the reset is timed against the clock at its own registers, because the
+register on its far side, in a neighbouring unit or next to the block, sits on the same clock
+tree. The SDC takes that register to be clocked anywhere between the earliest and the latest clock
+among the port's registers. An input's minimum delay counts from the earliest clock among the
+registers it feeds and its maximum delay from the latest, and an output's minimum delay (−10 ps,
+the capturing register's hold) counts from the latest clock among the registers that drive it and
+its maximum delay from the earliest. These arrivals exist only once the clock tree is built, so
+`syn/clock_bound.tcl` reads the SDC again after clock tree synthesis, global routing repairs hold
+against the bounds, and the corner report reads the SDC again with the routed clock before it
+times the layout. Timed from the ideal clock edge instead, the inputs that go straight into wide
+register banks would need more hold delay than the repair can insert.
 
 Cells after synthesis at the reduced geometry, where the link receiver, the calibration, the
 readout, the framer, the spy and the control unit are of this release and the other units those of
@@ -530,6 +535,8 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | No gate-level run has the whole top | The linked top (1,428,436 cells) does not fit one Verilator build on this 24 GB machine, so each gate-level run takes a group of units from their netlists and the rest from the elaborated RTL (see Gate-level runs). The Icarus reset from X has not been run with the calibration, the window, the pileup unit, the jet finder, the cluster finder or the merge sorters at gate level. |
 | The reduced build differs in its registers | `SPY_ADDR` packs its fields for 9 lanes and 16 crossings, with the upper half in bit 0, the lane in 4:1, the beat in 8:5 and the crossing index in 12:9, and bits 15:13 read as zero. The reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8). The banked map is decoded in full. Entries of columns that the geometry lacks read as zero and ignore writes without PSLVERR, and `ET_MASK` and `HT_MASK` keep 4 bits and `REJECT_ECAL` and `REJECT_HCAL` keep 8. That build therefore does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
 | The readout unit test's accept model does not check the rate it reaches | Each burst of eight accepts starts 40 crossings plus an exponential draw of mean 280 crossings after the one before, one accept per 40 crossings on average, and the test checks over 20,000 crossings that busy never rises and nothing is lost. The rate of a given seed varies. Seed 1 places 320 accepts (one per 62 crossings), and seeds 2 to 9 place 432 to 592 (the unit binary that `make unit` builds, run by hand with `+seed=<n>`). The rate is checked at the top level, where the accept model places at least one accept per 40 crossings by construction and a run of the readout target fails when it places fewer (`make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50`). |
+| The top-level accept model groups at most two bursts | Each burst start is drawn within the last `8(m − w) + 1` crossings before a grid point every `8m` crossings (see the interface specification, Busy and drops), so that every run holds at least one accept per mean spacing. Two bursts can therefore come close together, but not three, where a Poisson process of starts would now and then group three or more. The readout unit test's phase with three bursts within 39 crossings covers that grouping at the readout's ports. |
+| Records from before an alignment can be read out as data | Until the first record of a new alignment is written, an accept's window is looked up among records numbered by the free-running count of the previous alignment. A record whose old crossing number happens to equal the one that the copy expects passes its check, so the event is sent with data from a crossing read before the alignment, for example with an orbit of 20, a latest record of crossing 24 and a window that ends at crossing 10. The interface specification, Readout, allows this. |
 | The sink service bound is loose | The flow checker allows a complete event to wait 12 cycles in a row at a ready sink (`StallBound`, a derandomizer event's rows plus four). At the proof size it never waits more than four: `make formal FORMAL_SBY=dv/formal/readout_serve.sby`, with the bound edited in the proof's copy of the checker, passes at 4 and fails at 3. The failing trace, 38 cycles from reset, stalls while the copy engine's derandomizer writes hold off the record fetch and the record buffer drains. A fault that adds up to eight cycles of stall therefore passes the proof. |
 | The lane alignment proof's skew properties have no simulation form | They rest on the proof's lane model (offsets, lock and mask held, orbits at least 160 cycles apart). In simulation the checker tests the window membership, the 16 quiet cycles before the window and the start of the first aligned crossing instead. |
 | Some cover points are weak | The two plateau-edge cover points of the calibration checker count equal towers of at least 5 GeV across the core and halo boundary, which pileup scenes also hit. The testbench's cover points `jet_tie_won_across_phi_edge` to `jet_tie_inside_core` confirm plateaus with equal 9 × 9 sums at the ports in the `ties` tests. |
