@@ -177,30 +177,31 @@ units kept as modules, links the unit netlists under it and times the whole in O
 path between units is timed against its real driver and load. A flat run of the whole top was
 not made.
 
-Every figure below comes from checkouts of this release whose unit sources, `syn/config.mk` and
-SDC hash the same as those of this README's commit, so `make synth` took every unit netlist as up
-to date, linked them and timed the top. The one exception is the calibration, whose source
-later gained an elaboration check of its column group count, which adds no logic. Each unit was synthesized by `make synth DESIGN=<unit>`,
-up to five side by side. Run times are wall clock on this 8-core machine, beside layouts, test
-builds and the other syntheses, so they are only a guide. The units that the timing lanes and
-out-of-time rejection changed are the link receiver, the calibration, the framer, the readout,
-the spy and the control unit. The others have the cells and slack of release 1.0.
+The flow times a unit's paths with the same SDC as its layout. `make synth DESIGN=<unit>` and
+`make synth` fail when a netlist has negative setup slack at WC, and `make synth` still links and
+times the top before it fails.
+
+Every figure below comes from one checkout of commit 0313c07, whose unit sources, `syn/config.mk`
+and SDC hash the same as those of this README's commit. Each unit was synthesized by
+`make synth DESIGN=<unit>`, up to five side by side, and `make synth` then took every unit
+netlist as up to date, linked them and timed the top. Run times are wall clock on this 8-core
+machine, beside layouts, test builds and the other syntheses, so they are only a guide.
 
 | Unit | Worst setup slack | Cells | Registers | Macros | Run time | Peak memory |
 |---|---|---|---|---|---|---|
-| `l1c_link_rx` | +1208 ps | 99,163 | 16,205 | 54 | 7:12 | 0.7 GB |
-| `l1c_tower_cal` | +899 ps | 194,578 | 29,025 | 0 | 12:16 | 1.3 GB |
-| `l1c_pileup` | +653 ps | 118,614 | 4,475 | 0 | 9:00 | 0.8 GB |
-| `l1c_window` | +439 ps | 410,757 | 81,811 | 0 | 35:58 | 2.6 GB |
-| `l1c_jet_finder` | +540 ps | 86,894 | 6,333 | 0 | 9:00 | 0.7 GB |
+| `l1c_link_rx` | +1208 ps | 99,163 | 16,205 | 54 | 4:48 | 0.7 GB |
+| `l1c_tower_cal` | +899 ps | 194,578 | 29,025 | 0 | 13:52 | 1.3 GB |
+| `l1c_pileup` | +653 ps | 118,614 | 4,475 | 0 | 11:19 | 0.8 GB |
+| `l1c_window` | +439 ps | 410,757 | 81,811 | 0 | 36:41 | 2.7 GB |
+| `l1c_jet_finder` | +540 ps | 86,894 | 6,333 | 0 | 8:31 | 0.7 GB |
 | `l1c_jet_sort` | +1197 ps | 41,009 | 4,348 | 0 | 2:10 | 0.5 GB |
-| `l1c_cluster` | +1043 ps | 116,005 | 7,188 | 0 | 33:06 | 0.9 GB |
-| `l1c_merge_sort` (each of two) | +906 ps | 97,496 | 7,297 | 0 | 10:16 | 0.9 GB |
-| `l1c_energy_sums` | +989 ps | 37,099 | 4,415 | 0 | 2:35 | 0.5 GB |
-| `l1c_out_framer` | +1424 ps | 38,265 | 8,059 | 0 | 1:23 | 0.5 GB |
-| `l1c_readout` | +946 ps | 62,548 | 12,960 | 24 | 2:58 | 0.6 GB |
-| `l1c_spy` | +985 ps | 20,813 | 1,906 | 21 | 1:20 | 0.4 GB |
-| `l1c_ctrl` | +1009 ps | 7,699 | 1,645 | 0 | 1:08 | 0.3 GB |
+| `l1c_cluster` | +1042 ps | 116,005 | 7,188 | 0 | 40:47 | 1.0 GB |
+| `l1c_merge_sort` (each of two) | +906 ps | 97,496 | 7,297 | 0 | 10:43 | 0.9 GB |
+| `l1c_energy_sums` | +989 ps | 37,099 | 4,415 | 0 | 3:09 | 0.5 GB |
+| `l1c_out_framer` | +1424 ps | 38,265 | 8,059 | 0 | 1:33 | 0.5 GB |
+| `l1c_readout` | +959 ps | 63,585 | 12,996 | 24 | 2:06 | 0.6 GB |
+| `l1c_spy` | +985 ps | 20,813 | 1,906 | 21 | 1:08 | 0.4 GB |
+| `l1c_ctrl` | +1028 ps | 7,667 | 1,646 | 0 | 0:57 | 0.3 GB |
 
 The window's worst path runs from a row stage register into the stage 2 register of the 9 × 9
 maxima. The calibration's worst path runs from the bank bit of the tag into a stage 1 difference
@@ -218,15 +219,15 @@ Hold at the fast corner (BC) with an ideal clock is positive in every unit excep
 receiver (−1.9 ps, on `cfg.orbit_length` into a lane's crossing check, a register-to-register path
 with no logic). Synthesis does not repair hold, and the layout flow repairs it to 20 ps.
 
-The linked top has 1,428,436 cells (192,964 registers, 205,160 µm²) and 99 macros (113,471 µm²).
+The linked top has 1,429,441 cells (193,001 registers, 205,283 µm²) and 99 macros (113,471 µm²).
 The worst setup slack at WC is +439 ps, the window's own worst path, and no path has negative
 slack, so no stage had to be added and the fixed latency stays 32 cycles. The worst paths that
-cross a unit boundary are `m_axis_tready_i` into the readout's busy register (+946 ps) and the
-window's site tag into the jet finder's ρ stage (+954 ps), and every other path between units, the
-out-of-time counts into the framer and the calibration's read data OR into the control unit
-among them, has more. Hold at BC with an ideal clock is −1.9 ps, the link receiver's path. The
-glue's elaboration took 16 s at 0.3 GB and the timing of the linked top 930 s at 6.7 GB, measured
-by `make synth`.
+cross a unit boundary are the window's site tag into the jet finder's ρ stage (+954 ps) and
+`m_axis_tready_i` into the readout's no-data registers (+959 ps), and every other path between
+units, the out-of-time counts into the framer and the calibration's read data OR into the
+control unit among them, has more. Hold at BC with an ideal clock is −1.9 ps, the link
+receiver's path. The glue's elaboration took 19 s at 0.3 GB and the timing of the linked top
+1,084 s at 6.9 GB, measured by `make synth`.
 
 ## Layout
 
@@ -244,12 +245,39 @@ report or section, an unparsed line, any violation, or a layout whose constraint
 
 | unit | size laid out and why | cells | area µm² | WC setup ps | WC hold ps | BC setup ps | BC hold ps | DRC | routing | commit | make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| l1c_ctrl | Full size, 7,699 cells after synthesis | 7,843 | 1,246 | +908 | +62 | +1235 | +42 | 0 | routed | 3b52473 | `make pnr DESIGN=l1c_ctrl` |
-| l1c_spy | Reduced geometry (9 lanes, 16 crossings), 5,340 cells and 3 SRAM macros after synthesis against 20,813 cells and 21 macros at full size | 7,147 | 826 + 3 macros 8,379 | +909 | +74 | +1496 | +14 | 0 | routed | 3b52473 | `make pnr DESIGN=l1c_spy GEOMETRY=reduced` |
-| l1c_jet_sort | Reduced geometry (4 jet slots, network padded to 16 inputs), 9,461 cells after synthesis against 41,009 at full size | 9,468 | 1,364 | +1018 | +41 | +1621 | +31 | 0 | routed | 5596a91 | `make pnr DESIGN=l1c_jet_sort GEOMETRY=reduced` |
-| l1c_jet_finder | Reduced geometry (4 core columns, 4 jet slots), 14,677 cells after synthesis against 86,894 at full size | 15,448 | 2,050 | +464 | +41 | +1312 | +28 | 0 | routed | 55749c4 | `make pnr DESIGN=l1c_jet_finder GEOMETRY=reduced` |
-| l1c_energy_sums | Reduced geometry (4 core columns, 4 jet slots), 16,966 cells after synthesis against 37,099 at full size | 17,021 | 2,468 | +920 | +42 | +1505 | +29 | 0 | routed | 5596a91 | `make pnr DESIGN=l1c_energy_sums GEOMETRY=reduced` |
-| l1c_cluster | Reduced geometry (4 core columns, 4 cluster slots), 17,421 cells after synthesis against 116,005 at full size | 19,668 | 2,407 | +398 | +33 | +1228 | +33 | 0 | routed | d2d39e5 | `make pnr DESIGN=l1c_cluster GEOMETRY=reduced` |
+| l1c_ctrl | Full size, 7,667 cells after synthesis | 7,804 | 1,246 | +939 | +64 | +1252 | +40 | 0 | routed | 0313c07 | `make pnr DESIGN=l1c_ctrl` |
+| l1c_spy | Reduced geometry (9 lanes, 16 crossings), 5,340 cells and 3 SRAM macros after synthesis against 20,813 cells and 21 macros at full size | 7,147 | 826 + 3 macros 8,379 | +894 | +70 | +1481 | +14 | 0 | routed | 1dd4a2a | `make pnr DESIGN=l1c_spy GEOMETRY=reduced` |
+| l1c_jet_sort | Reduced geometry (4 jet slots, network padded to 16 inputs), 9,461 cells after synthesis against 41,009 at full size | 9,468 | 1,364 | +1018 | +41 | +1617 | +31 | 0 | routed | 1dd4a2a | `make pnr DESIGN=l1c_jet_sort GEOMETRY=reduced` |
+| l1c_jet_finder | Reduced geometry (4 core columns, 4 jet slots), 14,677 cells after synthesis against 86,894 at full size | 15,448 | 2,050 | +448 | +41 | +1296 | +28 | 0 | routed | 0313c07 | `make pnr DESIGN=l1c_jet_finder GEOMETRY=reduced` |
+| l1c_energy_sums | Reduced geometry (4 core columns, 4 jet slots), 16,966 cells after synthesis against 37,099 at full size | 17,021 | 2,468 | +917 | +42 | +1504 | +29 | 0 | routed | 0313c07 | `make pnr DESIGN=l1c_energy_sums GEOMETRY=reduced` |
+| l1c_cluster | Reduced geometry (4 core columns, 4 cluster slots), 17,421 cells after synthesis against 116,005 at full size | 19,668 | 2,407 | +379 | +33 | +1191 | +33 | 0 | routed | 0313c07 | `make pnr DESIGN=l1c_cluster GEOMETRY=reduced` |
+| l1c_tower_cal_columns (FirstColumn 0), part of l1c_tower_cal | Reduced geometry (4 core columns), columns 0 and 1 with their tables, one of four column groups, 12,508 cells after synthesis | 12,345 | 1,926 | +705 | +41 | +1328 | +34 | 0 | routed | 0313c07 | `make pnr DESIGN=l1c_tower_cal_columns PARAMS="FirstColumn 0" GEOMETRY=reduced` |
+l1c_tower_cal is laid out in parts: l1c_tower_cal_columns (FirstColumn 0), l1c_tower_cal_columns (FirstColumn 2), l1c_tower_cal_columns (FirstColumn 4), l1c_tower_cal_columns (FirstColumn 6).
+
+Each row names the commit whose checkout was laid out. The rows of commit 0313c07 have the RTL,
+the SDC and the floorplan settings of this README's commit. The rows of commit 1dd4a2a, the spy
+and the jet sorter, have its SDC and floorplan settings, and their RTL differs only in an
+interface file that both read, whose link status gained a signal that neither unit uses. The
+layouts are kept in the build folder of the machine that made them, so `make pnr-table` reads
+only those made on the machine it runs on.
+
+The flow took 20 minutes and 3.4 GB for the control unit, 37 minutes and 5.6 GB for the spy,
+25 minutes and 3.8 GB for the jet sorter, 37 minutes and 5.3 GB for the jet finder, 32 minutes
+and 5.8 GB for the energy sums, 59 minutes and 7.1 GB for the cluster finder and 42 minutes and
+5.3 GB for the calibration's first column group, two to four at a time beside the syntheses of
+every unit, the linked top's timing, test runs and a CI run on this 8-core machine. Detailed
+routing took most of the time.
+
+The units and parts below have no layout under the current SDC. Their last clean layouts, in the
+table below, were made under the earlier port constraints, which referenced both delays of an
+input to the clock at the first register it feeds and timed every output from the ideal clock
+edge with a minimum delay of +10 ps, so their slacks at the ports are not those of the current
+SDC. They are listed in Known issues. Their RTL is that of this README's commit, except for the
+framer, whose row is of its release 1.0 RTL, before it placed the timing lanes in the link
+quality word and stored the out-of-time counts.
+
+| unit | size laid out and why | cells | area µm² | WC setup ps | WC hold ps | BC setup ps | BC hold ps | DRC | routing | commit | make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|
 | l1c_merge_sort | Reduced geometry (4 cluster slots), 20,517 cells after synthesis against 97,496 at full size | 20,085 | 2,847 | +805 | +41 | +1577 | +33 | 0 | routed | d2d39e5 | `make pnr DESIGN=l1c_merge_sort GEOMETRY=reduced` |
 | l1c_pileup | Reduced geometry (4 core columns), 30,560 cells after synthesis against 118,614 at full size | 30,405 | 3,821 | +547 | +81 | +1335 | +50 | 0 | routed | 55749c4 | `make pnr DESIGN=l1c_pileup GEOMETRY=reduced` |
 | l1c_out_framer | Reduced geometry (4 core columns, 4 jet and 4 cluster slots), 36,187 cells after synthesis against 36,902 at full size | 38,345 | 5,768 | +439 | +62 | +1251 | +32 | 0 | routed | 62c1b81 | `make pnr DESIGN=l1c_out_framer GEOMETRY=reduced` |
@@ -258,50 +286,17 @@ report or section, an unparsed line, any violation, or a layout whose constraint
 | l1c_window_max9, part of l1c_window | Reduced geometry (4 core columns), 9 × 9 maxima and row classes with their line buffer rows, 13,983 cells after synthesis | 14,855 | 2,128 | +50 | +41 | +1103 | +24 | 0 | routed | ff33a4a | `make pnr DESIGN=l1c_window_max9 GEOMETRY=reduced` |
 | l1c_window_sum3, part of l1c_window | Reduced geometry (4 core columns), 3 × 3 sums with their line buffer rows, 12,010 cells after synthesis | 13,778 | 2,289 | +1126 | +37 | +1755 | +22 | 0 | routed | 4c9d257 | `make pnr DESIGN=l1c_window_sum3 GEOMETRY=reduced` |
 | l1c_window_max3, part of l1c_window | Reduced geometry (4 core columns), centre towers and 3 × 3 maxima with their line buffer rows, 13,273 cells after synthesis | 14,939 | 2,212 | +380 | +36 | +1212 | +21 | 0 | routed | 6e1cf7f | `make pnr DESIGN=l1c_window_max3 GEOMETRY=reduced` |
-| l1c_tower_cal_columns (FirstColumn 0), part of l1c_tower_cal | Reduced geometry (4 core columns), columns 0 and 1 with their tables, one of four column groups, 12,508 cells after synthesis | 12,345 | 1,926 | +705 | +42 | +1332 | +34 | 0 | routed | 3b52473 | `make pnr DESIGN=l1c_tower_cal_columns PARAMS="FirstColumn 0" GEOMETRY=reduced` |
 | l1c_tower_cal_columns (FirstColumn 2), part of l1c_tower_cal | Reduced geometry (4 core columns), columns 2 and 3 with their tables, one of four column groups, 12,503 cells after synthesis | 12,337 | 1,921 | +824 | +49 | +1463 | +30 | 0 | routed | 3b52473 | `make pnr DESIGN=l1c_tower_cal_columns PARAMS="FirstColumn 2" GEOMETRY=reduced` |
 | l1c_tower_cal_columns (FirstColumn 4), part of l1c_tower_cal | Reduced geometry (4 core columns), columns 4 and 5 with their tables, one of four column groups, 12,819 cells after synthesis | 12,690 | 1,974 | +795 | +45 | +1437 | +30 | 0 | routed | cb2b0e9 | `make pnr DESIGN=l1c_tower_cal_columns PARAMS="FirstColumn 4" GEOMETRY=reduced` |
 | l1c_tower_cal_columns (FirstColumn 6), part of l1c_tower_cal | Reduced geometry (4 core columns), columns 6 and 7 with their tables, one of four column groups, 12,961 cells after synthesis | 12,815 | 1,990 | +878 | +45 | +1483 | +27 | 0 | routed | cb2b0e9 | `make pnr DESIGN=l1c_tower_cal_columns PARAMS="FirstColumn 6" GEOMETRY=reduced` |
 
-l1c_tower_cal is laid out in parts: l1c_tower_cal_columns (FirstColumn 0), l1c_tower_cal_columns (FirstColumn 2), l1c_tower_cal_columns (FirstColumn 4), l1c_tower_cal_columns (FirstColumn 6). Every part has a layout.
+l1c_tower_cal is laid out in parts: l1c_tower_cal_columns (FirstColumn 0), l1c_tower_cal_columns (FirstColumn 2), l1c_tower_cal_columns (FirstColumn 4), l1c_tower_cal_columns (FirstColumn 6).
 
-l1c_window is laid out in parts: l1c_window_row, l1c_window_sum9, l1c_window_max9, l1c_window_sum3, l1c_window_max3. Every part has a layout.
+l1c_window is laid out in parts: l1c_window_row, l1c_window_sum9, l1c_window_max9, l1c_window_sum3, l1c_window_max3.
 
-Each row names the commit whose checkout was laid out. The layouts are kept in the build folder
-of the machine that made them, so `make pnr-table` reads only those made on the machine it runs
-on, and a row of another machine is copied here from its table. The rows of commit 3b52473 (the
-control unit, the spy and the calibration's first two column groups) and of commit cb2b0e9 (the
-calibration's last two column groups) have the RTL, the SDC and the floorplan settings of this
-README's commit. The other rows are of release 1.0. Its RTL of those units is unchanged by this
-release, except for the framer. The framer's row is of its release 1.0 RTL, before it placed the
-timing lanes in the link quality word and stored the out-of-time counts, and its layout of the
-current RTL is listed in Known issues. Later commits of
-release 1.0 moved shared constants into `rtl/l1c_pkg.sv`, which leaves every netlist's logic as
-it was. The jet sorter and the energy sums were resumed from global routing of the same netlists
-and constraints at commit 5596a91.
-
-The units and parts without a row are listed in Known issues.
-
-For this release the flow took 23 minutes and 3.7 GB for the control unit, 42 minutes and 5.7 GB
-for the spy and 42 and 35 minutes at 5.2 and 5.0 GB for the first two column groups of the
-calibration, side by side with each other, syntheses, the top-level tests and a CI run. The last
-two column groups took 108 and 110 minutes at 5.2 and 5.3 GB, side by side with each other,
-syntheses of every unit, test builds and a CI run. For
-release 1.0 it took 54 minutes and 3.1 GB for the control unit, 59 minutes and 5.6 GB for the spy,
-87 minutes and 5.1 GB for the jet finder and 124 minutes and 9.0 GB for the pileup unit, and,
-resumed from global routing, 52 minutes and 3.8 GB for the jet sorter and 70 minutes and 5.7 GB
-for the energy sums, with four to six layouts, two gate-level builds and test builds side by side
-on this 8-core machine. The cluster finder took 62 minutes and 7.5 GB and the 9 × 9 maxima of the
-window 67 minutes and 5.9 GB, beside syntheses, another layout, a gate-level build and test
-builds. The merge sorter took 64 minutes and 7.9 GB and the 9 × 9 sums 23 minutes and 5.9 GB,
-beside the same, and the 3 × 3 maxima 37 minutes and 11.3 GB and the first column group of the
-calibration 33 minutes and 5.1 GB, beside a CI run and another layout. The 3 × 3 sums took
-34 minutes and 11.5 GB and the second column group 33 minutes and 5.0 GB, side by side beside a CI
-run. The third and fourth column groups took 68 and 63 minutes at 5.0 and 4.8 GB, side by side
-beside up to four syntheses, the framer's layout and test builds. The row stage took 78 minutes and 4.5 GB.
-Detailed routing took most of the time. The framer took 88 minutes at 20.0 GB, the largest memory of any layout
-here, beside syntheses, two layouts, a CI run and test builds. Its detailed routing took 68 of
-those minutes.
+Under the earlier constraints the framer took 88 minutes at 20.0 GB, the largest memory of any
+layout here, and the window's 3 × 3 parts 34 and 37 minutes at 11.5 and 11.3 GB. The pileup unit
+took 124 minutes at 9.0 GB.
 
 The framer's die is sized by its 3,193 port bits, as the window parts' dies are: 15% utilization
 at an aspect ratio of 0.35 gives every port bit 0.27 µm of die edge, and its pins may sit on
@@ -491,7 +486,7 @@ default floorplan of `syn/floorplan.mk` (40% utilization, default pin spacing). 
 `make gls` runs the top-level test `jet_single` (613 crossings, 8 events, latency 32, every
 frame and event compared with the C model) in Verilator on the unit netlists that `make synth`
 left, linked by its glue, and starts the netlist from X in Icarus through reset, requiring every
-control output to be known in reset and for 200 cycles after it. The linked top has 1,428,436
+control output to be known in reset and for 200 cycles after it. The linked top has 1,429,441
 cells, more than one Verilator build takes on this 24 GB machine, so each run takes a group of
 units from their netlists and the others, named in `GLS_RTL_UNITS`, from the elaborated RTL.
 Every unit's netlist has passed `jet_single` in one of the groups below. The first two rows are
@@ -531,8 +526,8 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 
 | Issue | Reason |
 |---|---|
-| Units without a layout | `make pnr-table` fails, because it reads only the layouts made on the machine where it runs and no machine has held all of them, and because the link receiver and both parts of the readout have no layout. The framer's layout is of its release 1.0 RTL. Its layout of the current RTL was not started, because the release 1.0 layout needed 20 GB for 88 minutes, which cannot run beside the other syntheses, layouts and tests on this 24 GB machine. The link receiver, which now has 27 lanes, was not laid out for this release either. It changed after its clean layout, and its layout of the release 1.0 RTL was still in detailed routing, with 559 violations after its third iteration, when the run was stopped. It needs about 9 GB for several hours, and the machine's memory went to the heavier layouts, syntheses and gate-level builds first. A layout of commit 72c7646 was stopped before it finished. The readout is laid out in two parts (see Readout in parts). The ring part has no layout after three attempts, made on its release 1.0 RTL (6,164 cells and 12 macros, a core of 375 by 206 µm). The first two failed in detailed placement on cells trapped between the macros. The third passed placement, clock tree synthesis and global routing with no overflow and +778 ps of setup slack, but its detailed router grew from 1.4 GB to 6.7 GB at 10% and 11.4 GB at 20% of its first iteration, and the kernel ended it at 12.1 GB. Resumed under memory limits of 9.5 GB with two threads and 7 GB with one, it grew the same way, so the growth does not depend on the thread count. At that rate the first iteration needs about 55 GB. The events part has no layout after one attempt, at commit f19dd0e of release 1.0 (29,054 cells and 6 macros, 30% utilization, an aspect ratio of 0.35). It passed placement, clock tree synthesis and global routing with no overflow, +726 ps of setup slack and no hold violation, but its detailed router grew from 3.9 GB at 10% to 9.4 GB at 20% of its first iteration, as the ring's did, and the kernel ended it at 10.1 GB, when a gate-level build of 9 GB and four compile jobs ran beside it. At that rate its first iteration needs about 50 GB. Layouts whose router needs 11 to 20 GB (the framer, the window's 3 × 3 parts) must run alone beside small jobs on a 24 GB machine. |
-| No gate-level run has the whole top | The linked top (1,428,436 cells) does not fit one Verilator build on this 24 GB machine, so each gate-level run takes a group of units from their netlists and the rest from the elaborated RTL (see Gate-level runs). The Icarus reset from X has not been run with the calibration, the window, the pileup unit, the jet finder, the cluster finder or the merge sorters at gate level. |
+| Units without a layout under the current constraints | `make pnr-table` fails, because it reads only the layouts made on the machine where it runs and no machine has held all of them, and because some units and parts have no layout under the current SDC. The pileup unit, the merge sorter, the framer, the window's five parts and the calibration's column groups 2, 4 and 6 were not laid out again after the SDC came to bound every port by the clock arrivals at its registers. Their last clean layouts, made under the earlier port constraints, are in the second table of Layout. Each takes 25 minutes to 2 hours at 4.5 to 20 GB, and the memory of this 24 GB machine went first to the full-size syntheses, the linked top's timing, the gate-level build, the CI run and the layouts in the first table. The link receiver, which changed this release, has no layout. Its layout of the release 1.0 RTL was still in detailed routing, with 559 violations after its third iteration, when the run was stopped, and it needs about 9 GB for several hours. The readout is laid out in two parts (see Readout in parts), and neither has a layout. The ring part failed in three attempts, made on its release 1.0 RTL (6,164 cells and 12 macros, a core of 375 by 206 µm). The first two failed in detailed placement on cells trapped between the macros. The third passed placement, clock tree synthesis and global routing with no overflow and +778 ps of setup slack, but its detailed router grew from 1.4 GB to 6.7 GB at 10% and 11.4 GB at 20% of its first iteration, and the kernel ended it at 12.1 GB. Resumed under memory limits of 9.5 GB with two threads and 7 GB with one, it grew the same way, so the growth does not depend on the thread count. At that rate the first iteration needs about 55 GB. The events part failed in one attempt, at commit f19dd0e of release 1.0 (29,054 cells and 6 macros, 30% utilization, an aspect ratio of 0.35). It passed placement, clock tree synthesis and global routing with no overflow, +726 ps of setup slack and no hold violation, but its detailed router grew from 3.9 GB at 10% to 9.4 GB at 20% of its first iteration, as the ring's did, and the kernel ended it at 10.1 GB, when a gate-level build of 9 GB and four compile jobs ran beside it. At that rate its first iteration needs about 50 GB, so it was not tried again on this machine after its accept pipeline changed. Layouts whose router needs 11 to 20 GB (the framer, the window's 3 × 3 parts) must run alone beside small jobs on a 24 GB machine. |
+| No gate-level run has the whole top | The linked top (1,429,441 cells) does not fit one Verilator build on this 24 GB machine, so each gate-level run takes a group of units from their netlists and the rest from the elaborated RTL (see Gate-level runs). The Icarus reset from X has not been run with the calibration, the window, the pileup unit, the jet finder, the cluster finder or the merge sorters at gate level. |
 | The reduced build differs in its registers | `SPY_ADDR` packs its fields for 9 lanes and 16 crossings, with the upper half in bit 0, the lane in 4:1, the beat in 8:5 and the crossing index in 12:9, and bits 15:13 read as zero. The reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8). The banked map is decoded in full. Entries of columns that the geometry lacks read as zero and ignore writes without PSLVERR, and `ET_MASK` and `HT_MASK` keep 4 bits and `REJECT_ECAL` and `REJECT_HCAL` keep 8. That build therefore does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
 | The readout unit test's accept model does not check the rate it reaches | Each burst of eight accepts starts 40 crossings plus an exponential draw of mean 280 crossings after the one before, one accept per 40 crossings on average, and the test checks over 20,000 crossings that busy never rises and nothing is lost. The rate of a given seed varies. Seed 1 places 320 accepts (one per 62 crossings), and seeds 2 to 9 place 432 to 592 (the unit binary that `make unit` builds, run by hand with `+seed=<n>`). The rate is checked at the top level, where the accept model places at least one accept per 40 crossings by construction and a run of the readout target fails when it places fewer (`make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50`). |
 | The top-level accept model groups at most two bursts | Each burst start is drawn within the last `8(m − w) + 1` crossings before a grid point every `8m` crossings (see the interface specification, Busy and drops), so that every run holds at least one accept per mean spacing. Two bursts can therefore come close together, but not three, where a Poisson process of starts would now and then group three or more. The readout unit test's phase with three bursts within 39 crossings covers that grouping at the readout's ports. |
