@@ -111,21 +111,12 @@ CI runs `.ci/run`, which calls `make formal`, `make lint`, `make elab`, `make te
 
 Every figure below was measured on this repository with the command in its row. The `make test`,
 `make mutants`, `make formal` and `make coverage` figures come from one `.ci/run` of commit
-a7efdea on a clean clone with an empty HOME, and the `make run` figures from that clone after
-the run. Later commits change the documents, `syn/pnr_units.txt` and the way the top-level
-testbench reads towers from its tower store, after which the 134 top-level tests passed again
-(`make test-top`). A later commit draws the testbench's accepts with the model that the test plan
-gives, after which the 134 top-level tests passed again (`make build/test/<name>/result
-COVERAGE=`) and the Readout row was measured. The unit tests of the readout, the framer, the
-control unit and the RAM wrapper draw every random number from streams of their own, seeded from
-the `seed` plusarg, so their stimulus depends on that seed alone, and not on `+verilator+seed` or
-on the order in which the simulator runs the processes of an edge.
-
-The `make run` figures of the pileup and links scenes and the crossings of the readout scene
-differ a little from those of release 1.0 (20,313 crossings then). The testbench now writes the
-rejection registers of both banks before traffic starts, 23 more register transfers, which moves
-the first aligned frame 10 cycles later (edge 1744 against 1734 in the pileup scene), and the
-accepts that the testbench draws differ with it. Every release test still passes against the C model.
+2fc8989 on a clean clone with an empty HOME. The `make run` figures come from a build of commit
+655b0a7, whose RTL, testbench and model are those of this README's commit, made with
+`COVERAGE=`. The unit tests of the readout, the framer, the control unit and the RAM wrapper
+draw every random number from streams of their own, seeded from the `seed` plusarg, so their
+stimulus depends on that seed alone, and not on `+verilator+seed` or on the order in which the
+simulator runs the processes of an edge.
 
 | Target | Requirement | Result | Measured by |
 |---|---|---|---|
@@ -137,12 +128,12 @@ accepts that the testbench draws differ with it. Every release test still passes
 | e/γ ET residual with out-of-time pileup | the same, on the out-of-time scene with rejection | 7,100 of 7,100 candidates (100%), 25,370 e/γ and 243,852 τ objects with no field mismatch | `make run SCENE=oot N=20000 SEED=11` |
 | Readout | nothing lost, busy never raised at one accept per 40 crossings | 20,321 crossings, 504 accepts in the 19,866 crossings with accepts on (one per 39.4 crossings), 504 events, none dropped, busy never rose after accepts started | `make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50` |
 | Readout, three bursts within 39 crossings | busy never raised | 14 events pending with seed 1, busy low, the same with and without coverage counters | `make test` (`l1c_readout`), also `make unit COVERAGE=` |
-| Tests | every test passes | 150 of 150 (model self-test, 15 unit testbenches, 134 top-level tests) | `make test` |
+| Tests | every test passes | 155 of 155 (model self-test, 15 unit testbenches, 139 top-level tests) | `make test` |
 | Mutants | every one killed or proved equivalent, at most two waived | 62 rows: 60 killed, rows 19 and 65 proved equivalent, none waived, none surviving | `make mutants` |
-| Line and branch coverage | 90% each | 97.6% of 790 line points and 98.3% of 966 branch arms in the RTL | `make coverage` |
-| Cover points | every one hit or waived with a reason | 212 of 212 hit, none waived | `make coverage` |
+| Line and branch coverage | 90% each | 97.6% of 792 line points and 98.4% of 973 branch arms in the RTL | `make coverage` |
+| Cover points | every one hit or waived with a reason | 217 of 217 hit, none waived | `make coverage` |
 | Formal | ordering, nothing lost, progress, at small sizes | nine proofs pass, all unbounded: readout event order, drops only under busy and sink service, output frame order, the frame at its fixed slot and header spacing, lane alignment against skew with tower and timing lanes, bank switch at crossing zero, merge sorter rank placement | `make formal` |
-| CI time | half an hour on 8 cores, under 180 CPU-minutes | 29 minutes 49 seconds on this 8-core machine beside two layouts, the linked top's timing, a gate-level build and test runs, 150 CPU-minutes (8,663 s user, 324 s system), peak 1.8 GB. The longest top-level tests took 330 s (`readout_overwrite_wrap`), 290 s (`counters_saturate`) and 289 s (`rates_saturate`) | `.ci/run` on a clean clone with an empty HOME |
+| CI time | half an hour on 8 cores, under 180 CPU-minutes | 23 minutes 1 second on this 8-core machine beside two or three layouts, the linked top's timing and a gate-level build, 95 CPU-minutes (5,361 s user, 317 s system), peak 1.8 GB. The longest top-level tests took 223 s (`readout_overwrite_wrap`), 214 s (`rates_saturate`) and 209 s (`counters_saturate`) | `.ci/run` on a clean clone with an empty HOME |
 
 ### Out-of-time study
 
