@@ -1652,7 +1652,7 @@ the row inverts drives no logic. No row is waived.
 Results
 -------
 
-The figures below come from one ``.ci/run`` of commit a7efdea on a clean clone, the run that
+The figures below come from one ``.ci/run`` of commit 2fc8989 on a clean clone, the run that
 also gives the project's measured results.
 
 .. list-table::
@@ -1663,16 +1663,16 @@ also gives the project's measured results.
      - Figure
      - Measured by
    * - Line coverage of the RTL
-     - 97.6% (771 of 790 points)
+     - 97.6% (773 of 792 points)
      - ``make coverage``
    * - Branch coverage of the RTL
-     - 98.3% (950 of 966 arms)
+     - 98.4% (957 of 973 arms)
      - ``make coverage``
    * - Cover points
-     - 212 of 212 hit, none waived
+     - 217 of 217 hit, none waived
      - ``make coverage``
    * - Runs
-     - 149 unit and top-level runs passed
+     - 154 unit and top-level runs passed
      - ``make coverage``
    * - Formal proofs
      - nine of nine pass, all unbounded
