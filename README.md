@@ -480,12 +480,14 @@ left, linked by its glue, and starts the netlist from X in Icarus through reset,
 control output to be known in reset and for 200 cycles after it. The linked top has 1,429,441
 cells, more than one Verilator build takes on this 24 GB machine, so each run takes a group of
 units from their netlists and the others, named in `GLS_RTL_UNITS`, from the elaborated RTL.
-Every unit's netlist has passed `jet_single` in one of the groups below. The first two rows are
-of this release, whose timing lanes changed the link receiver, the calibration, the framer, the
-readout, the spy and the control unit. The other rows are of release 1.0.
+Every unit's netlist has passed `jet_single` in one of the groups below. The first row is of the
+netlists in the synthesis table, whose mends changed the readout's window arithmetic, the end of a
+resync in the control unit and the alignment strobe that the link receiver sends it. The next two
+rows are of release 1.1 before those mends, and the other rows of release 1.0.
 
 | Units at gate level | Netlists from | Verilator build | `jet_single` | Icarus reset from X |
 |---|---|---|---|---|
+| `l1c_ctrl`, `l1c_spy`, `l1c_out_framer`, `l1c_readout`, `l1c_link_rx` | 0313c07 | 1,187 s, 4.9 GB | PASS, 1.8 s, 0.1 GB | PASS, build 148 s at 3.0 GB, run 27 s at 1.1 GB |
 | `l1c_ctrl`, `l1c_spy`, `l1c_out_framer`, `l1c_readout`, `l1c_link_rx` | cb2b0e9 | 2,322 s, 4.8 GB | PASS, 2.7 s, 0.1 GB | PASS, build 520 s at 3.0 GB, run 65 s at 1.1 GB |
 | `l1c_tower_cal` | cb2b0e9 | 1,769 s, 4.8 GB | PASS, 14 s, 0.1 GB | not run |
 | `l1c_ctrl`, `l1c_readout`, `l1c_out_framer` | 7fe241b | 542 s, 2.6 GB | PASS, 1.5 s, 0.1 GB | PASS, build 98 s at 1.8 GB, run 25 s at 0.6 GB |
@@ -495,10 +497,12 @@ readout, the spy and the control unit. The other rows are of release 1.0.
 | `l1c_cluster`, both `l1c_merge_sort` | ab7c9c0 | 32 min, 6.2 GB | PASS, 18 s, 0.1 GB | not run |
 | `l1c_ctrl`, `l1c_spy`, `l1c_out_framer`, `l1c_readout`, `l1c_link_rx`, `l1c_jet_sort`, `l1c_energy_sums` | ab7c9c0 | 47 minutes front end at about 6 GB, with line counters | PASS, 12 s, 0.2 GB | PASS, build 687 s at 3.7 GB, run 75 s at 1.4 GB |
 
-The two runs of commit cb2b0e9 were built with `make gls COVERAGE=` and `GLS_MODE=all` or
+The run of commit 0313c07 was built with `make gls GLS_MODE=all COVERAGE=
+GLS_MEMORY_KB=6500000 GLS_RTL_UNITS="<the other units>"`, beside two layouts and a CI run. The
+two runs of commit cb2b0e9 were built with `make gls COVERAGE=` and `GLS_MODE=all` or
 `GLS_MODE=verilator`, side by side with each other, two layouts, the linked top's timing and a
-CI run. The calibration's source later gained an elaboration check that adds no logic, and the
-other units of these runs are unchanged since. The runs from commit 7fe241b are of the release 1.0 RTL, built with
+CI run. The calibration's source later gained an elaboration check that adds no logic, and the spy
+and the framer are unchanged since. The runs from commit 7fe241b are of the release 1.0 RTL, built with
 `make gls GLS_MODE=verilator COVERAGE= GLS_RTL_UNITS="<the other units>"` (the Icarus run with
 `GLS_MODE=icarus`), beside each other, a CI run and test builds. The logic of the pileup unit,
 the jet finder, the cluster finder, the merge sorter, the jet sorter and the energy sums has not
