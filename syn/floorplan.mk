@@ -57,12 +57,17 @@ endif
 # The gaps between the macros of a stack and below it are 4.3 to 4.6 um tall, so rows are cut up
 # to 5 um above and below a macro. With the default 2 um, the placer trapped port and hold
 # buffers in the rows left in those gaps, and detailed placement failed in clock tree synthesis.
+#
+# Detailed routing took up to 25 ps of hold slack from the ring's macro write data pins after the
+# last hold repair, against the 20 ps that the other layouts keep, and left -5 ps at the fast
+# corner, so the ring repairs hold to 40 ps.
 ifneq ($(filter l1c_readout_ring l1c_readout_events,$(DESIGN_NAME)),)
   export MACRO_PLACEMENT_TCL = $(L1C_SYN_DIR)/readout_macros.tcl
   export MACRO_ROWS_HALO_Y = 5
   export PLACE_DENSITY = 0.50
 endif
 ifeq ($(DESIGN_NAME),l1c_readout_ring)
+  export HOLD_SLACK_MARGIN = 40
   export CORE_UTILIZATION = 45
   export CORE_ASPECT_RATIO = 0.55
 endif
