@@ -224,7 +224,8 @@ receiver's path. The glue's elaboration took 19 s at 0.3 GB and the timing of th
 
 Units are laid out one at a time with `make pnr DESIGN=<unit>` from the one `syn/config.mk` and
 `syn/constraints.sdc`, at the WC and BC corners with hold repaired to 20 ps, because detailed
-routing lost about 11 ps of hold at the spy's macro data pins after the last repair. Every unit
+routing lost about 11 ps of hold at the spy's macro data pins after the last repair. The readout
+ring repairs hold to 40 ps (see Readout in parts). Every unit
 except the control unit is laid out at the reduced geometry, where it passes its own unit
 testbench, and the window and the calibration, which stay past 40,000 cells there, are laid out
 in parts (see Window in parts
@@ -243,51 +244,55 @@ report or section, an unparsed line, any violation, or a layout whose constraint
 | l1c_energy_sums | Reduced geometry (4 core columns, 4 jet slots), 16,966 cells after synthesis against 37,099 at full size | 17,021 | 2,468 | +917 | +42 | +1504 | +29 | 0 | routed | 0313c07 | `make pnr DESIGN=l1c_energy_sums GEOMETRY=reduced` |
 | l1c_cluster | Reduced geometry (4 core columns, 4 cluster slots), 17,421 cells after synthesis against 116,005 at full size | 19,668 | 2,407 | +379 | +33 | +1191 | +33 | 0 | routed | 0313c07 | `make pnr DESIGN=l1c_cluster GEOMETRY=reduced` |
 | l1c_merge_sort | Reduced geometry (4 cluster slots), 20,517 cells after synthesis against 97,496 at full size | 20,085 | 2,847 | +805 | +41 | +1571 | +33 | 0 | routed | 0313c07 | `make pnr DESIGN=l1c_merge_sort GEOMETRY=reduced` |
+| l1c_link_rx | Reduced geometry (9 lanes), 34,131 cells and 18 register-file macros after synthesis against 99,163 cells and 54 macros at full size | 36,464 | 5,309 + 18 macros 1,839 | +900 | +64 | +1513 | +29 | 0 | routed | 0313c07 | `make pnr DESIGN=l1c_link_rx GEOMETRY=reduced` |
+| l1c_readout_ring, part of l1c_readout | Ring part, the same at both geometries (512 records): 12 SRAM macros and the registers on their write and read sides, 6,314 cells after synthesis | 17,420 | 2,310 + 12 macros 33,516 | +1016 | +46 | +1587 | +7 | 0 | routed | cca0875 | `make pnr DESIGN=l1c_readout_ring GEOMETRY=reduced` |
+| l1c_readout_events, part of l1c_readout | Reduced geometry (8 descriptors, 4 events), events part: accepts, copy engine, derandomizer and stream, 29,195 cells and 6 SRAM macros after synthesis | 31,801 | 4,730 + 6 macros 9,337 | +693 | +33 | +1088 | +14 | 0 | routed | 0313c07 | `make pnr DESIGN=l1c_readout_events GEOMETRY=reduced` |
+| l1c_out_framer | Reduced geometry (4 core columns, 4 jet and 4 cluster slots), 37,241 cells after synthesis against 38,265 at full size | 39,562 | 5,981 | +273 | +52 | +1198 | +20 | 0 | routed | 0313c07 | `make pnr DESIGN=l1c_out_framer GEOMETRY=reduced` |
 | l1c_tower_cal_columns (FirstColumn 0), part of l1c_tower_cal | Reduced geometry (4 core columns), columns 0 and 1 with their tables, one of four column groups, 12,508 cells after synthesis | 12,345 | 1,926 | +705 | +41 | +1328 | +34 | 0 | routed | 0313c07 | `make pnr DESIGN=l1c_tower_cal_columns PARAMS="FirstColumn 0" GEOMETRY=reduced` |
 | l1c_tower_cal_columns (FirstColumn 2), part of l1c_tower_cal | Reduced geometry (4 core columns), columns 2 and 3 with their tables, one of four column groups, 12,503 cells after synthesis | 12,337 | 1,921 | +821 | +49 | +1456 | +30 | 0 | routed | 0313c07 | `make pnr DESIGN=l1c_tower_cal_columns PARAMS="FirstColumn 2" GEOMETRY=reduced` |
 | l1c_tower_cal_columns (FirstColumn 4), part of l1c_tower_cal | Reduced geometry (4 core columns), columns 4 and 5 with their tables, one of four column groups, 12,819 cells after synthesis | 12,690 | 1,974 | +794 | +42 | +1431 | +30 | 0 | routed | 0313c07 | `make pnr DESIGN=l1c_tower_cal_columns PARAMS="FirstColumn 4" GEOMETRY=reduced` |
 | l1c_tower_cal_columns (FirstColumn 6), part of l1c_tower_cal | Reduced geometry (4 core columns), columns 6 and 7 with their tables, one of four column groups, 12,961 cells after synthesis | 12,815 | 1,990 | +874 | +45 | +1475 | +27 | 0 | routed | 0313c07 | `make pnr DESIGN=l1c_tower_cal_columns PARAMS="FirstColumn 6" GEOMETRY=reduced` |
+| l1c_pileup | Reduced geometry (4 core columns), 30,560 cells after synthesis against 118,614 at full size | 30,405 | 3,821 | +538 | +80 | +1325 | +50 | 0 | routed | 0313c07 | `make pnr DESIGN=l1c_pileup GEOMETRY=reduced` |
+| l1c_window_row, part of l1c_window | Reduced geometry (4 core columns), row stage, one of three instances, 6,207 cells after synthesis | 7,085 | 1,067 | +471 | +45 | +1580 | +32 | 0 | routed | 0313c07 | `make pnr DESIGN=l1c_window_row GEOMETRY=reduced` |
 | l1c_window_sum9, part of l1c_window | Reduced geometry (4 core columns), 9 × 9 and 5 × 5 sums with their line buffer rows, 13,345 cells after synthesis | 14,258 | 2,278 | +432 | +41 | +1282 | +24 | 0 | routed | 0313c07 | `make pnr DESIGN=l1c_window_sum9 GEOMETRY=reduced` |
+| l1c_window_max9, part of l1c_window | Reduced geometry (4 core columns), 9 × 9 maxima and row classes with their line buffer rows, 13,983 cells after synthesis | 14,865 | 2,128 | +51 | +41 | +1104 | +25 | 0 | routed | 0313c07 | `make pnr DESIGN=l1c_window_max9 GEOMETRY=reduced` |
+| l1c_window_sum3, part of l1c_window | Reduced geometry (4 core columns), 3 × 3 sums with their line buffer rows, 12,010 cells after synthesis | 13,778 | 2,289 | +1126 | +37 | +1840 | +22 | 0 | routed | 0313c07 | `make pnr DESIGN=l1c_window_sum3 GEOMETRY=reduced` |
+| l1c_window_max3, part of l1c_window | Reduced geometry (4 core columns), centre towers and 3 × 3 maxima with their line buffer rows, 13,273 cells after synthesis | 14,939 | 2,212 | +348 | +36 | +1180 | +21 | 0 | routed | 0313c07 | `make pnr DESIGN=l1c_window_max3 GEOMETRY=reduced` |
 
 Each row names the commit whose checkout was laid out. The rows of commit 0313c07 have the RTL,
-the SDC and the floorplan settings of this README's commit. The rows of commit 1dd4a2a, the spy
+the SDC and the floorplan settings of this README's commit, whose only later change to those
+settings is the readout ring's hold margin. The ring's row is of commit cca0875, which differs
+from 0313c07 only in that margin and in documents. The rows of commit 1dd4a2a, the spy
 and the jet sorter, have its SDC and floorplan settings, and their RTL differs only in an
 interface file that both read, whose link status gained a signal that neither unit uses. The
 layouts are kept in the build folder of the machine that made them, so `make pnr-table` reads
-only those made on the machine it runs on.
+only those made on the machine it runs on. The table above is its output on the machine that
+holds all 21.
 
 The flow took 20 minutes and 3.4 GB for the control unit, 37 minutes and 5.6 GB for the spy,
 25 minutes and 3.8 GB for the jet sorter, 37 minutes and 5.3 GB for the jet finder, 32 minutes
 and 5.8 GB for the energy sums, 59 minutes and 7.1 GB for the cluster finder, 60 minutes and
 7.2 GB for the merge sorter, 42, 31, 29 and 30 minutes at 5.1 to 5.3 GB for the calibration's
-four column groups and 20 minutes and 5.5 GB for the window's 9 × 9 sums, two to four at a time beside the syntheses of
-every unit, the linked top's timing, test runs and a CI run on this 8-core machine. Detailed
-routing took most of the time.
+four column groups and 20 minutes and 5.5 GB for the window's 9 × 9 sums, two to four at a time
+beside the syntheses of every unit, the linked top's timing, test runs and a CI run on this
+8-core machine. The framer took 56 minutes at 20.4 GB alone, the largest memory of any layout
+here. The pileup unit took 25 minutes at 9.4 GB, side by side with the window's row stage
+(16 minutes, 4.6 GB) and 9 × 9 maxima (29 minutes, 5.8 GB). The window's 3 × 3 sums took
+22 minutes at 12.1 GB and its 3 × 3 maxima 18 minutes at 11.9 GB, each beside a CI run or the
+global routing of another layout. The link receiver took 14 minutes to global routing at 1.2 GB
+and 19 minutes from there at 13.7 GB, the readout's events part 19 and 31 minutes at 1.5 and
+16.5 GB, and the ring 10 minutes to global routing at 1.4 GB and, with its hold repaired to
+40 ps, 25 minutes from clock tree synthesis at 20.9 GB with eight threads, each alone from global
+routing on. These layouts ran with two to eight router threads (`NUM_CORES`). Detailed routing took most of the
+time, and in every layout the router's memory rose over the first 20 to 30% of its first
+iteration and then held.
 
-The units and parts below have no layout under the current SDC. Their last clean layouts, in the
-table below, were made under the earlier port constraints, which referenced both delays of an
-input to the clock at the first register it feeds and timed every output from the ideal clock
-edge with a minimum delay of +10 ps, so their slacks at the ports are not those of the current
-SDC. They are listed in Known issues. Their RTL is that of this README's commit, except for the
-framer, whose row is of its release 1.0 RTL, before it placed the timing lanes in the link
-quality word and stored the out-of-time counts.
-
-| unit | size laid out and why | cells | area µm² | WC setup ps | WC hold ps | BC setup ps | BC hold ps | DRC | routing | commit | make target |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| l1c_pileup | Reduced geometry (4 core columns), 30,560 cells after synthesis against 118,614 at full size | 30,405 | 3,821 | +547 | +81 | +1335 | +50 | 0 | routed | 55749c4 | `make pnr DESIGN=l1c_pileup GEOMETRY=reduced` |
-| l1c_out_framer | Reduced geometry (4 core columns, 4 jet and 4 cluster slots), 36,187 cells after synthesis against 36,902 at full size | 38,345 | 5,768 | +439 | +62 | +1251 | +32 | 0 | routed | 62c1b81 | `make pnr DESIGN=l1c_out_framer GEOMETRY=reduced` |
-| l1c_window_row, part of l1c_window | Reduced geometry (4 core columns), row stage, one of three instances, 6,207 cells after synthesis | 7,085 | 1,067 | +471 | +45 | +1584 | +32 | 0 | routed | 43b0ac5 | `make pnr DESIGN=l1c_window_row GEOMETRY=reduced` |
-| l1c_window_max9, part of l1c_window | Reduced geometry (4 core columns), 9 × 9 maxima and row classes with their line buffer rows, 13,983 cells after synthesis | 14,855 | 2,128 | +50 | +41 | +1103 | +24 | 0 | routed | ff33a4a | `make pnr DESIGN=l1c_window_max9 GEOMETRY=reduced` |
-| l1c_window_sum3, part of l1c_window | Reduced geometry (4 core columns), 3 × 3 sums with their line buffer rows, 12,010 cells after synthesis | 13,778 | 2,289 | +1126 | +37 | +1755 | +22 | 0 | routed | 4c9d257 | `make pnr DESIGN=l1c_window_sum3 GEOMETRY=reduced` |
-| l1c_window_max3, part of l1c_window | Reduced geometry (4 core columns), centre towers and 3 × 3 maxima with their line buffer rows, 13,273 cells after synthesis | 14,939 | 2,212 | +380 | +36 | +1212 | +21 | 0 | routed | 6e1cf7f | `make pnr DESIGN=l1c_window_max3 GEOMETRY=reduced` |
+l1c_readout is laid out in parts: l1c_readout_ring, l1c_readout_events. Both parts have a layout
+under the current SDC.
 
 l1c_tower_cal is laid out in parts: l1c_tower_cal_columns (FirstColumn 0), l1c_tower_cal_columns (FirstColumn 2), l1c_tower_cal_columns (FirstColumn 4), l1c_tower_cal_columns (FirstColumn 6). Every part has a layout under the current SDC.
 
-l1c_window is laid out in parts: l1c_window_row, l1c_window_sum9, l1c_window_max9, l1c_window_sum3, l1c_window_max3. Only l1c_window_sum9 has a layout under the current SDC.
-
-Under the earlier constraints the framer took 88 minutes at 20.0 GB, the largest memory of any
-layout here, and the window's 3 × 3 parts 34 and 37 minutes at 11.5 and 11.3 GB. The pileup unit
-took 124 minutes at 9.0 GB.
+l1c_window is laid out in parts: l1c_window_row, l1c_window_sum9, l1c_window_max9, l1c_window_sum3, l1c_window_max3. Every part has a layout under the current SDC.
 
 The framer's die is sized by its 3,193 port bits, as the window parts' dies are: 15% utilization
 at an aspect ratio of 0.35 gives every port bit 0.27 µm of die edge, and its pins may sit on
@@ -422,7 +427,12 @@ gaps. The second blocked placement over each stack instead, and failed the check
 placement on the tap cells left in the blocked rows. The die of each part is sized by the width of its stacks and channels: 45% utilization
 and an aspect ratio of 0.55 for the ring (a core of 375 by 206 µm and channels of 29.3 µm), and
 30% and 0.35 for the events part, which works out to a core of about 360 by 126 µm with channels
-of about 27 µm. The events part's layout failed in detailed routing (see Known issues).
+of about 27 µm. The first layouts of both parts, on the release 1.0 RTL, ended in detailed
+routing when the kernel stopped them at 12.1 and 10.1 GB with other jobs beside them. Alone, the
+router held at 16.5 GB for the events part and 18.9 to 20.9 GB for the ring. The ring's first
+routed layout, with hold repaired to 20 ps, left -5.0 ps of hold (-60.7 ps in all) at the BC
+corner on its macro write data pins, so the ring repairs hold to 40 ps. Detailed routing then
+took up to 33 ps from those pins, leaving +7 ps.
 
 ### Calibration in parts
 
@@ -521,7 +531,6 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 
 | Issue | Reason |
 |---|---|
-| Units without a layout under the current constraints | `make pnr-table` fails, because it reads only the layouts made on the machine where it runs and no machine has held all of them, and because some units and parts have no layout under the current SDC. The pileup unit, the framer and four of the window's five parts (the row stage, the 9 × 9 maxima and both 3 × 3 parts) were not laid out again after the SDC came to bound every port by the clock arrivals at its registers. Their last clean layouts, made under the earlier port constraints, are in the second table of Layout. Each takes 25 minutes to 2 hours at 4.5 to 20 GB, and the memory of this 24 GB machine went first to the full-size syntheses, the linked top's timing, the gate-level build, the CI run and the layouts in the first table. The link receiver, which changed this release, has no layout. Its layout of the release 1.0 RTL was still in detailed routing, with 559 violations after its third iteration, when the run was stopped, and it needs about 9 GB for several hours. The readout is laid out in two parts (see Readout in parts), and neither has a layout. The ring part failed in three attempts, made on its release 1.0 RTL (6,164 cells and 12 macros, a core of 375 by 206 µm). The first two failed in detailed placement on cells trapped between the macros. The third passed placement, clock tree synthesis and global routing with no overflow and +778 ps of setup slack, but its detailed router grew from 1.4 GB to 6.7 GB at 10% and 11.4 GB at 20% of its first iteration, and the kernel ended it at 12.1 GB. Resumed under memory limits of 9.5 GB with two threads and 7 GB with one, it grew the same way, so the growth does not depend on the thread count. At that rate the first iteration needs about 55 GB. The events part failed in one attempt, at commit f19dd0e of release 1.0 (29,054 cells and 6 macros, 30% utilization, an aspect ratio of 0.35). It passed placement, clock tree synthesis and global routing with no overflow, +726 ps of setup slack and no hold violation, but its detailed router grew from 3.9 GB at 10% to 9.4 GB at 20% of its first iteration, as the ring's did, and the kernel ended it at 10.1 GB, when a gate-level build of 9 GB and four compile jobs ran beside it. At that rate its first iteration needs about 50 GB, so it was not tried again on this machine after its accept pipeline changed. Layouts whose router needs 11 to 20 GB (the framer, the window's 3 × 3 parts) must run alone beside small jobs on a 24 GB machine. |
 | No gate-level run has the whole top | The linked top (1,429,441 cells) does not fit one Verilator build on this 24 GB machine, so each gate-level run takes a group of units from their netlists and the rest from the elaborated RTL (see Gate-level runs). The Icarus reset from X has not been run with the calibration, the window, the pileup unit, the jet finder, the cluster finder or the merge sorters at gate level. |
 | The reduced build differs in its registers | `SPY_ADDR` packs its fields for 9 lanes and 16 crossings, with the upper half in bit 0, the lane in 4:1, the beat in 8:5 and the crossing index in 12:9, and bits 15:13 read as zero. The reset value of `BUSY_LEVELS` follows the reduced descriptor queue (0x0608, with a highest level of 8). The banked map is decoded in full. Entries of columns that the geometry lacks read as zero and ignore writes without PSLVERR, and `ET_MASK` and `HT_MASK` keep 4 bits and `REJECT_ECAL` and `REJECT_HCAL` keep 8. That build therefore does not follow the register map of the specification. The readout's unit test does not check the busy target there, because 8 descriptors and 4 events cannot hold the bursts its accept model builds, and it accounts for every drop instead. The full build follows the specification. |
 | The readout unit test's accept model does not check the rate it reaches | Each burst of eight accepts starts 40 crossings plus an exponential draw of mean 280 crossings after the one before, one accept per 40 crossings on average, and the test checks over 20,000 crossings that busy never rises and nothing is lost. The rate of a given seed varies. Seed 1 places 320 accepts (one per 62 crossings), and seeds 2 to 9 place 432 to 592 (the unit binary that `make unit` builds, run by hand with `+seed=<n>`). The rate is checked at the top level, where the accept model places at least one accept per 40 crossings by construction and a run of the readout target fails when it places fewer (`make run SCENE=readout L1A_MEAN=40 BURST=8 WINDOW=5 SINK_READY=50`). |
