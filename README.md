@@ -261,8 +261,8 @@ report or section, an unparsed line, any violation, or a layout whose constraint
 
 Each row names the commit whose checkout was laid out. The rows of commit 0313c07 have the RTL,
 the SDC and the floorplan settings of this README's commit, whose only later change to those
-settings is the readout ring's hold margin. The ring's row is of commit cca0875, which differs
-from 0313c07 only in that margin and in documents. The rows of commit 1dd4a2a, the spy
+settings is the readout ring's hold margin. The ring's row is of commit cca0875, whose RTL, SDC
+and floorplan settings differ from those of 0313c07 only in that margin. The rows of commit 1dd4a2a, the spy
 and the jet sorter, have its SDC and floorplan settings, and their RTL differs only in an
 interface file that both read, whose link status gained a signal that neither unit uses. The
 layouts are kept in the build folder of the machine that made them, so `make pnr-table` reads
