@@ -259,11 +259,10 @@ report or section, an unparsed line, any violation, or a layout whose constraint
 | l1c_window_sum3, part of l1c_window | Reduced geometry (4 core columns), 3 × 3 sums with their line buffer rows, 12,010 cells after synthesis | 13,778 | 2,289 | +1126 | +37 | +1840 | +22 | 0 | routed | 0313c07 | `make pnr DESIGN=l1c_window_sum3 GEOMETRY=reduced` |
 | l1c_window_max3, part of l1c_window | Reduced geometry (4 core columns), centre towers and 3 × 3 maxima with their line buffer rows, 13,273 cells after synthesis | 14,939 | 2,212 | +348 | +36 | +1180 | +21 | 0 | routed | 0313c07 | `make pnr DESIGN=l1c_window_max3 GEOMETRY=reduced` |
 
-Each row names the commit whose checkout was laid out. The rows of commit 0313c07 have the RTL,
-the SDC and the floorplan settings of this README's commit, whose only later change to those
-settings is the readout ring's hold margin. The ring's row is of commit cca0875, whose RTL, SDC
-and floorplan settings differ from those of 0313c07 only in that margin. The rows of commit 1dd4a2a, the spy
-and the jet sorter, have its SDC and floorplan settings, and their RTL differs only in an
+Each row names the commit whose checkout was laid out. The rows of commit 0313c07 and the ring's
+row, of commit cca0875, which adds the ring's hold margin to 0313c07, have the RTL, the SDC and
+the floorplan settings of this README's commit. The rows of commit 1dd4a2a, the spy and the jet
+sorter, have its SDC and floorplan settings, and their RTL differs only in an
 interface file that both read, whose link status gained a signal that neither unit uses. The
 layouts are kept in the build folder of the machine that made them, so `make pnr-table` reads
 only those made on the machine it runs on. The table above is its output on the machine that
@@ -283,9 +282,9 @@ global routing of another layout. The link receiver took 14 minutes to global ro
 and 19 minutes from there at 13.7 GB, the readout's events part 19 and 31 minutes at 1.5 and
 16.5 GB, and the ring 10 minutes to global routing at 1.4 GB and, with its hold repaired to
 40 ps, 25 minutes from clock tree synthesis at 20.9 GB with eight threads, each alone from global
-routing on. These layouts ran with two to eight router threads (`NUM_CORES`). Detailed routing took most of the
-time, and in every layout the router's memory rose over the first 20 to 30% of its first
-iteration and then held.
+routing on. These layouts ran with two to eight router threads (`NUM_CORES`). Detailed routing
+took most of the time, and in every layout the router's memory rose over the first 20 to 30% of
+its first iteration and then held.
 
 l1c_readout is laid out in parts: l1c_readout_ring, l1c_readout_events. Both parts have a layout
 under the current SDC.
