@@ -52,7 +52,8 @@ include $(L1C_SYN_DIR)/floorplan.mk
 #
 # Detailed routing moved the hold slack of the spy's buffer macro data pins
 # down by about 11 ps after the last hold repair, and no repair runs after it,
-# so every layout repairs hold to 20 ps instead of 0.
+# so layouts repair hold to 20 ps instead of 0. The readout ring sets its own
+# margin in floorplan.mk.
 export HOLD_SLACK_MARGIN ?= 20
 
 # Reset timing after placement

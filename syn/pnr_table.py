@@ -39,13 +39,14 @@ class LayoutError(Exception):
 
 
 class Layout:
-    """One line of the unit list: [UNIT/]MODULE[:NAME=VALUE,...] GEOMETRY REASON."""
+    """One line of the unit list: [UNIT/]MODULE[:NAME=VALUE,...] GEOMETRY PEAK_GB REASON."""
 
-    def __init__(self, whole, module, params, geometry, reason):
+    def __init__(self, whole, module, params, geometry, peak_gb, reason):
         self.whole = whole
         self.module = module
         self.params = params
         self.geometry = geometry
+        self.peak_gb = peak_gb
         self.reason = reason
 
     def values(self):
@@ -72,14 +73,15 @@ def read_units(list_path):
         line = line.strip()
         if not line or line.startswith("#"):
             continue
-        fields = line.split(None, 2)
+        fields = line.split(None, 3)
         match = LAYOUT_NAME.match(fields[0])
-        if len(fields) < 3 or not match or fields[1] not in ("full", "reduced"):
+        if (len(fields) < 4 or not match or fields[1] not in ("full", "reduced")
+                or not re.fullmatch(r"[0-9]+(?:\.[0-9]+)?", fields[2])):
             raise LayoutError(f"{list_path}:{number}: expected [unit/]module[:name=value,...], "
-                              "full or reduced, and a reason")
+                              "full or reduced, the peak memory in GB and a reason")
         whole, module, params = match.groups()
         params = [tuple(pair.split("=")) for pair in params.split(",")] if params else []
-        units.append(Layout(whole, module, params, fields[1], fields[2]))
+        units.append(Layout(whole, module, params, fields[1], float(fields[2]), fields[3]))
     if not units:
         raise LayoutError(f"{list_path} lists no unit")
     return units

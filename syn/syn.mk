@@ -7,11 +7,18 @@
 # make synth of l1c_top synthesizes every stale unit, links the unit netlists
 # under the top and times the whole. SYN_REUSE_FROM=<checkout> takes unit
 # results from another checkout whose inputs are the same.
+#
+# make pnr of l1c_top lays out every unit and part in syn/pnr_units.txt, at the
+# geometry it names, several at a time within PNR_MEMORY_GB (85% of the
+# machine's memory unless set) and PNR_CORES (all cores unless set), and then
+# fails on any layout that the layout table finds missing or in violation.
 
 SYN_SCRIPT := $(dir $(lastword $(MAKEFILE_LIST)))synth.sh
 SYN_TOP_SCRIPT := $(dir $(lastword $(MAKEFILE_LIST)))top.sh
 DESIGN ?= l1c_top
 PNR_TARGET ?= finish
+PNR_MEMORY_GB ?=
+PNR_CORES ?=
 
 # Hand the part parameters to the single-design runs only
 PARAMS ?=
@@ -21,7 +28,7 @@ SYN_UNITS := l1c_link_rx l1c_tower_cal l1c_pileup l1c_window l1c_jet_finder \
   l1c_jet_sort l1c_cluster l1c_merge_sort l1c_energy_sums l1c_out_framer l1c_readout \
   l1c_spy l1c_ctrl
 
-.PHONY: synth synth-units pnr pnr-units pnr-table
+.PHONY: synth synth-units pnr pnr-table
 
 synth:
 ifeq ($(DESIGN),l1c_top)
@@ -40,12 +47,14 @@ synth-units:
 	echo "synth-units: PASS"
 
 pnr:
+ifeq ($(DESIGN),l1c_top)
+	@test -z "$(PARAMS)" || { echo "pnr: FAIL, l1c_top takes no PARAMS"; exit 1; }
+	@test "$(PNR_TARGET)" = finish || { echo "pnr: FAIL, l1c_top runs every layout to finish"; exit 1; }
+	python3 $(dir $(SYN_SCRIPT))pnr_all.py --require $(SYN_UNITS) \
+	  $(if $(PNR_MEMORY_GB),--memory-gb $(PNR_MEMORY_GB)) $(if $(PNR_CORES),--cores $(PNR_CORES))
+else
 	PARAMS="$(PARAMS)" $(SYN_SCRIPT) pnr $(DESIGN) $(PNR_TARGET)
-
-pnr-units:
-	@for unit in $(SYN_UNITS); do \
-	  $(SYN_SCRIPT) pnr $$unit $(PNR_TARGET) || exit 1; \
-	done
+endif
 
 # Table of the finished layouts in syn/pnr_units.txt, failing on any violation
 pnr-table:
