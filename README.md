@@ -84,7 +84,8 @@ the ASAP7 platform and Icarus Verilog.
 | `make model && ./build/l1c_model --scene plateau --config cfg/default.cfg --dump` | the C model alone |
 | `make synth` | every stale unit synthesized by the stock OpenROAD flow on ASAP7, the unit netlists linked under the top and timed as a whole in OpenSTA |
 | `make synth DESIGN=<unit>` | one unit |
-| `make pnr DESIGN=<unit> [GEOMETRY=reduced]` | layout of one unit, outside CI |
+| `make pnr` | every layout of the layout table (each unit, or its parts, at the size `syn/pnr_units.txt` gives), several at a time within `PNR_MEMORY_GB` (85% of the machine's memory unless set) and `PNR_CORES`, then `make pnr-table`; fails when a flow step stops or any layout misses, outside CI |
+| `make pnr DESIGN=<unit> [GEOMETRY=reduced]` | layout of one unit |
 | `make pnr-table` | the layout table below from the flow's reports, failing on a missing report or any violation |
 | `make gls GLS_MODE=verilator\|icarus GLS_RTL_UNITS="<units>"` | the top's netlist in Verilator with the top testbench (`jet_single`), or in Icarus from X through reset, with the named units taken from the elaborated RTL |
 | `make unit [GEOMETRY=reduced]` | the unit testbenches alone |
@@ -222,18 +223,21 @@ receiver's path. The glue's elaboration took 19 s at 0.3 GB and the timing of th
 
 ## Layout
 
-Units are laid out one at a time with `make pnr DESIGN=<unit>` from the one `syn/config.mk` and
-`syn/constraints.sdc`, at the WC and BC corners with hold repaired to 20 ps, because detailed
-routing lost about 11 ps of hold at the spy's macro data pins after the last repair. The readout
-ring repairs hold to 40 ps (see Readout in parts). Every unit
-except the control unit is laid out at the reduced geometry, where it passes its own unit
-testbench, and the window and the calibration, which stay past 40,000 cells there, are laid out
-in parts (see Window in parts
-and Calibration in parts below). The readout, whose ring macros could not be placed and routed in
-one layout, is laid out in parts too (see Readout in parts below).
-`make pnr-table` reads the finished layouts named in `syn/pnr_units.txt` and fails on a missing
-report or section, an unparsed line, any violation, or a layout whose constraints differ from
-`syn/constraints.sdc`.
+The top, 1,429,441 cells after `make synth`, is laid out unit by unit: `make pnr` lays out every
+unit and part that `syn/pnr_units.txt` lists, each as `make pnr DESIGN=<unit>` would, from the one
+`syn/config.mk` and `syn/constraints.sdc`, and fails when the list leaves out a unit of the top.
+Each layout runs to global routing first, up to one per two cores. Detailed routing, which holds
+most of a layout's memory, then runs within the memory budget, planned from the peak that the list
+gives for each layout, largest first, and a layout above the budget runs alone. Layouts are made
+at the WC and BC corners with hold repaired to 20 ps, because detailed routing lost about 11 ps
+of hold at the spy's macro data pins after the last repair. The readout ring repairs hold to
+40 ps (see Readout in parts). Every unit except the control unit is laid out at the reduced
+geometry, where it passes its own unit testbench, and the window and the calibration, which stay
+past 40,000 cells there, are laid out in parts (see Window in parts and Calibration in parts
+below). The readout, whose ring macros could not be placed and routed in one layout, is laid out
+in parts too (see Readout in parts below). `make pnr-table`, which `make pnr` runs last, reads
+the finished layouts named in `syn/pnr_units.txt` and fails on a missing report or section, an
+unparsed line, any violation, or a layout whose constraints differ from `syn/constraints.sdc`.
 
 | unit | size laid out and why | cells | area µm² | WC setup ps | WC hold ps | BC setup ps | BC hold ps | DRC | routing | commit | make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
