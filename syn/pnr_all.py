@@ -4,8 +4,9 @@
 Each layout runs in two steps: to global routing, which needs little memory, and from there to
 the end, whose detailed routing takes most of a layout's memory. Steps start while their threads
 fit in the cores and their peaks fit in the memory budget, the peaks being those of the list; a
-step above the budget runs alone. Finishing steps go first, largest peak first. A layout whose
-flow fails is reported at the end, and the table fails on a missing report or any violation.
+step above the budget runs alone. A finishing step above half the budget takes every core, the
+others half of them. Finishing steps go first, largest peak first. A layout whose flow fails is
+reported at the end, and the table fails on a missing report or any violation.
 """
 
 import argparse
@@ -102,8 +103,10 @@ def main():
                 continue
             print(f"pnr_all: {step.name()} done in {minutes:.0f} min", flush=True)
             if step.target == "grt":
-                waiting.append(Step(step.layout, "finish", step.layout.peak_gb,
-                                    max(cores // 2, 1)))
+                # A step that takes over half the budget runs alone or nearly so: give it every core
+                peak = step.layout.peak_gb
+                waiting.append(Step(step.layout, "finish", peak,
+                                    cores if 2 * peak > budget else max(cores // 2, 1)))
                 waiting.sort(key=lambda later: -later.peak_gb)
 
         # Start what fits, finishing steps first

@@ -228,7 +228,8 @@ unit and part that `syn/pnr_units.txt` lists, each as `make pnr DESIGN=<unit>` w
 `syn/config.mk` and `syn/constraints.sdc`, and fails when the list leaves out a unit of the top.
 Each layout runs to global routing first, up to one per two cores. Detailed routing, which holds
 most of a layout's memory, then runs within the memory budget, planned from the peak that the list
-gives for each layout, largest first, and a layout above the budget runs alone. Layouts are made
+gives for each layout, largest first. A layout above the budget runs alone, and one above half
+of it takes every core. Layouts are made
 at the WC and BC corners with hold repaired to 20 ps, because detailed routing lost about 11 ps
 of hold at the spy's macro data pins after the last repair. The readout ring repairs hold to
 40 ps (see Readout in parts). Every unit except the control unit is laid out at the reduced
