@@ -2,6 +2,7 @@
 """Layout results table."""
 
 import argparse
+import math
 import re
 import sys
 from pathlib import Path
@@ -32,6 +33,11 @@ PLAIN_LINES = {
 }
 VIOLATIONS = re.compile(r"Number of violations = ([0-9]+)")
 LAYOUT_NAME = re.compile(r"^(?:(\w+)/)?(\w+)(?::(\w+=\w+(?:,\w+=\w+)*))?$")
+
+
+def negative(value):
+    """True for a negative slack, also one that the report rounded to -0.0."""
+    return math.copysign(1.0, value) < 0
 
 
 class LayoutError(Exception):
@@ -161,13 +167,22 @@ def layout_row(build, layout, constraints):
     values = read_corner_report(reports / "6_corners.rpt", layout)
     drc = read_drc_count(logs / "5_2_route.log")
 
+    # Refuse a report left from before the netlist was synthesized again
+    netlist = folder / "results" / PLATFORM / unit / VARIANT / "1_2_yosys.v"
+    if not netlist.is_file():
+        raise LayoutError(f"{netlist} is missing")
+    if (reports / "6_corners.rpt").stat().st_mtime < netlist.stat().st_mtime:
+        raise LayoutError(f"{reports / '6_corners.rpt'} is older than {netlist}, "
+                          "the layout is not of the current netlist")
+
     # Collect the violations
     problems = []
     for corner in CORNERS:
         for kind in ("setup", "hold"):
             slack = values["corners"][corner][kind]
-            if slack < 0:
-                problems.append(f"{kind} slack {slack:.1f} ps at {corner}")
+            total = values["corners"][corner][f"{kind}_tns"]
+            if negative(slack) or negative(total):
+                problems.append(f"{kind} slack {slack:.1f} ps, total {total:.1f} ps at {corner}")
     if drc:
         problems.append(f"{drc} router DRC violations")
     unrouted = int(values["unrouted"])
