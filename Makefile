@@ -125,7 +125,7 @@ RUN_ARGS := +SCENE=$(SCENE) +SEED=$(SEED) \
 help:
 	@echo "make run SCENE=<pileup|jet|egamma|tau|plateau|ties|saturated|links|readout|reconfig|reset|resync|orbit|counters|commands|sums|spy|rates|oot> [N= SEED= OOT_MEAN= REJECT= ...]"
 	@echo "make model | lint | elab | unit | test | coverage | formal | mutants | synth | pnr | clean"
-	@echo "make lint | elab | unit | synth | pnr GEOMETRY=reduced  (unit layout geometry, results in build/reduced and build/syn/reduced)"
+	@echo "make lint | elab | unit | synth DESIGN=<unit> | pnr DESIGN=<unit> GEOMETRY=reduced  (unit layout geometry, results in build/reduced and build/syn/reduced)"
 
 # Reference model, alone
 model: $(MODEL_BIN)

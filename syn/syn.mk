@@ -33,6 +33,7 @@ SYN_UNITS := l1c_link_rx l1c_tower_cal l1c_pileup l1c_window l1c_jet_finder \
 synth:
 ifeq ($(DESIGN),l1c_top)
 	@test -z "$(PARAMS)" || { echo "synth: FAIL, l1c_top takes no PARAMS"; exit 1; }
+	@test "$(GEOMETRY)" != reduced || { echo "synth: FAIL, l1c_top is synthesized at full size only"; exit 1; }
 	$(SYN_TOP_SCRIPT) $(SYN_UNITS)
 else
 	PARAMS="$(PARAMS)" $(SYN_SCRIPT) synth $(DESIGN)
@@ -49,6 +50,7 @@ synth-units:
 pnr:
 ifeq ($(DESIGN),l1c_top)
 	@test -z "$(PARAMS)" || { echo "pnr: FAIL, l1c_top takes no PARAMS"; exit 1; }
+	@test "$(GEOMETRY)" != reduced || { echo "pnr: FAIL, l1c_top takes each layout's geometry from syn/pnr_units.txt"; exit 1; }
 	@test "$(PNR_TARGET)" = finish || { echo "pnr: FAIL, l1c_top runs every layout to finish"; exit 1; }
 	python3 $(dir $(SYN_SCRIPT))pnr_all.py --require $(SYN_UNITS) \
 	  $(if $(PNR_MEMORY_GB),--memory-gb $(PNR_MEMORY_GB)) $(if $(PNR_CORES),--cores $(PNR_CORES))
