@@ -59,9 +59,7 @@ export HOLD_SLACK_MARGIN ?= 20
 # Reset timing after placement
 #
 # The SDC leaves the reset out until placement, and this hook brings it back
-# before the post-placement timing repair and before clock tree synthesis,
-# whose SDC every later step reads.
-export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(L1C_SYN_DIR)/reset_timing.tcl
+# before clock tree synthesis, whose SDC every later step reads.
 export PRE_CTS_TCL = $(L1C_SYN_DIR)/reset_timing.tcl
 
 # Port delays after clock tree synthesis

@@ -51,8 +51,8 @@ endif
 # channel on the side of its pins, because global routing could not clear the ring's read data
 # around the macros the macro placer had set. Each die is sized by the width of its six stacks and
 # their channels, which must be at least 21.6 um wide. The ring's core is 375 um wide at 45%. The
-# events part's works out to about 360 um at 30% at the reduced geometry. The ring has 2,849 port
-# bits and the events part 1,911, so neither needs pins on adjacent tracks.
+# events part's works out to about 360 um at 30% at the reduced geometry. The ring has 2,921 port
+# bits and the events part 1,944, so neither needs pins on adjacent tracks.
 #
 # The gaps between the macros of a stack and below it are 4.3 to 4.6 um tall, so rows are cut up
 # to 5 um above and below a macro. With the default 2 um, the placer trapped port and hold

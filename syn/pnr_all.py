@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
 """Lay out every unit and part in the layout list, then read them all into the layout table.
 
-Each layout runs in two steps: to global routing, which needs little memory, and from there to
-the end, whose detailed routing takes most of a layout's memory. Steps start while their threads
-fit in the cores and their peaks fit in the memory budget, the peaks being those of the list; a
-step above the budget runs alone. A finishing step above half the budget takes every core, the
-others half of them. Finishing steps go first, largest peak first. A layout whose flow fails is
-reported at the end, and the table fails on a missing report or any violation.
+Each layout runs in two steps: to global routing, planned at a fixed 3 GB with two threads, and
+from there to the end, whose detailed routing takes most of a layout's memory and is planned at
+the peak that the list gives. A step starts while its threads fit in the cores and its peak fits
+in the memory budget, or alone when it is above the budget. A finishing step above half the
+budget takes every core, so it waits until nothing else runs, and the others take half of them.
+Finishing steps are tried first, largest peak first, and a step that does not fit is passed over
+for one that does. A layout whose flow fails is reported at the end, and the table fails on a
+missing report or any violation.
 """
 
 import argparse
