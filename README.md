@@ -98,7 +98,8 @@ derandomizer, with the rows, beats, pipelines and number formats unchanged. The 
 lanes 6 to 8, and the link quality word's fields follow the tower lanes: aligned in bit 12,
 realign needed in 13, the bank in 14, and timing lane `6 + t` missing in `15 + 2t` and CRC
 error in `16 + 2t`. `make lint`,
-`make elab`, `make unit`, `make synth DESIGN=<unit>` and `make pnr` take it. `make unit
+`make elab`, `make unit`, `make synth DESIGN=<unit>` and `make pnr DESIGN=<unit>` take it, and the
+top's `make synth` and `make pnr` stop when it is given. `make unit
 GEOMETRY=reduced` runs every unit testbench except those of the control unit, its rate counters and the RAM wrappers, each against its own
 reference. The C model and the top-level testbench cover the full geometry only.
 
@@ -173,8 +174,10 @@ The flow times a unit's paths with the same SDC as its layout. `make synth DESIG
 `make synth` fail when a netlist has negative setup slack at WC, and `make synth` still links and
 times the top before it fails.
 
-Every figure below comes from one checkout of commit 0313c07, whose unit sources, `syn/config.mk`
-and SDC hash the same as those of this README's commit. Each unit was synthesized by
+Every figure below comes from one checkout of commit 0313c07, whose unit sources and SDC are
+those of this README's commit. Its `syn/config.mk` differs from this commit's in comments and in
+a hook of a placement step that the layout targets never run, so the figures stand, but `make synth`
+takes every unit as stale and synthesizes it again. Each unit was synthesized by
 `make synth DESIGN=<unit>`, up to five side by side, and `make synth` then took every unit
 netlist as up to date, linked them and timed the top. Run times are wall clock on this 8-core
 machine, beside layouts, test builds and the other syntheses, so they are only a guide.
@@ -228,8 +231,8 @@ unit and part that `syn/pnr_units.txt` lists, each as `make pnr DESIGN=<unit>` w
 `syn/config.mk` and `syn/constraints.sdc`, and fails when the list leaves out a unit of the top.
 Each layout runs to global routing first, up to one per two cores. Detailed routing, which holds
 most of a layout's memory, then runs within the memory budget, planned from the peak that the list
-gives for each layout, largest first. A layout above the budget runs alone, and one above half
-of it takes every core. Layouts are made
+gives for each layout. A layout above half the budget waits until nothing else runs and then takes
+every core, and the others take half of them. Layouts are made
 at the WC and BC corners with hold repaired to 20 ps, because detailed routing lost about 11 ps
 of hold at the spy's macro data pins after the last repair. The readout ring repairs hold to
 40 ps (see Readout in parts). Every unit except the control unit is laid out at the reduced
@@ -238,7 +241,8 @@ past 40,000 cells there, are laid out in parts (see Window in parts and Calibrat
 below). The readout, whose ring macros could not be placed and routed in one layout, is laid out
 in parts too (see Readout in parts below). `make pnr-table`, which `make pnr` runs last, reads
 the finished layouts named in `syn/pnr_units.txt` and fails on a missing report or section, an
-unparsed line, any violation, or a layout whose constraints differ from `syn/constraints.sdc`.
+unparsed line, any violation (a slack printed as −0.0 among them), a layout whose constraints
+differ from `syn/constraints.sdc`, or a corner report older than the layout's synthesized netlist.
 
 | unit | size laid out and why | cells | area µm² | WC setup ps | WC hold ps | BC setup ps | BC hold ps | DRC | routing | commit | make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -380,7 +384,7 @@ part's core utilization gives every port bit at least as much die edge as the ro
 In `syn/pnr_units.txt` a part is written as `l1c_window/<module>`, and `make pnr-table` marks
 its row as a part of `l1c_window` and names the parts below the table. A part with top
 parameters takes them in `PARAMS`, as names and values in pairs, which the flow hands to slang as
-`-G` options. `make synth` and `make pnr` build each set of values in a work folder of its own,
+`-G` options. `make synth DESIGN=<part>` and `make pnr` build each set of values in a work folder of its own,
 named after the module and the values, the list writes such a part as
 `<unit>/<module>:<name>=<value>`, and `make pnr-table` fails on a layout made with other
 parameters. No part of the window takes parameters.
@@ -406,7 +410,7 @@ parts add up to 35,509 cells, against 35,752 for the readout synthesized whole a
 geometry (+960 ps, `make synth DESIGN=l1c_readout GEOMETRY=reduced`). The ring stores record
 words 0 to 21 and the 36 bits of the out-of-time counts, 1,444 bits a record in the same six
 macros a bank. In the
-report of `make synth`, both parts show no path from an input port to an output port and no
+reports of `make synth DESIGN=<part> GEOMETRY=reduced`, both parts show no path from an input port to an output port and no
 output port driven through logic.
 
 Four changes give the parts their register boundary. None of them changes the cycle at which
@@ -550,3 +554,4 @@ and surviving mutants are also listed in `dv/known_issues.txt`, which keeps them
 | The testbench's own HT evaluation uses the frame's twelve jets | The C model computes HT over all 24 candidates and every sums word is compared with it. The testbench's cross-check of the model is exact only when a crossing has fewer than twelve jets, so it is skipped on the others. |
 | Some line and branch points cannot be counted | 19 line points and 16 branch arms of the RTL count nothing in `make coverage`. Seventeen of these points belong to constant functions of localparams in the jet finder and the jet sort, which `dv/coverage_exclusions.txt` does not list, unlike their neighbours. Fourteen belong to arms that the tests run but Verilator does not count: the four arms of a `case` in a function called with an unrolled loop index (the calibration table's read) and four `if` arms that end in a `return` (the cluster's ET clamp and the lane's header entry selection). The other four are a loop with no iteration in the rate counters, the all-ones hold of the lock wait counter, which the longest wait cannot reach, and the `default` arm of the readout copy state. The test plan lists each under Line and branch coverage. |
 | Two guards are exercised by unit tests only | The framer reads a store miss as zero words and the energy sums skip a crossing whose first core beat came before reset ended. Neither happens in the block, whose one reset restarts every unit together, so no top-level test reaches them. The `l1c_out_framer` unit test withholds inputs from 32 crossings and checks that each missing input's words are zero, and the `l1c_energy_sums` unit test ends resets on every beat of a crossing and checks that a crossing whose first core beat is sampled before reset ends leaves no sums. The Output lanes section of the interface specification gives the framer's own rule for a frame that lacks an input (zero object and sums words, and a link quality word with only the bank bit, where a crossing read while not aligned has every lane missing). The framer test turns every assertion off over those 32 frames, because each store's serial-match assertion fires on the miss and Verilator applies `$assertoff` to the whole design, not to the named scope. The branch counters of the framer's three miss selections are hit on cycles without a read, so they do not show the guard. |
+| `make pnr` does not lay a unit out again after a change to the flow settings | The flow remakes a layout's steps when the unit's sources or the SDC change, but not when `syn/config.mk`, `syn/floorplan.mk` or a hook script changes, so after such a change `make pnr` and `make pnr-table` take the earlier layout as it is. Remove the layout's folder under `build/syn` to lay it out again. |
